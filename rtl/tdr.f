@@ -1,0 +1,18 @@
++incdir+${TDR_ROOT}/rtl
+${TDR_ROOT}/rtl/tdr_pkg.sv
+${TDR_ROOT}/rtl/tdr_ctl_pkg.sv
+${TDR_ROOT}/rtl/tdr_rst_sync.sv
+${TDR_ROOT}/rtl/tdr_delay.sv
+${TDR_ROOT}/rtl/tdr_gen_track.sv
+${TDR_ROOT}/rtl/tdr_fe.sv
+${TDR_ROOT}/rtl/tdr_tr.sv
+${TDR_ROOT}/rtl/tdr_eq.sv
+${TDR_ROOT}/rtl/tdr_pal.sv
+${TDR_ROOT}/rtl/tdr_foe.sv
+${TDR_ROOT}/rtl/tdr_cpe.sv
+${TDR_ROOT}/rtl/tdr_det.sv
+${TDR_ROOT}/rtl/tdr_dif.sv
+${TDR_ROOT}/rtl/tdr_ctl.sv
+${TDR_ROOT}/rtl/tdr_mon.sv
+${TDR_ROOT}/rtl/tdr_csr.sv
+${TDR_ROOT}/rtl/tdr_top.sv

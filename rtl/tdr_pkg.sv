@@ -1,0 +1,270 @@
+// Shared types, configuration, sideband and latencies of the receiver
+package tdr_pkg;
+
+  // Widths that do not depend on the symbols per clock
+  localparam int ADC_W = 8;
+  localparam int SMP_W = 10;
+  localparam int SYM_W = 12;
+  localparam int PHASE_W = 16;
+  localparam int LANE_W = 6;
+  localparam int MAX_SYM_PER_CLK = 64;
+  localparam int FRAME_NUM_W = 16;
+  localparam int FRAME_LEN_W = 24;
+  localparam int SYNTH_W = 24;
+  localparam int LO_W = 16;
+  localparam int FREQ_W = 16;
+  localparam int COUNT_W = 48;
+  localparam int RELIABILITY_W = 4;
+  localparam int BITS_W = 8;
+  localparam int AXIS_SYM_W = 16;
+  localparam int AXIS_USER_W = 6;
+  localparam int APB_ADDR_W = 16;
+  localparam int APB_DATA_W = 32;
+  localparam int DELAY_W = 6;
+  localparam int MAX_POL_DELAY = 32;
+  localparam int MIN_POL_DELAY = 8;
+
+  // Symbol scale at the equalizer output: PM-QPSK component amplitude
+  localparam int QPSK_AMPLITUDE = 256;
+
+  typedef logic signed [ADC_W-1:0] adc_t;
+  typedef logic [LANE_W-1:0] lane_t;
+  typedef logic [PHASE_W-1:0] phase_t;
+
+  typedef struct packed {
+    logic signed [SMP_W-1:0] re;
+    logic signed [SMP_W-1:0] im;
+  } smp_t;
+
+  typedef struct packed {
+    logic signed [SYM_W-1:0] re;
+    logic signed [SYM_W-1:0] im;
+  } sym_t;
+
+  typedef enum logic [2:0] {
+    FMT_PM_QPSK   = 3'd0,
+    FMT_PM_16QAM  = 3'd1,
+    FMT_PS_QPSK   = 3'd2,
+    FMT_SP_128QAM = 3'd3,
+    FMT_PPM_QPSK  = 3'd4
+  } format_e;
+
+  typedef enum logic [2:0] {
+    ACQ_RESET    = 3'd0,
+    ACQ_TIMING   = 3'd1,
+    ACQ_EQUALIZE = 3'd2,
+    ACQ_CARRIER  = 3'd3,
+    ACQ_SEARCH   = 3'd4,
+    ACQ_UP       = 3'd5
+  } acq_e;
+
+  // Beat sideband
+  typedef struct packed {
+    logic  valid;
+    lane_t lane;
+  } mark_t;
+
+  // Every beat carries this with its data. Before the polarization aligner the
+  // x and y marks refer to the transmitted polarizations; after it they
+  // coincide and only the x marks are used.
+  typedef struct packed {
+    logic  valid;
+    mark_t commit_x;
+    mark_t commit_y;
+    mark_t frame_x;
+    mark_t frame_y;
+    mark_t slip;
+    logic  slip_drop;
+    acq_e  acq;
+  } side_t;
+
+  localparam side_t SIDE_IDLE = side_t'(0);
+
+  // Slip report from timing recovery, valid in the cycle its beat leaves tr
+  typedef struct packed {
+    logic  valid;
+    logic  drop;
+    lane_t lane;
+  } slip_t;
+
+  // Decided symbol from det to dif
+  typedef struct packed {
+    logic [BITS_W-1:0] label;
+    logic [RELIABILITY_W-1:0] reliability;
+  } decision_t;
+
+  // Unit configuration, one set per generation
+  typedef struct packed {
+    logic [3:0] dc_shift;
+    logic signed [7:0] skew_xi;
+    logic signed [7:0] skew_xq;
+    logic signed [7:0] skew_yi;
+    logic signed [7:0] skew_yq;
+    logic [15:0] agc_target;
+    logic [3:0] agc_shift;
+    logic [15:0] los_threshold;
+    logic [15:0] los_hold;
+  } fe_cfg_t;
+
+  typedef struct packed {
+    logic [4:0] kp_shift;
+    logic [4:0] ki_shift;
+    logic [4:0] kc_shift;
+    logic preset_enable;
+  } tr_cfg_t;
+
+  typedef struct packed {
+    logic [3:0] mu_shift;
+    logic [3:0] block_log2;
+    logic [15:0] radius;
+    logic [15:0] converge_threshold;
+  } eq_cfg_t;
+
+  typedef struct packed {
+    logic [15:0] ppm_hold;
+  } pal_cfg_t;
+
+  typedef struct packed {
+    logic [3:0] block_log2;
+    logic lo_enable;
+    logic [3:0] lo_shift;
+  } foe_cfg_t;
+
+  typedef struct packed {
+    logic [8:0] window;
+    logic [8:0] window_fine;
+    logic [PHASE_W-1:0] slip_threshold;
+  } cpe_cfg_t;
+
+  // One generation: what software arms and ctl commits on a frame boundary
+  typedef struct packed {
+    format_e format;
+    logic [FRAME_LEN_W-1:0] frame_len;
+    fe_cfg_t fe;
+    tr_cfg_t tr;
+    eq_cfg_t eq;
+    pal_cfg_t pal;
+    foe_cfg_t foe;
+    cpe_cfg_t cpe;
+  } cfg_t;
+
+  // Link settings, changed only through reacquisition
+  typedef struct packed {
+    logic [DELAY_W-1:0] pol_delay;
+    logic [15:0] report_delay;
+    logic [23:0] flip_timeout;
+  } link_cfg_t;
+
+  // Unit status: levels and single-cycle event pulses
+  typedef struct packed {
+    logic los;
+    logic [15:0] power;
+    logic [15:0] gain_x;
+    logic [15:0] gain_y;
+  } fe_stat_t;
+
+  typedef struct packed {
+    logic locked;
+    logic slip_drop;
+    logic slip_insert;
+    logic signed [15:0] timing_error;
+    logic [SYNTH_W-1:0] synth_word;
+  } tr_stat_t;
+
+  typedef struct packed {
+    logic converged;
+    logic singular;
+    logic snapshot_done;
+  } eq_stat_t;
+
+  typedef struct packed {
+    logic lead_swap;
+    logic ppm_fix;
+    logic ppm_phase;
+  } pal_stat_t;
+
+  typedef struct packed {
+    logic locked;
+    logic signed [FREQ_W-1:0] freq;
+  } foe_stat_t;
+
+  typedef struct packed {
+    logic locked;
+    logic slip_x;
+    logic slip_y;
+  } cpe_stat_t;
+
+  typedef struct packed {
+    logic [31:0] error_x;
+    logic [31:0] ref_x;
+    logic [31:0] error_y;
+    logic [31:0] ref_y;
+  } evm_t;
+
+  typedef struct packed {
+    logic overrun;
+    logic erased;
+  } dif_stat_t;
+
+  // Equalizer taps: 9 taps of four complex filters
+  localparam int TAP_W = 16;
+  localparam int TAPS = 9;
+  localparam int FILTERS = 4;
+
+  typedef struct packed {
+    logic signed [TAP_W-1:0] re;
+    logic signed [TAP_W-1:0] im;
+  } tap_t;
+
+  typedef tap_t [FILTERS-1:0][TAPS-1:0] tap_set_t;
+
+  // Equalizer update lanes per beat
+  function automatic int eq_update_lanes(int sym_per_clk);
+    return (sym_per_clk >= 16) ? 4 : 2;
+  endfunction
+
+  // Per-unit latencies in clocks
+  function automatic int fe_latency(int sym_per_clk);
+    return 8;
+  endfunction
+
+  function automatic int tr_latency(int sym_per_clk);
+    return 10;
+  endfunction
+
+  // Sideband insertion by ctl, between tr and eq
+  function automatic int ctl_latency(int sym_per_clk);
+    return 1;
+  endfunction
+
+  function automatic int eq_latency(int sym_per_clk);
+    return 10;
+  endfunction
+
+  function automatic int pal_latency(int sym_per_clk);
+    return 2 + (MAX_POL_DELAY + sym_per_clk - 1) / sym_per_clk;
+  endfunction
+
+  function automatic int foe_latency(int sym_per_clk);
+    return 8;
+  endfunction
+
+  function automatic int cpe_latency(int sym_per_clk);
+    return 8;
+  endfunction
+
+  function automatic int det_latency(int sym_per_clk);
+    return 3;
+  endfunction
+
+  function automatic int dif_latency(int sym_per_clk);
+    return 3;
+  endfunction
+
+  function automatic int total_latency(int sym_per_clk);
+    return fe_latency(sym_per_clk) + tr_latency(sym_per_clk) + ctl_latency(sym_per_clk)
+         + eq_latency(sym_per_clk) + pal_latency(sym_per_clk) + foe_latency(sym_per_clk)
+         + cpe_latency(sym_per_clk) + det_latency(sym_per_clk) + dif_latency(sym_per_clk);
+  endfunction
+
+endpackage
