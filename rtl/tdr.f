@@ -3,6 +3,7 @@ ${TDR_ROOT}/rtl/tdr_pkg.sv
 ${TDR_ROOT}/rtl/tdr_ctl_pkg.sv
 ${TDR_ROOT}/rtl/tdr_rst_sync.sv
 ${TDR_ROOT}/rtl/tdr_delay.sv
+${TDR_ROOT}/rtl/tdr_ram_sp.sv
 ${TDR_ROOT}/rtl/tdr_gen_track.sv
 ${TDR_ROOT}/rtl/tdr_fe.sv
 ${TDR_ROOT}/rtl/tdr_tr.sv

@@ -1,0 +1,123 @@
+# tdr build, check and implementation targets
+
+TDR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+export TDR_ROOT
+
+.DEFAULT_GOAL := all
+
+BUILD := $(TDR_ROOT)/build
+THREADS ?= 2
+FLOW_HOME ?= /opt/orfs/flow
+export FLOW_HOME
+
+# Symbols per clock of each build
+LINT_SIZES := 4 8 64
+ELAB_SIZE := 8
+SYNTH_SIZE := 64
+UNIT_SIZE := 8
+
+UNITS := fe tr eq pal foe cpe det dif ctl mon csr
+# csr has no SYM_PER_CLK parameter
+unit_params = $(if $(filter csr,$(1)),,SYM_PER_CLK=$(2))
+
+# Units laid out by make pnr, and the size of each (8 unless set below)
+PNR_UNITS ?= det dif pal
+PNR_SIZE_eq := 4
+pnr_size = $(or $(PNR_SIZE_$(1)),$(UNIT_SIZE))
+
+RTL_SOURCES := $(wildcard $(TDR_ROOT)/rtl/*.sv $(TDR_ROOT)/rtl/*.svh)
+MACRO_MODELS := $(wildcard $(TDR_ROOT)/dv/models/*.sv)
+FORMAT_SOURCES := $(RTL_SOURCES) $(MACRO_MODELS)
+
+include $(TDR_ROOT)/syn/asap7.mk
+include $(TDR_ROOT)/tools/tools.mk
+
+.PHONY: all lint lint-verilator lint-slang lint-format format elab test coverage \
+  mutants synth synth-units pnr clean
+
+all: lint test elab
+
+# Lint
+lint: lint-verilator lint-slang lint-format
+
+lint-verilator:
+	for size in $(LINT_SIZES); do \
+	  echo "verilator SYM_PER_CLK=$$size"; \
+	  verilator --lint-only -Wall $(TDR_ROOT)/rtl/lint.vlt -f $(TDR_ROOT)/rtl/tdr_sim.f \
+	    --top-module tdr_top -GSYM_PER_CLK=$$size || exit 1; \
+	done
+
+lint-slang:
+	for size in $(LINT_SIZES); do \
+	  echo "slang SYM_PER_CLK=$$size"; \
+	  slang -q -Werror -f $(TDR_ROOT)/rtl/tdr_sim.f --top tdr_top -GSYM_PER_CLK=$$size || exit 1; \
+	done
+
+lint-format:
+	verible-verilog-format --verify --inplace $(FORMAT_SOURCES)
+
+format:
+	verible-verilog-format --inplace $(FORMAT_SOURCES)
+
+# Synthesis lint
+elab:
+	$(call run_elab,$(ELAB_SIZE),$(BUILD)/elab/lint.log)
+
+# Verification lives in dv/
+DV_MAKE = $(if $(wildcard $(TDR_ROOT)/dv/dv.mk),$(MAKE) -C $(TDR_ROOT) -f dv/dv.mk,\
+  $(error dv/dv.mk is missing, so the tests cannot run))
+
+test:
+	$(DV_MAKE) test
+
+coverage:
+	$(DV_MAKE) coverage
+
+mutants:
+	python3 $(TDR_ROOT)/dv/mutants/run_mutants.py --all
+
+# Slack columns: the estimate with layout's buffers on wide nets, then the
+# plain timing of the unbuffered netlist
+SUMMARY_HEADER := printf '%-12s %10s %12s %10s %12s\n' unit cells area_um2 slack_ps unbuffered_ps
+
+# Full-size synthesis, bottom up. One run of the whole design at N = 64 does
+# not fit in the memory of a 24 GB machine, so the top is built with its units
+# as black boxes and each unit alone, with its repeated modules built once.
+SYNTH_ORDER := csr dif ctl mon det pal foe tr cpe fe eq
+
+synth: synth-top $(addprefix synth-full-,$(SYNTH_ORDER))
+	{ $(SUMMARY_HEADER); cat $(BUILD)/synth/top/summary.txt \
+	    $(foreach unit,$(SYNTH_ORDER),$(BUILD)/synth/$(unit)/summary.txt); } \
+	  | awk '{ print } NR > 1 { cells += $$2; area += $$3 } \
+	    END { printf "%-12s %10d %12.1f\n", "total", cells, area }' \
+	  > $(BUILD)/synth/summary.txt
+	cat $(BUILD)/synth/summary.txt
+
+synth-top:
+	$(call run_synthesis,tdr_top,SYM_PER_CLK=$(SYNTH_SIZE),$(BUILD)/synth/top,,0,0,$(addprefix tdr_,$(UNITS)))
+
+synth-full-%:
+	$(call run_synthesis,tdr_$*,$(call unit_params,$*,$(SYNTH_SIZE)),$(BUILD)/synth/$*,,0,1)
+
+# Each unit alone at the layout size
+synth-units: $(addprefix synth-unit-,$(UNITS))
+	{ $(SUMMARY_HEADER); cat $(foreach unit,$(UNITS),$(BUILD)/synth-units/$(unit)/summary.txt); } \
+	  > $(BUILD)/synth-units/summary.txt
+	cat $(BUILD)/synth-units/summary.txt
+
+synth-unit-%:
+	$(call run_synthesis,tdr_$*,$(call unit_params,$*,$(UNIT_SIZE)),$(BUILD)/synth-units/$*,,0)
+
+# Layout of each unit, then the routed netlist against its RTL
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	python3 $(TDR_ROOT)/syn/pnr_summary.py $(addprefix $(BUILD)/pnr/,$(PNR_UNITS)) \
+	  > $(BUILD)/pnr/summary.txt; status=$$?; cat $(BUILD)/pnr/summary.txt; exit $$status
+
+pnr-%:
+	rm -rf $(BUILD)/pnr/$*
+	$(call run_synthesis,tdr_$*,$(call unit_params,$*,$(call pnr_size,$*)),$(BUILD)/pnr/$*/synth,,1)
+	$(call run_layout,$*,$(BUILD)/pnr/$*,$(BUILD)/pnr/$*/synth/netlist.v,finish)
+	$(call run_equivalence,$(BUILD)/pnr/$*/synth,$(BUILD)/pnr/$*/results/asap7/tdr_$*/base/6_final.v,tdr_$*,$(BUILD)/pnr/$*/equivalence)
+
+clean:
+	rm -rf $(BUILD)
