@@ -1,0 +1,179 @@
+Design review
+=============
+
+The receiver plan was reviewed against the requirements before design work
+started, by working concrete cases through it: operations that meet on the
+same state, errors and resets in mid-operation, mode changes and the budgets.
+A second reading of the plan added the cases R-1 to R-6. Each row below gives
+the failing case, its severity, how the design answers it and the test or run
+that covers it. "To come" means the test does not exist yet and is listed in
+the test plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-01
+     - A timing slip while the commit token is still in fe or tr moves the
+       token one lane off, or cannot move it back across a beat boundary.
+     - high
+     - ctl inserts the token after tr, from frame predictions that every slip
+       report corrects. fe and tr take their settings from a beat strobe, and
+       the y mark is placed D symbols later, corrected for a slip inside D.
+     - to come: switch armed during a slip
+   * - DR-02
+     - A second arm while the first token travels from eq to dif makes the
+       units ahead of the token load the second set, so one frame runs through
+       mixed formats.
+     - high
+     - The pending set is one generation. A new arm replaces it only before
+       the token is inserted and is refused from insertion until the token
+       has left dif.
+     - to come: re-arm before insertion, in flight and after exit
+   * - DR-03
+     - A slip on a delayed link misaligns D symbol pairs after pal, up to 32
+       wrong 4D symbols, and the inserted x symbol is not marked.
+     - high
+     - pal moves the leading polarization's read point by one for the D
+       symbols after a slip mark, so exactly one 4D symbol is erased.
+     - to come: slips both ways on D = 8, 16 and 32 links
+   * - DR-04
+     - The PPM pair phase is unknown after a slip and at a switch into PPM,
+       because the violation counts need PPM symbols and a hold time.
+     - high
+     - The pair phase is loaded from the token lane at a commit into PPM and
+       toggled at each slip mark. The violation counts only check it.
+     - to come: PPM is not built yet
+   * - DR-05
+     - Outside PS-QPSK no statistic shows which equalizer output is the
+       transmitted x, so a swapped equalizer gives wrong bits or pairs
+       symbols 2D apart.
+     - high
+     - The assignment is a ctl bit held across switches. PS-QPSK tests it
+       from the 8-SP-QAM structure, other formats flip it when no framer
+       report arrives in time, and a singularity rebuild invalidates it.
+     - to come: acquisition near a polarization swap on D = 0 and D = 16
+   * - DR-06
+     - After reset, soft restart or loss of signal in a non-default format
+       the link never comes back, because arms need framer reports and
+       reports need the right format. A stale arm fires after an outage.
+     - high
+     - Reset, restart and loss of signal cancel an arm that was not yet
+       inserted. Load-now applies the shadow set while the link is down, and
+       arms are refused until the first framer report after acquisition.
+     - to come: outage with a far-end format change, restart mid-traffic
+   * - DR-07
+     - In 128-SP-QAM a pi/2 ambiguity in one polarization puts the decisions
+       on the odd D4 coset half of the time.
+     - high
+     - cpe's joint lock rotates y by pi/2 when odd parity dominates, and
+       counts it as the format's cycle slip.
+     - to come: 128-SP-QAM is not built yet
+   * - DR-08
+     - PPM cannot be acquired by CMA, whose cost is flat for a slot that is
+       empty or carries sqrt(2) times QPSK.
+     - high
+     - PPM acquires with a slot-pair energy modulus on both pair phases, then
+       tracks with power-decision.
+     - to come: PPM is not built yet
+   * - DR-09
+     - The decision-directed equalizer error used the cpe phase alone, at the
+       wrong position for the delayed polarization, and diverges at 1 GHz.
+     - high
+     - cpe returns the foe ramp plus its own phase for each polarization at
+       that polarization's own position after pal. The eq history covers the
+       return delay plus ceil(32/N) beats.
+     - to come: decision-directed tracking at 2 GHz on a D = 32 link
+   * - DR-10
+     - The PS-QPSK relative phase psi taken from a long average is stale
+       after a switch, because it moves with carrier offset times D.
+     - high
+     - psi comes from cpe's joint lock on the current window.
+     - to come: PS-QPSK is not built yet
+   * - DR-11
+     - A timing loop through the synthesizer and the whole sample path
+       settles in 16,000 to 25,000 symbols at N = 64, and N = 8 hides it.
+     - high
+     - The fast loop closes inside tr on its own Farrow output. The integral
+       path alone drives the synthesizer, and a feed-forward estimate presets
+       the Farrow phase at acquisition.
+     - to come: timing lock and no-slip runs at N = 64
+   * - DR-12
+     - At N = 8 the equalizer alone is several hundred thousand cells, beyond
+       whole-block layout.
+     - high
+     - Layout runs unit by unit at N = 8 (N = 4 for a unit still too large),
+       synthesis of N = 64 is hierarchical.
+     - make pnr, make synth
+   * - DR-13
+     - Flop stores reach about 245 kbit at N = 64, more than the capture RAM.
+     - medium
+     - Every store over 4,096 bits goes through the one-port RAM wrapper as
+       ping-pong pairs, with the storage per N in the specification.
+     - make synth memory report
+   * - DR-14
+     - A capture starting mid-beat needs a partial write at each end, which a
+       RAM without a write mask cannot do.
+     - medium
+     - Beats are rotated by the trigger lane with one beat held. A capture
+       index already past is refused.
+     - to come: the capture is not built yet
+   * - DR-15
+     - A pi/2 rotation of one polarization is invisible to a blind
+       fourth-power estimator in PM-QPSK, PM-16-QAM and PPM, so it cannot be
+       counted there.
+     - medium
+     - The specification says which slips are counted in which format. The
+       invisible case is a known issue, and the differential code bounds its
+       errors.
+     - to come: pi/2 rotation in one polarization in every format
+   * - R-1
+     - Nothing recentres the Farrow phase, so a +/-50 ppm ramp moves it by
+       about 0.64 symbol and drops a symbol.
+     - high
+     - A slow term feeds the Farrow phase's distance from mid-window into the
+       synthesizer word.
+     - to come: Doppler ramp at N = 64
+   * - R-2
+     - The assignment needs a framer report, but a framer that ignores
+       not-locked beats never reports, so acquisition never ends.
+     - high
+     - After foe and cpe lock on a trial assignment the output carries a
+       search flag that the framer obeys. The flip timer starts there, and
+       link up follows the first report.
+     - to come: acquisition with a framer that ignores unflagged beats
+   * - R-3
+     - A framer report that arrives after a slip re-anchors the frame
+       prediction and erases that slip's correction, so the token goes one
+       symbol late.
+     - high
+     - ctl keeps recent slips over the longest report delay and applies those
+       after the reported start before predicting.
+     - to come: late report after a slip
+   * - R-4
+     - A restart or loss of signal while the token is in cpe leaves eq on the
+       new generation and det and dif on the old one.
+     - high
+     - A switch counts as committed once its token is inserted. A restart
+       after that loads the generation into every unit at once.
+     - to come: restart and loss of signal with the token in flight
+   * - R-5
+     - With an odd D one PPM pair phase cannot serve both equalizer outputs,
+       because y's pairs start on the other parity.
+     - high
+     - Before pal each output keeps its own pair phase, y's equal to x's
+       exclusive-or the low bit of D.
+     - to come: PPM on a D = 9 link
+   * - R-6
+     - At N = 8 the x and y boundaries never share a beat, so switch tests
+       at N = 8 miss a unit that handles one boundary per beat.
+     - high
+     - The switch acceptance runs at N = 64 for all 20 ordered pairs and
+       every start lane, with D values that put y in the same and the next
+       beat.
+     - to come: format-switch acceptance at N = 64

@@ -1,0 +1,173 @@
+Interface
+=========
+
+tdr_top has one clock, one reset, four ADC lanes in, one AXI4-Stream master
+out, the framer's frame-start reports in, two control words to the sampling
+synthesizer and the LO laser, and an APB4 register port. Everything is
+synchronous to ``clk_i`` (400 MHz). N below is the parameter
+``SYM_PER_CLK``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 18 50
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk_i``
+     - in
+     - 1
+     - the one clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous reset, active low, released through a synchronizer
+   * - ``adc_xi_i``, ``adc_xq_i``, ``adc_yi_i``, ``adc_yq_i``
+     - in
+     - 2N x 8
+     - ADC samples at two per symbol, signed, sample 0 in the low byte and
+       earliest, valid in every clock
+   * - ``m_axis_tvalid_o``
+     - out
+     - 1
+     - the beat carries N symbols
+   * - ``m_axis_tdata_o``
+     - out
+     - N x 16
+     - symbols, lane 0 in the low bits (fields in the specification
+       overview)
+   * - ``m_axis_tuser_o``
+     - out
+     - 6
+     - overrun, not locked, search, format
+   * - ``frame_valid_i``
+     - in
+     - 1
+     - a frame-start report in this clock
+   * - ``frame_number_i``
+     - in
+     - 16
+     - frame number of the reported start
+   * - ``frame_lane_i``
+     - in
+     - 6
+     - lane of the reported start in the output beat presented
+       ``LINK_REPORT_DELAY`` clocks earlier
+   * - ``synth_freq_o``
+     - out
+     - 24
+     - synthesizer frequency word, 2^23 is the nominal rate (tr.rst)
+   * - ``lo_offset_o``
+     - out
+     - 16 signed
+     - LO offset word (foe.rst)
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i``, ``pwdata_i``,
+       ``pstrb_i``, ``pprot_i``
+     - in
+     - APB4
+     - 16-bit byte address, 32-bit data
+   * - ``prdata_o``, ``pready_o``, ``pslverr_o``
+     - out
+     - APB4
+     - read data, ready, error
+   * - ``irq_o``
+     - out
+     - 1
+     - level interrupt, the OR of the enabled sticky causes
+
+The register map, with every field, reset value and access type, is in
+registers.rst, and ``sw/tdr_regs.h`` gives the same map to software.
+
+Timing
+------
+
+Input samples are taken in every clock with no valid signal. The output
+stream has no ``tready``: the framer must take every beat. ``m_axis_tvalid_o``
+rises when the first processed beat reaches the output after reset or a soft
+restart and stays high. The latency from an ADC beat to the output beat that
+carries its symbols is ``total_latency(N)`` clocks, the sum of the unit
+latencies in ``tdr_pkg``, the same in every format and across a switch. It is
+readable in the ``LATENCY`` register. At N = 8 it is given in the README.
+
+A framer report refers to the output beat presented ``LINK_REPORT_DELAY`` clocks
+before the clock in which ``frame_valid_i`` is high. The framer must search
+for frames only in beats whose search bit (``m_axis_tuser_o[2]``) is set, and
+it must report at least one start after the search bit rises before the link
+can come up.
+
+The synthesizer word may change in any clock. The synthesizer is expected to
+apply it to the samples of the fourth beat after the edge at which it changes,
+and the timing loop is designed for that delay.
+
+Reset
+-----
+
+``rst_ni`` resets the whole block, as there is only one clock domain. While it
+is low ``pready_o`` is low, so no APB transfer completes, the output stream is
+not valid and ``irq_o`` is low. The reset is released to the logic two clocks
+after ``rst_ni`` rises. Every register then holds its reset value, the shadow
+configuration brings up a PM-QPSK link with the reset settings, and the
+acquisition starts by itself. An APB transfer may start in the first clock
+after the internal reset ends and is served normally.
+
+A soft restart (``SOFT_RESTART`` in ``CTRL``) clears the datapath and ctl's
+stream state but keeps every register, the shadow configuration and the
+polarization assignment. It acts like a reset of the datapath alone: the
+output stream stops being valid for the pipeline latency and acquisition
+starts again. The register port is never held off by a soft restart, so an
+access in the clock after it is served normally.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - case
+     - outcome
+   * - shadow register write in the clock of a commit
+     - The pending generation was copied from the shadow set when the arm was
+       accepted, so the write changes only the shadow set and takes effect at
+       the next arm or load-now.
+   * - arm while an earlier arm is pending and its token is not inserted
+     - The new arm replaces the pending one.
+   * - arm while a token is in flight (from insertion until it leaves dif)
+     - Refused, ``arm_refused`` is set. This includes the clock of insertion.
+   * - arm in the clock the token leaves dif
+     - Judged as if no token were in flight.
+   * - arm naming a frame that has passed or starts within the pipeline
+       latency
+     - Refused as late, ``arm_late`` is set.
+   * - arm while the link is not up
+     - Refused. Load-now is the way to change format while the link is down.
+   * - soft restart or loss of signal with an arm pending, token not inserted
+     - The arm is cancelled, ``arm_cancelled`` is set.
+   * - soft restart or loss of signal with the token in flight
+     - The switch counts as committed and the in-flight generation is forced
+       into every unit at once.
+   * - several commands in one write
+     - Only the first of soft restart, load-now, disarm and arm acts.
+   * - framer report in the clock of a timing slip
+     - The report refers to an earlier output beat, so the slip lies after
+       the reported start. The slip is applied to the prediction that the
+       report implies.
+   * - framer report after later slips
+     - Every remembered slip after the reported start is applied before the
+       prediction is compared (up to four slips per report window).
+   * - APB access in the first clock after reset ends
+     - Served normally with reset values.
+   * - write to a read-only register or an unmapped address
+     - No effect, ``pslverr_o`` is high.
+   * - write-one-to-clear of a cause in the clock the cause is raised again
+     - The new event wins and the cause stays set.
+   * - tap snapshot read while a new snapshot is taken
+     - The snapshot registers change only at the block boundary after the
+       request, all 36 taps at once, so a read returns one consistent set
+       once ``snapshot_done`` is seen.
+   * - capture readback during capture
+     - The capture is not built, and its address range returns PSLVERR.
