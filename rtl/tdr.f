@@ -5,7 +5,13 @@ ${TDR_ROOT}/rtl/tdr_rst_sync.sv
 ${TDR_ROOT}/rtl/tdr_delay.sv
 ${TDR_ROOT}/rtl/tdr_ram_sp.sv
 ${TDR_ROOT}/rtl/tdr_gen_track.sv
+${TDR_ROOT}/rtl/tdr_fe_sum.sv
+${TDR_ROOT}/rtl/tdr_fe_lagrange.sv
 ${TDR_ROOT}/rtl/tdr_fe.sv
+${TDR_ROOT}/rtl/tdr_tr_farrow.sv
+${TDR_ROOT}/rtl/tdr_tr_gardner.sv
+${TDR_ROOT}/rtl/tdr_tr_cordic.sv
+${TDR_ROOT}/rtl/tdr_tr_preset.sv
 ${TDR_ROOT}/rtl/tdr_tr.sv
 ${TDR_ROOT}/rtl/tdr_eq.sv
 ${TDR_ROOT}/rtl/tdr_pal.sv

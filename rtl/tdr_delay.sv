@@ -6,7 +6,10 @@ module tdr_delay #(
     parameter logic [WIDTH-1:0] RESET_VALUE = '0
 ) (
     input  logic             clk_i,
+    // Unused in the data-only build
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic             rst_ni,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic [WIDTH-1:0] data_i,
     output logic [WIDTH-1:0] data_o
 );

@@ -1,25 +1,621 @@
-// Port shell, replaced by the unit's implementation
+// Front end: DC removal, lane skew, Gram-Schmidt and AGC
+//
+// Every real ADC lane loses a running-mean DC estimate and is shifted by its
+// own fractional skew through a cubic Lagrange interpolator. Per
+// polarization, Q then loses its projection on I with a coefficient trained
+// on the output correlation, and each lane gets its own gain trained on its
+// output power. Input power drives the loss-of-signal flag.
 module tdr_fe
   import tdr_pkg::*;
 #(
     parameter int SYM_PER_CLK = 8
 ) (
-    input  logic clk_i,
-    input  logic rst_ni,
-    input  logic clear_i,
-    input  adc_t [2*SYM_PER_CLK-1:0] xi_i,
-    input  adc_t [2*SYM_PER_CLK-1:0] xq_i,
-    input  adc_t [2*SYM_PER_CLK-1:0] yi_i,
-    input  adc_t [2*SYM_PER_CLK-1:0] yq_i,
-    input  fe_cfg_t cfg_pend_i,
-    input  logic cfg_load_i,
-    output smp_t [2*SYM_PER_CLK-1:0] x_o,
-    output smp_t [2*SYM_PER_CLK-1:0] y_o,
-    output fe_stat_t stat_o
+    input  logic                         clk_i,
+    // The assertions' disable iff reads the reset as data, which is harmless
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                         rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                         clear_i,
+    input  adc_t     [2*SYM_PER_CLK-1:0] xi_i,
+    input  adc_t     [2*SYM_PER_CLK-1:0] xq_i,
+    input  adc_t     [2*SYM_PER_CLK-1:0] yi_i,
+    input  adc_t     [2*SYM_PER_CLK-1:0] yq_i,
+    input  fe_cfg_t                      cfg_pend_i,
+    input  logic                         cfg_load_i,
+    output smp_t     [2*SYM_PER_CLK-1:0] x_o,
+    output smp_t     [2*SYM_PER_CLK-1:0] y_o,
+    output fe_stat_t                     stat_o
 );
 
-  assign x_o = '0;
-  assign y_o = '0;
-  assign stat_o = '0;
+  `include "tdr_assert.svh"
+
+  localparam int SAMPLES = 2 * SYM_PER_CLK;
+  localparam int BLOCK_LOG2 = $clog2(SAMPLES);
+  localparam int LANES = 4;
+  localparam int POLS = 2;
+  localparam int LANE_XI = 0;
+  localparam int LANE_XQ = 1;
+  localparam int LANE_YI = 2;
+  localparam int LANE_YQ = 3;
+
+  // Widths
+  localparam int DC_W = 18;
+  localparam int DC_FRAC = 8;
+  localparam int V_W = 11;
+  localparam int SKEW_FRAC = 6;
+  localparam int WEIGHT_W = 16;
+  localparam int SKEW_TAPS = 4;
+  localparam int SKEW_PROD_W = V_W + WEIGHT_W;
+  localparam int SKEW_PAIR_W = SKEW_PROD_W + 1;
+  localparam int R_W = 12;
+  localparam int COEF_W = 16;
+  localparam int GS_PROD_W = COEF_W + R_W;
+  localparam int GAIN_W = 16;
+  localparam int GAIN_PROD_W = R_W + GAIN_W + 1;
+  localparam int SQUARE_W = 2 * SMP_W;
+  localparam int VSQUARE_W = 2 * V_W - 1;
+  localparam int STAT_W = 20;
+  localparam int DC_SUM_W = ADC_W + BLOCK_LOG2;
+  localparam int SQUARE_SUM_W = SQUARE_W + BLOCK_LOG2;
+  localparam int VSQUARE_SUM_W = VSQUARE_W + BLOCK_LOG2;
+  localparam int POWER_SUM_W = VSQUARE_SUM_W + 2;
+  localparam int HOLD_W = 16;
+
+  // Window reach of the skew interpolator into the neighbouring blocks
+  localparam int REACH_BEFORE = 3;
+  localparam int REACH_AFTER = 4;
+  localparam int WINDOW = REACH_BEFORE + SAMPLES + REACH_AFTER;
+
+  localparam int Q14_HALF = 8192;
+  localparam int Q14_SHIFT = 14;
+  localparam int GS_SHIFT = 6;
+  localparam int GAIN_ONE = 4096;
+  localparam int GROUP = 8;
+  localparam int GROUPS = SAMPLES / GROUP;
+
+  localparam fe_cfg_t CFG_RESET = '{
+      dc_shift: 4'd8,
+      skew_xi: 8'sd0,
+      skew_xq: 8'sd0,
+      skew_yi: 8'sd0,
+      skew_yq: 8'sd0,
+      agc_target: 16'd16384,
+      agc_shift: 4'd9,
+      los_threshold: 16'd16,
+      los_hold: 16'd256
+  };
+
+  typedef logic signed [V_W-1:0] v_t;
+  typedef logic signed [R_W-1:0] r_t;
+  typedef logic signed [7:0] skew_t;
+  typedef logic signed [DC_W-1:0] dc_t;
+  typedef logic signed [DC_SUM_W-1:0] dc_sum_t;
+  typedef logic signed [WEIGHT_W-1:0] weight_t;
+  typedef logic signed [SKEW_PROD_W-1:0] skew_product_t;
+  typedef logic signed [SKEW_PAIR_W-1:0] skew_pair_t;
+  typedef logic signed [COEF_W-1:0] coef_t;
+  typedef logic signed [GS_PROD_W-1:0] projection_t;
+  typedef logic signed [GAIN_PROD_W-1:0] gained_t;
+  typedef logic signed [SMP_W-1:0] sample_t;
+  typedef logic signed [SQUARE_W-1:0] square_t;
+  typedef logic signed [SQUARE_SUM_W-1:0] square_sum_t;
+  typedef logic signed [STAT_W-1:0] stat_t;
+  typedef logic signed [VSQUARE_W-1:0] vsquare_t;
+  typedef logic signed [VSQUARE_SUM_W-1:0] vsquare_sum_t;
+
+  function automatic r_t sat_r(logic signed [SKEW_PAIR_W:0] value);
+    if (value > (SKEW_PAIR_W + 1)'((1 << (R_W - 1)) - 1)) begin
+      return r_t'((1 << (R_W - 1)) - 1);
+    end else if (value < -(SKEW_PAIR_W + 1)'(1 << (R_W - 1))) begin
+      return r_t'(-(1 << (R_W - 1)));
+    end
+    return r_t'(value);
+  endfunction
+
+  function automatic logic signed [SMP_W-1:0] sat_smp(logic signed [GAIN_PROD_W-2:0] value);
+    if (value > (GAIN_PROD_W - 1)'((1 << (SMP_W - 1)) - 1)) begin
+      return SMP_W'((1 << (SMP_W - 1)) - 1);
+    end else if (value < -(GAIN_PROD_W - 1)'(1 << (SMP_W - 1))) begin
+      return SMP_W'(-(1 << (SMP_W - 1)));
+    end
+    return SMP_W'(value);
+  endfunction
+
+  // Active settings, kept through a clear
+  fe_cfg_t cfg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_q <= CFG_RESET;
+    end else if (cfg_load_i) begin
+      cfg_q <= cfg_pend_i;
+    end
+  end
+
+  skew_t [LANES-1:0] skew;
+  assign skew = {cfg_q.skew_yq, cfg_q.skew_yi, cfg_q.skew_xq, cfg_q.skew_xi};
+
+  // Stage 1: input register
+  adc_t [LANES-1:0][SAMPLES-1:0] raw_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      raw_q <= '0;
+    end else if (clear_i) begin
+      raw_q <= '0;
+    end else begin
+      raw_q <= {yq_i, yi_i, xq_i, xi_i};
+    end
+  end
+
+  // DC estimate per lane
+  dc_sum_t [LANES-1:0] dc_sum;
+  dc_t [LANES-1:0] dc_d;
+  dc_t [LANES-1:0] dc_q;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_dc
+    logic signed [DC_W-1:0] mean;
+    logic signed [  DC_W:0] error;
+
+    tdr_fe_sum #(
+        .COUNT(SAMPLES),
+        .IN_W (ADC_W)
+    ) u_dc_sum (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .clear_i(clear_i),
+        .data_i (raw_q[l]),
+        .sum_o  (dc_sum[l])
+    );
+
+    assign mean = DC_W'(dc_sum[l]) <<< (DC_FRAC - BLOCK_LOG2);
+    assign error = (DC_W + 1)'(mean) - (DC_W + 1)'(dc_q[l]);
+    assign dc_d[l] = dc_q[l] + DC_W'(error >>> cfg_q.dc_shift);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dc_q <= '0;
+    end else if (clear_i) begin
+      dc_q <= '0;
+    end else begin
+      dc_q <= dc_d;
+    end
+  end
+
+  // Stage 2: DC removal in Q2
+  v_t [LANES-1:0][SAMPLES-1:0] v_d;
+  v_t [LANES-1:0][SAMPLES-1:0] v_q;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      for (int j = 0; j < SAMPLES; j++) begin
+        v_d[l][j] = V_W'((V_W + 1)'(raw_q[l][j]) * 4 - (V_W + 1)'((dc_q[l] + DC_W'(32)) >>> 6));
+      end
+    end
+  end
+
+  // Stage 3: hold the block and keep the tail of the one before
+  v_t [LANES-1:0][SAMPLES-1:0] hold_q;
+  v_t [LANES-1:0][REACH_BEFORE-1:0] tail_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      v_q <= '0;
+      hold_q <= '0;
+      tail_q <= '0;
+    end else if (clear_i) begin
+      v_q <= '0;
+      hold_q <= '0;
+      tail_q <= '0;
+    end else begin
+      v_q <= v_d;
+      hold_q <= v_q;
+      for (int l = 0; l < LANES; l++) begin
+        tail_q[l] <= hold_q[l][SAMPLES-1-:REACH_BEFORE];
+      end
+    end
+  end
+
+  // Stage 4: skew taps and weights
+  v_t [LANES-1:0][WINDOW-1:0] window;
+  v_t [LANES-1:0][SAMPLES-1:0][SKEW_TAPS-1:0] tap_d;
+  v_t [LANES-1:0][SAMPLES-1:0][SKEW_TAPS-1:0] tap_q;
+  weight_t [LANES-1:0][GROUPS-1:0][SKEW_TAPS-1:0] weight;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_skew
+    logic signed [8:0] advance;
+    logic signed [2:0] base;
+
+    assign advance = -9'(skew[l]);
+    assign base = 3'(advance >>> SKEW_FRAC);
+
+    tdr_fe_lagrange #(
+        .FRAC_BITS(SKEW_FRAC),
+        .COPIES   (GROUPS)
+    ) u_weight (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .clear_i (clear_i),
+        .frac_i  (advance[SKEW_FRAC-1:0]),
+        .weight_o(weight[l])
+    );
+
+    assign window[l] = {v_q[l][REACH_AFTER-1:0], hold_q[l], tail_q[l]};
+
+    // Window index of tap i for output j is j + base + i + 2
+    always_comb begin
+      for (int j = 0; j < SAMPLES; j++) begin
+        for (int i = 0; i < SKEW_TAPS; i++) begin
+          case (base)
+            -3'sd2:  tap_d[l][j][i] = window[l][j+i];
+            -3'sd1:  tap_d[l][j][i] = window[l][j+i+1];
+            3'sd1:   tap_d[l][j][i] = window[l][j+i+3];
+            3'sd2:   tap_d[l][j][i] = window[l][j+i+4];
+            default: tap_d[l][j][i] = window[l][j+i+2];
+          endcase
+        end
+      end
+    end
+  end
+
+  // Stages 5 to 7: interpolation
+  skew_product_t [LANES-1:0][SAMPLES-1:0][SKEW_TAPS-1:0] product_q;
+  skew_pair_t [LANES-1:0][SAMPLES-1:0][1:0] pair_q;
+  r_t [LANES-1:0][SAMPLES-1:0] r_d;
+  r_t [LANES-1:0][SAMPLES-1:0] r_q;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      for (int j = 0; j < SAMPLES; j++) begin
+        r_d[l][j] = sat_r(((SKEW_PAIR_W + 1)'(pair_q[l][j][0]) + (SKEW_PAIR_W + 1)'(pair_q[l][j][1])
+                          + (SKEW_PAIR_W + 1)'(Q14_HALF)) >>> Q14_SHIFT);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int l = 0; l < LANES; l++) begin
+        for (int j = 0; j < SAMPLES; j++) begin
+          tap_q[l][j] <= '0;
+        end
+      end
+      for (int l = 0; l < LANES; l++) begin
+        for (int j = 0; j < SAMPLES; j++) begin
+          product_q[l][j] <= '0;
+        end
+      end
+      for (int l = 0; l < LANES; l++) begin
+        for (int j = 0; j < SAMPLES; j++) begin
+          pair_q[l][j] <= '0;
+        end
+      end
+      r_q <= '0;
+    end else if (clear_i) begin
+      for (int l = 0; l < LANES; l++) begin
+        for (int j = 0; j < SAMPLES; j++) begin
+          tap_q[l][j] <= '0;
+        end
+      end
+      for (int l = 0; l < LANES; l++) begin
+        for (int j = 0; j < SAMPLES; j++) begin
+          product_q[l][j] <= '0;
+        end
+      end
+      for (int l = 0; l < LANES; l++) begin
+        for (int j = 0; j < SAMPLES; j++) begin
+          pair_q[l][j] <= '0;
+        end
+      end
+      r_q <= '0;
+    end else begin
+      tap_q <= tap_d;
+      for (int l = 0; l < LANES; l++) begin
+        for (int j = 0; j < SAMPLES; j++) begin
+          for (int i = 0; i < SKEW_TAPS; i++) begin
+            product_q[l][j][i] <= SKEW_PROD_W'(tap_q[l][j][i]) * SKEW_PROD_W'(weight[l][j/GROUP][i]);
+          end
+          pair_q[l][j][0] <= SKEW_PAIR_W'(product_q[l][j][0]) + SKEW_PAIR_W'(product_q[l][j][1]);
+          pair_q[l][j][1] <= SKEW_PAIR_W'(product_q[l][j][2]) + SKEW_PAIR_W'(product_q[l][j][3]);
+        end
+      end
+      r_q <= r_d;
+    end
+  end
+
+  // Stages 8 and 9: Gram-Schmidt
+  coef_t [POLS-1:0] coef_q;
+  projection_t [POLS-1:0][SAMPLES-1:0] projection_q;
+  r_t [LANES-1:0][SAMPLES-1:0] r_hold_q;
+  r_t [LANES-1:0][SAMPLES-1:0] gs_d;
+  r_t [LANES-1:0][SAMPLES-1:0] gs_q;
+
+  always_comb begin
+    for (int p = 0; p < POLS; p++) begin
+      for (int j = 0; j < SAMPLES; j++) begin
+        gs_d[2*p][j] = r_hold_q[2*p][j];
+        gs_d[2*p+1][j] = sat_r((SKEW_PAIR_W + 1)'(r_hold_q[2*p+1][j])
+                               - ((SKEW_PAIR_W + 1)'(projection_q[p][j]) + (SKEW_PAIR_W + 1)'(Q14_HALF)
+                                  >>> Q14_SHIFT));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      projection_q <= '0;
+      r_hold_q <= '0;
+      gs_q <= '0;
+    end else if (clear_i) begin
+      projection_q <= '0;
+      r_hold_q <= '0;
+      gs_q <= '0;
+    end else begin
+      for (int p = 0; p < POLS; p++) begin
+        for (int j = 0; j < SAMPLES; j++) begin
+          projection_q[p][j] <= GS_PROD_W'(coef_q[p]) * GS_PROD_W'(r_q[2*p][j]);
+        end
+      end
+      r_hold_q <= r_q;
+      gs_q <= gs_d;
+    end
+  end
+
+  // Stages 10 and 11: gain
+  logic [LANES-1:0][GAIN_W-1:0] gain_q;
+  gained_t [LANES-1:0][SAMPLES-1:0] gained_q;
+  sample_t [LANES-1:0][SAMPLES-1:0] out_d;
+  sample_t [LANES-1:0][SAMPLES-1:0] out_q;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      for (int j = 0; j < SAMPLES; j++) begin
+        out_d[l][j] =
+            sat_smp((GAIN_PROD_W - 1)'((gained_q[l][j] + GAIN_PROD_W'(Q14_HALF)) >>> Q14_SHIFT));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int l = 0; l < LANES; l++) begin
+        for (int j = 0; j < SAMPLES; j++) begin
+          gained_q[l][j] <= '0;
+        end
+      end
+      out_q <= '0;
+    end else if (clear_i) begin
+      for (int l = 0; l < LANES; l++) begin
+        for (int j = 0; j < SAMPLES; j++) begin
+          gained_q[l][j] <= '0;
+        end
+      end
+      out_q <= '0;
+    end else begin
+      for (int l = 0; l < LANES; l++) begin
+        for (int j = 0; j < SAMPLES; j++) begin
+          gained_q[l][j] <= GAIN_PROD_W'(gs_q[l][j]) * $signed({1'b0, gain_q[l]});
+        end
+      end
+      out_q <= out_d;
+    end
+  end
+
+  for (genvar j = 0; j < SAMPLES; j++) begin : g_out
+    assign x_o[j].re = out_q[LANE_XI][j];
+    assign x_o[j].im = out_q[LANE_XQ][j];
+    assign y_o[j].re = out_q[LANE_YI][j];
+    assign y_o[j].im = out_q[LANE_YQ][j];
+  end
+
+  // Output power and correlation
+  square_t [LANES-1:0][SAMPLES-1:0] square_q;
+  square_t [POLS-1:0][SAMPLES-1:0] cross_q;
+  square_sum_t [LANES-1:0] square_sum;
+  square_sum_t [POLS-1:0] cross_sum;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int l = 0; l < LANES; l++) begin
+        for (int j = 0; j < SAMPLES; j++) begin
+          square_q[l][j] <= '0;
+        end
+      end
+      cross_q <= '0;
+    end else if (clear_i) begin
+      for (int l = 0; l < LANES; l++) begin
+        for (int j = 0; j < SAMPLES; j++) begin
+          square_q[l][j] <= '0;
+        end
+      end
+      cross_q <= '0;
+    end else begin
+      for (int j = 0; j < SAMPLES; j++) begin
+        for (int l = 0; l < LANES; l++) begin
+          square_q[l][j] <= SQUARE_W'(out_q[l][j]) * SQUARE_W'(out_q[l][j]);
+        end
+        for (int p = 0; p < POLS; p++) begin
+          cross_q[p][j] <= SQUARE_W'(out_q[2*p][j]) * SQUARE_W'(out_q[2*p+1][j]);
+        end
+      end
+    end
+  end
+
+  for (genvar l = 0; l < LANES; l++) begin : g_power_out
+    tdr_fe_sum #(
+        .COUNT(SAMPLES),
+        .IN_W (SQUARE_W)
+    ) u_sum (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .clear_i(clear_i),
+        .data_i (square_q[l]),
+        .sum_o  (square_sum[l])
+    );
+  end
+
+  for (genvar p = 0; p < POLS; p++) begin : g_cross
+    tdr_fe_sum #(
+        .COUNT(SAMPLES),
+        .IN_W (SQUARE_W)
+    ) u_sum (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .clear_i(clear_i),
+        .data_i (cross_q[p]),
+        .sum_o  (cross_sum[p])
+    );
+  end
+
+  // AGC and orthogonalization updates
+  stat_t [LANES-1:0] power_error_q;
+  stat_t [POLS-1:0] correlation_q;
+  logic [LANES-1:0][GAIN_W-1:0] gain_d;
+  coef_t [POLS-1:0] coef_d;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      logic signed [STAT_W+1:0] next_gain;
+      next_gain = (STAT_W + 2)'($signed({1'b0, gain_q[l]})) +
+          (STAT_W + 2)'(power_error_q[l] >>> cfg_q.agc_shift);
+      if (next_gain < 0) begin
+        gain_d[l] = '0;
+      end else if (next_gain > (STAT_W + 2)'((1 << GAIN_W) - 1)) begin
+        gain_d[l] = '1;
+      end else begin
+        gain_d[l] = GAIN_W'(next_gain);
+      end
+    end
+    for (int p = 0; p < POLS; p++) begin
+      logic signed [COEF_W:0] next_coef;
+      next_coef = (COEF_W + 1)'(coef_q[p]) + (COEF_W + 1)'(correlation_q[p] >>> GS_SHIFT);
+      if (next_coef > (COEF_W + 1)'((1 << (COEF_W - 1)) - 1)) begin
+        coef_d[p] = COEF_W'((1 << (COEF_W - 1)) - 1);
+      end else if (next_coef < -(COEF_W + 1)'(1 << (COEF_W - 1))) begin
+        coef_d[p] = COEF_W'(-(1 << (COEF_W - 1)));
+      end else begin
+        coef_d[p] = COEF_W'(next_coef);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      power_error_q <= '0;
+      correlation_q <= '0;
+      gain_q <= {LANES{GAIN_W'(GAIN_ONE)}};
+      coef_q <= '0;
+    end else if (clear_i) begin
+      power_error_q <= '0;
+      correlation_q <= '0;
+      gain_q <= {LANES{GAIN_W'(GAIN_ONE)}};
+      coef_q <= '0;
+    end else begin
+      for (int l = 0; l < LANES; l++) begin
+        power_error_q[l] <= STAT_W'($signed({1'b0, cfg_q.agc_target})) -
+            STAT_W'(square_sum[l] >>> BLOCK_LOG2);
+      end
+      for (int p = 0; p < POLS; p++) begin
+        correlation_q[p] <= STAT_W'(cross_sum[p] >>> BLOCK_LOG2);
+      end
+      gain_q <= gain_d;
+      coef_q <= coef_d;
+    end
+  end
+
+  // Input power
+  vsquare_t [LANES-1:0][SAMPLES-1:0] vsquare_q;
+  vsquare_sum_t [LANES-1:0] vsquare_sum;
+  logic signed [POWER_SUM_W-1:0] power_total_q;
+  logic signed [POWER_SUM_W-1:0] power_scaled;
+  logic [15:0] power_q;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_power_in
+    tdr_fe_sum #(
+        .COUNT(SAMPLES),
+        .IN_W (VSQUARE_W)
+    ) u_sum (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .clear_i(clear_i),
+        .data_i (vsquare_q[l]),
+        .sum_o  (vsquare_sum[l])
+    );
+  end
+
+  assign power_scaled = power_total_q >>> (BLOCK_LOG2 + 6);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int l = 0; l < LANES; l++) begin
+        for (int j = 0; j < SAMPLES; j++) begin
+          vsquare_q[l][j] <= '0;
+        end
+      end
+      power_total_q <= '0;
+      power_q <= '0;
+    end else if (clear_i) begin
+      for (int l = 0; l < LANES; l++) begin
+        for (int j = 0; j < SAMPLES; j++) begin
+          vsquare_q[l][j] <= '0;
+        end
+      end
+      power_total_q <= '0;
+      power_q <= '0;
+    end else begin
+      for (int l = 0; l < LANES; l++) begin
+        for (int j = 0; j < SAMPLES; j++) begin
+          vsquare_q[l][j] <= VSQUARE_W'(v_q[l][j]) * VSQUARE_W'(v_q[l][j]);
+        end
+      end
+      power_total_q <= POWER_SUM_W'(vsquare_sum[0]) + POWER_SUM_W'(vsquare_sum[1])
+          + POWER_SUM_W'(vsquare_sum[2]) + POWER_SUM_W'(vsquare_sum[3]);
+      power_q <= (power_scaled > POWER_SUM_W'(16'hffff)) ? 16'hffff : 16'(power_scaled);
+    end
+  end
+
+  // Loss of signal
+  logic below;
+  logic [HOLD_W:0] count_next;
+  logic [HOLD_W-1:0] count_d;
+  logic [HOLD_W-1:0] count_q;
+  logic los_q;
+  logic los_below_q;
+
+  assign below = power_q < cfg_q.los_threshold;
+  assign count_next = (HOLD_W + 1)'(count_q) + 1'b1;
+  assign count_d = count_next[HOLD_W] ? '1 : count_next[HOLD_W-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+      los_q <= 1'b0;
+      los_below_q <= 1'b0;
+    end else if (clear_i) begin
+      count_q <= '0;
+      los_q <= 1'b0;
+      los_below_q <= 1'b0;
+    end else begin
+      count_q <= below ? count_d : '0;
+      los_q <= below && (count_d >= cfg_q.los_hold);
+      los_below_q <= below;
+    end
+  end
+
+  assign stat_o = '{
+          los: los_q,
+          power: power_q,
+          gain_x: gain_q[LANE_XI],
+          gain_y: gain_q[LANE_YI]
+      };
+
+  // Invariants
+  `TDR_ASSERT_NEVER(dc_in_range, (dc_q[0] < -DC_W'(32768)) || (dc_q[0] > DC_W'(32512)), clk_i,
+                    rst_ni)
+  `TDR_ASSERT_NEVER(los_only_below, los_q && !los_below_q, clk_i, rst_ni)
+  `TDR_ASSERT_KNOWN(x_known, x_o, clk_i, rst_ni)
+  `TDR_ASSERT_KNOWN(y_known, y_o, clk_i, rst_ni)
+  `TDR_ASSERT_KNOWN(stat_known, stat_o, clk_i, rst_ni)
 
 endmodule

@@ -20,7 +20,7 @@ module tdr_gen_track #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q <= '0;
+      active_q <= cfg_t'('0);
     end else if (force_i || commit_i.valid) begin
       active_q <= pend_i;
     end

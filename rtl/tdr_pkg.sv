@@ -7,6 +7,7 @@ package tdr_pkg;
   localparam int SYM_W = 12;
   localparam int PHASE_W = 16;
   localparam int LANE_W = 6;
+  localparam int MIN_SYM_PER_CLK = 4;
   localparam int MAX_SYM_PER_CLK = 64;
   localparam int FRAME_NUM_W = 16;
   localparam int FRAME_LEN_W = 24;
@@ -224,12 +225,18 @@ package tdr_pkg;
   endfunction
 
   // Per-unit latencies in clocks
+  // Several units take the same number of clocks at every N, and their
+  // argument only keeps the common signature
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic int fe_latency(int sym_per_clk);
-    return 8;
+    return 11;
   endfunction
 
+  // Timing loop delay in clocks, from a Farrow phase to its correction
+  localparam int TR_LOOP_DELAY = 12;
+
   function automatic int tr_latency(int sym_per_clk);
-    return 10;
+    return 6;
   endfunction
 
   // Sideband insertion by ctl, between tr and eq
@@ -238,19 +245,25 @@ package tdr_pkg;
   endfunction
 
   function automatic int eq_latency(int sym_per_clk);
-    return 10;
+    return 7;
   endfunction
 
+  // One symbol beyond the largest delay, read after an inserted symbol
   function automatic int pal_latency(int sym_per_clk);
-    return 2 + (MAX_POL_DELAY + sym_per_clk - 1) / sym_per_clk;
+    return 2 + (MAX_POL_DELAY + sym_per_clk) / sym_per_clk;
   endfunction
 
+  // Clocks through tdr_rotate
+  localparam int ROTATE_LATENCY = 3;
+
+  // Input register and rotator
   function automatic int foe_latency(int sym_per_clk);
-    return 8;
+    return 1 + ROTATE_LATENCY;
   endfunction
 
+  // Look-ahead of 128 symbols, prefix tree, CORDIC, unwrap and rotator
   function automatic int cpe_latency(int sym_per_clk);
-    return 8;
+    return 30 + ($clog2(sym_per_clk) + 1) / 2 + 128 / sym_per_clk;
   endfunction
 
   function automatic int det_latency(int sym_per_clk);
@@ -260,11 +273,21 @@ package tdr_pkg;
   function automatic int dif_latency(int sym_per_clk);
     return 3;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic int total_latency(int sym_per_clk);
     return fe_latency(sym_per_clk) + tr_latency(sym_per_clk) + ctl_latency(sym_per_clk)
          + eq_latency(sym_per_clk) + pal_latency(sym_per_clk) + foe_latency(sym_per_clk)
          + cpe_latency(sym_per_clk) + det_latency(sym_per_clk) + dif_latency(sym_per_clk);
+  endfunction
+
+  // Clocks from a beat leaving eq to the return of its carrier phase from
+  // cpe, even so that the eq history splits into two one-port banks
+  function automatic int return_delay(int sym_per_clk);
+    int beats;
+    beats = pal_latency(sym_per_clk) + foe_latency(sym_per_clk) + cpe_latency(sym_per_clk)
+          + (MAX_POL_DELAY + sym_per_clk - 1) / sym_per_clk + ROTATE_LATENCY + 2;
+    return beats + (beats % 2);
   endfunction
 
 endpackage

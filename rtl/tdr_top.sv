@@ -54,9 +54,17 @@ module tdr_top
 
   logic rst_n;
 
+  if (SYM_PER_CLK < MIN_SYM_PER_CLK || SYM_PER_CLK > MAX_SYM_PER_CLK
+      || (SYM_PER_CLK & (SYM_PER_CLK - 1)) != 0) begin : g_size_check
+    $error("SYM_PER_CLK must be a power of two from %0d to %0d", MIN_SYM_PER_CLK, MAX_SYM_PER_CLK);
+  end
+
   // Control plane
   cfg_t shadow_cfg;
+  // The frame length is ctl's own field, the units take only their parts
+  /* verilator lint_off UNUSEDSIGNAL */
   cfg_t pend_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
   link_cfg_t link_cfg;
   ctl_cmd_t ctl_cmd;
   ctl_status_t ctl_status;

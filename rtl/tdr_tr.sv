@@ -1,32 +1,470 @@
-// Port shell, replaced by the unit's implementation
+// Timing recovery: Farrow interpolator, Gardner PI loop and synthesizer word
+//
+// The Farrow reads each beat at the phase tau, and a Gardner detector on its
+// own output moves tau by the proportional step, so the fast loop closes
+// inside this unit. The integral step and a slow recentring term on tau
+// drive the synthesizer word. A wrap of tau past the two-sample window is a
+// slip at lane 0 of the beat that first uses the wrapped phase.
 module tdr_tr
   import tdr_pkg::*;
 #(
     parameter int SYM_PER_CLK = 8
 ) (
-    input  logic clk_i,
-    input  logic rst_ni,
-    input  logic clear_i,
-    input  logic acquire_i,
-    input  smp_t [2*SYM_PER_CLK-1:0] x_i,
-    input  smp_t [2*SYM_PER_CLK-1:0] y_i,
-    input  tr_cfg_t cfg_pend_i,
-    input  logic cfg_load_i,
-    output logic valid_o,
-    output smp_t [2*SYM_PER_CLK-1:0] x_o,
-    output smp_t [2*SYM_PER_CLK-1:0] y_o,
-    output logic [SYM_PER_CLK-1:0] erase_o,
-    output slip_t slip_o,
-    output logic [SYNTH_W-1:0] synth_word_o,
-    output tr_stat_t stat_o
+    input  logic                         clk_i,
+    // The assertions' disable iff reads the reset as data, which is harmless
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                         rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                         clear_i,
+    input  logic                         acquire_i,
+    input  smp_t     [2*SYM_PER_CLK-1:0] x_i,
+    input  smp_t     [2*SYM_PER_CLK-1:0] y_i,
+    input  tr_cfg_t                      cfg_pend_i,
+    input  logic                         cfg_load_i,
+    output logic                         valid_o,
+    output smp_t     [2*SYM_PER_CLK-1:0] x_o,
+    output smp_t     [2*SYM_PER_CLK-1:0] y_o,
+    output logic     [  SYM_PER_CLK-1:0] erase_o,
+    output slip_t                        slip_o,
+    output logic     [      SYNTH_W-1:0] synth_word_o,
+    output tr_stat_t                     stat_o
 );
 
-  assign valid_o = '0;
-  assign x_o = '0;
-  assign y_o = '0;
-  assign erase_o = '0;
-  assign slip_o = '0;
-  assign synth_word_o = '0;
-  assign stat_o = '0;
+  `include "tdr_assert.svh"
+
+  localparam int N = SYM_PER_CLK;
+  localparam int SAMPLES = 2 * N;
+  localparam int LOG2_N = $clog2(N);
+  localparam int PARTS = 4;
+  localparam int PART_X_RE = 0;
+  localparam int PART_X_IM = 1;
+  localparam int PART_Y_RE = 2;
+  localparam int PART_Y_IM = 3;
+
+  // Loop widths and constants
+  localparam int TAU_W = 20;
+  localparam int TAU_FRAC = 18;
+  localparam int ERROR_W = 24;
+  localparam int PSTEP_W = 18;
+  localparam int PSTEP_LIMIT = 65536;
+  localparam int ISTEP_W = 48;
+  localparam int ISTEP_LEFT = 24;
+  localparam int KC_LEFT = 16;
+  localparam int KC_W = TAU_W + KC_LEFT;
+  localparam int FSUM_W = ISTEP_W + 1;
+  localparam int ACC_W = 41;
+  localparam int ACC_FRAC = 16;
+  localparam int AVG_SHIFT = 4;
+  localparam int LOCK_ENTER = 4096;
+  localparam int LOCK_LEAVE = 8192;
+  localparam int LOCK_BEATS = 32;
+  localparam int LOCK_COUNT_W = 6;
+  localparam int FARROW_DEPTH = 4;
+  localparam int GARDNER_DEPTH = 2;
+  localparam int TREE_DEPTH = 4;
+  localparam int STEP_DEPTH = 2;
+  localparam int SLIP_DEPTH = 5;
+  localparam int VALID_DELAY = fe_latency(N) + tr_latency(N);
+  localparam int PRESET_CYCLES = 48;
+  localparam int HOLD_CYCLES = PRESET_CYCLES + TR_LOOP_DELAY - 2;
+  localparam int HOLD_COUNT_W = $clog2(HOLD_CYCLES + 1);
+  localparam int HOLD_LEFT_AT_PRESET = HOLD_CYCLES - PRESET_CYCLES + 1;
+  localparam int VALID_COUNT_W = $clog2(VALID_DELAY + 1);
+
+  localparam logic signed [TAU_W-1:0] WINDOW_HIGH = TAU_W'(1 << TAU_FRAC);
+  localparam logic signed [TAU_W-1:0] WINDOW_LOW = -TAU_W'(1 << TAU_FRAC);
+  localparam logic signed [TAU_W:0] WINDOW_SPAN = (TAU_W + 1)'(2 << TAU_FRAC);
+  localparam logic [SYNTH_W-1:0] WORD_NOMINAL = SYNTH_W'(1 << (SYNTH_W - 1));
+  localparam logic signed [ACC_W-ACC_FRAC+1:0] WORD_CENTRE = (ACC_W - ACC_FRAC + 2)'(1 << (SYNTH_W - 1));
+  localparam logic signed [ACC_W-ACC_FRAC+1:0] WORD_MAX = (ACC_W - ACC_FRAC + 2)'((1 << SYNTH_W) - 1);
+  localparam logic signed [FSUM_W:0] ACC_MAX = (FSUM_W + 1)'((64'sd1 <<< (ACC_W - 1)) - 64'sd1);
+  localparam logic signed [FSUM_W:0] ACC_MIN = -(FSUM_W + 1)'(64'sd1 <<< (ACC_W - 1));
+
+  localparam tr_cfg_t CFG_RESET = '{
+      kp_shift: 5'd2,
+      ki_shift: 5'(4 + LOG2_N),
+      kc_shift: 5'(3 + LOG2_N),
+      preset_enable: 1'b1
+  };
+
+  typedef logic signed [SMP_W-1:0] sample_t;
+  typedef sample_t [PARTS-1:0][SAMPLES-1:0] block_t;
+
+  // Active settings, kept through a clear
+  tr_cfg_t cfg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_q <= CFG_RESET;
+    end else if (cfg_load_i) begin
+      cfg_q <= cfg_pend_i;
+    end
+  end
+
+  // Stage 1: input register
+  block_t in_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_q <= '0;
+    end else if (clear_i) begin
+      in_q <= '0;
+    end else begin
+      for (int j = 0; j < SAMPLES; j++) begin
+        in_q[PART_X_RE][j] <= x_i[j].re;
+        in_q[PART_X_IM][j] <= x_i[j].im;
+        in_q[PART_Y_RE][j] <= y_i[j].re;
+        in_q[PART_Y_IM][j] <= y_i[j].im;
+      end
+    end
+  end
+
+  // Stages 2 to 6: interpolation at the current phase
+  logic signed [TAU_W-1:0] tau_q;
+  block_t farrow_out;
+
+  tdr_tr_farrow #(
+      .SYM_PER_CLK(N),
+      .PARTS      (PARTS),
+      .TAU_W      (TAU_W)
+  ) u_farrow (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(clear_i),
+      .block_i(in_q),
+      .tau_i  (tau_q),
+      .block_o(farrow_out)
+  );
+
+  // Slip flags travel with the beat that first uses the wrapped phase
+  logic tau_insert_q;
+  logic tau_drop_q;
+  logic [SLIP_DEPTH-1:0] insert_q;
+  logic [SLIP_DEPTH-1:0] drop_q;
+  logic out_insert;
+  logic out_drop;
+  logic gardner_mask;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      insert_q <= '0;
+      drop_q   <= '0;
+    end else if (clear_i) begin
+      insert_q <= '0;
+      drop_q   <= '0;
+    end else begin
+      insert_q <= {insert_q[SLIP_DEPTH-2:0], tau_insert_q};
+      drop_q   <= {drop_q[SLIP_DEPTH-2:0], tau_drop_q};
+    end
+  end
+
+  assign out_insert = insert_q[FARROW_DEPTH-1];
+  assign out_drop = drop_q[FARROW_DEPTH-1];
+  assign gardner_mask = insert_q[FARROW_DEPTH] || drop_q[FARROW_DEPTH];
+
+  // Gardner detector, E readable in stage 12
+  logic signed [ERROR_W-1:0] timing_error;
+
+  tdr_tr_gardner #(
+      .SYM_PER_CLK(N),
+      .PARTS      (PARTS),
+      .ERROR_W    (ERROR_W)
+  ) u_gardner (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear_i),
+      .block_i     (farrow_out),
+      .mask_first_i(gardner_mask),
+      .error_o     (timing_error)
+  );
+
+  // Feed-forward preset
+  logic preset_valid;
+  logic signed [TAU_W-1:0] preset_tau;
+
+  tdr_tr_preset #(
+      .SYM_PER_CLK(N),
+      .PARTS      (PARTS),
+      .TAU_W      (TAU_W)
+  ) u_preset (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .clear_i  (clear_i),
+      .acquire_i(acquire_i),
+      .block_i  (in_q),
+      .valid_o  (preset_valid),
+      .tau_o    (preset_tau)
+  );
+
+  // Loop steps from E
+  logic signed [ERROR_W-1:0] pstep_shifted;
+  logic signed [PSTEP_W-1:0] pstep_d;
+  logic signed [PSTEP_W-1:0] pstep_q;
+  logic signed [ISTEP_W-1:0] istep_q;
+  logic signed [ERROR_W-1:0] avg_q;
+  logic signed [  ERROR_W:0] avg_error;
+
+  assign pstep_shifted = timing_error >>> cfg_q.kp_shift;
+  assign avg_error = (ERROR_W + 1)'(timing_error) - (ERROR_W + 1)'(avg_q);
+
+  always_comb begin
+    if (pstep_shifted > ERROR_W'(PSTEP_LIMIT)) begin
+      pstep_d = PSTEP_W'(PSTEP_LIMIT);
+    end else if (pstep_shifted < -ERROR_W'(PSTEP_LIMIT)) begin
+      pstep_d = -PSTEP_W'(PSTEP_LIMIT);
+    end else begin
+      pstep_d = PSTEP_W'(pstep_shifted);
+    end
+  end
+
+  // The loop waits from acquire_i until the errors of the preset phase come
+  // back, so the integrator does not wind up on a phase that is about to be
+  // replaced and the new phase is not moved by errors of the old one.
+  logic hold_q;
+  logic [HOLD_COUNT_W-1:0] hold_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= 1'b0;
+      hold_count_q <= '0;
+    end else if (clear_i) begin
+      hold_q <= 1'b0;
+      hold_count_q <= '0;
+    end else if (acquire_i && cfg_q.preset_enable) begin
+      hold_q <= 1'b1;
+      hold_count_q <= HOLD_COUNT_W'(HOLD_CYCLES);
+    end else if (hold_q) begin
+      hold_count_q <= hold_count_q - 1'b1;
+      if (hold_count_q == HOLD_COUNT_W'(1)) begin
+        hold_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pstep_q <= '0;
+      istep_q <= '0;
+      avg_q   <= '0;
+    end else if (clear_i) begin
+      pstep_q <= '0;
+      istep_q <= '0;
+      avg_q   <= '0;
+    end else begin
+      avg_q <= avg_q + ERROR_W'(avg_error >>> AVG_SHIFT);
+      if (hold_q) begin
+        pstep_q <= '0;
+        istep_q <= '0;
+      end else begin
+        pstep_q <= pstep_d;
+        istep_q <= (ISTEP_W'(timing_error) <<< ISTEP_LEFT) >>> cfg_q.ki_shift;
+      end
+    end
+  end
+
+  // Farrow phase with wrap
+  logic signed [TAU_W:0] tau_next;
+  logic signed [TAU_W-1:0] tau_d;
+  logic insert_d;
+  logic drop_d;
+
+  always_comb begin
+    tau_next = (TAU_W + 1)'(tau_q) - (TAU_W + 1)'(pstep_q);
+    insert_d = 1'b0;
+    drop_d   = 1'b0;
+    if (tau_next >= (TAU_W + 1)'(WINDOW_HIGH)) begin
+      tau_d = TAU_W'(tau_next - WINDOW_SPAN);
+      insert_d = 1'b1;
+    end else if (tau_next < (TAU_W + 1)'(WINDOW_LOW)) begin
+      tau_d  = TAU_W'(tau_next + WINDOW_SPAN);
+      drop_d = 1'b1;
+    end else begin
+      tau_d = TAU_W'(tau_next);
+    end
+
+    // The preset replaces the loop's step in the beat it lands
+    if (preset_valid && cfg_q.preset_enable) begin
+      tau_d = preset_tau;
+      insert_d = 1'b0;
+      drop_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tau_q <= '0;
+      tau_insert_q <= 1'b0;
+      tau_drop_q <= 1'b0;
+    end else if (clear_i) begin
+      tau_q <= '0;
+      tau_insert_q <= 1'b0;
+      tau_drop_q <= 1'b0;
+    end else begin
+      tau_q <= tau_d;
+      tau_insert_q <= insert_d;
+      tau_drop_q <= drop_d;
+    end
+  end
+
+  // Frequency integrator and synthesizer word
+  logic signed [KC_W-1:0] centre_q;
+  logic signed [FSUM_W-1:0] fsum_q;
+  logic signed [FSUM_W:0] acc_next;
+  logic signed [ACC_W-1:0] acc_d;
+  logic signed [ACC_W-1:0] acc_q;
+  logic signed [ACC_W-ACC_FRAC:0] word_offset;
+  logic signed [ACC_W-ACC_FRAC+1:0] word_next;
+  logic [SYNTH_W-1:0] word_d;
+  logic [SYNTH_W-1:0] word_q;
+
+  assign acc_next = (FSUM_W + 1)'(acc_q) + (FSUM_W + 1)'(fsum_q);
+  assign word_offset = (ACC_W - ACC_FRAC + 1)'(acc_q >>> ACC_FRAC);
+  assign word_next = (ACC_W - ACC_FRAC + 2)'(word_offset) + WORD_CENTRE;
+
+  always_comb begin
+    if (acc_next > ACC_MAX) begin
+      acc_d = ACC_W'(ACC_MAX);
+    end else if (acc_next < ACC_MIN) begin
+      acc_d = ACC_W'(ACC_MIN);
+    end else begin
+      acc_d = ACC_W'(acc_next);
+    end
+
+    if (word_next < 0) begin
+      word_d = '0;
+    end else if (word_next > WORD_MAX) begin
+      word_d = '1;
+    end else begin
+      word_d = SYNTH_W'(word_next);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      centre_q <= '0;
+      fsum_q <= '0;
+      acc_q <= '0;
+      word_q <= WORD_NOMINAL;
+    end else if (clear_i) begin
+      centre_q <= '0;
+      fsum_q <= '0;
+      acc_q <= '0;
+      word_q <= WORD_NOMINAL;
+    end else begin
+      // The recentring term is a cycle older than the phase, which the slow
+      // path does not notice, so the shifter gets a stage of its own
+      centre_q <= (KC_W'(tau_q) <<< KC_LEFT) >>> cfg_q.kc_shift;
+      if (hold_q) begin
+        fsum_q <= '0;
+      end else begin
+        fsum_q <= FSUM_W'(istep_q) - FSUM_W'(centre_q);
+      end
+      acc_q  <= acc_d;
+      word_q <= word_d;
+    end
+  end
+
+  assign synth_word_o = word_q;
+
+  // Lock on the filtered detector output
+  logic [ERROR_W-1:0] avg_magnitude;
+  logic in_range;
+  logic [LOCK_COUNT_W-1:0] lock_count_q;
+  logic locked_q;
+
+  assign avg_magnitude = avg_q[ERROR_W-1] ? ERROR_W'(-avg_q) : ERROR_W'(avg_q);
+  assign in_range = avg_magnitude < ERROR_W'(LOCK_ENTER);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_count_q <= '0;
+      locked_q <= 1'b0;
+    end else if (clear_i || acquire_i) begin
+      lock_count_q <= '0;
+      locked_q <= 1'b0;
+    end else begin
+      if (!in_range) begin
+        lock_count_q <= '0;
+      end else if (lock_count_q != LOCK_COUNT_W'(LOCK_BEATS)) begin
+        lock_count_q <= lock_count_q + 1'b1;
+      end
+
+      if (avg_magnitude >= ERROR_W'(LOCK_LEAVE)) begin
+        locked_q <= 1'b0;
+      end else if (in_range && (lock_count_q == LOCK_COUNT_W'(LOCK_BEATS - 1))) begin
+        locked_q <= 1'b1;
+      end
+    end
+  end
+
+  // Output valid once the first block after reset has come through fe and tr
+  logic [VALID_COUNT_W-1:0] valid_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_count_q <= '0;
+    end else if (clear_i) begin
+      valid_count_q <= '0;
+    end else if (valid_count_q != VALID_COUNT_W'(VALID_DELAY)) begin
+      valid_count_q <= valid_count_q + 1'b1;
+    end
+  end
+
+  assign valid_o = (valid_count_q == VALID_COUNT_W'(VALID_DELAY));
+
+  // Outputs
+  logic slip_insert;
+  logic slip_drop;
+
+  assign slip_insert = valid_o && out_insert;
+  assign slip_drop   = valid_o && out_drop;
+
+  for (genvar j = 0; j < SAMPLES; j++) begin : g_out
+    assign x_o[j].re = farrow_out[PART_X_RE][j];
+    assign x_o[j].im = farrow_out[PART_X_IM][j];
+    assign y_o[j].re = farrow_out[PART_Y_RE][j];
+    assign y_o[j].im = farrow_out[PART_Y_IM][j];
+  end
+
+  assign erase_o = N'(slip_insert);
+  assign slip_o  = '{valid: slip_insert || slip_drop, drop: slip_drop, lane: '0};
+
+  logic signed [15:0] error_report;
+
+  always_comb begin
+    if (avg_q > ERROR_W'(32767)) begin
+      error_report = 16'sd32767;
+    end else if (avg_q < -ERROR_W'(32768)) begin
+      error_report = -16'sd32768;
+    end else begin
+      error_report = 16'(avg_q);
+    end
+  end
+
+  assign stat_o = '{
+          locked: locked_q,
+          slip_drop: slip_drop,
+          slip_insert: slip_insert,
+          timing_error: error_report,
+          synth_word: word_q
+      };
+
+  if (FARROW_DEPTH + GARDNER_DEPTH + TREE_DEPTH + STEP_DEPTH != TR_LOOP_DELAY) begin : g_bad_delay
+    $error("tdr_tr: the pipeline does not match TR_LOOP_DELAY");
+  end
+
+  // Invariants
+  `TDR_ASSERT(
+      preset_inside_hold,
+      preset_valid && cfg_q.preset_enable && hold_q |-> hold_count_q == HOLD_COUNT_W'(HOLD_LEFT_AT_PRESET),
+      clk_i, rst_ni)
+  `TDR_ASSERT_NEVER(tau_in_window, (tau_q >= WINDOW_HIGH) || (tau_q < WINDOW_LOW), clk_i, rst_ni)
+  `TDR_ASSERT_NEVER(slip_one_way, tau_insert_q && tau_drop_q, clk_i, rst_ni)
+  `TDR_ASSERT_NEVER(slip_needs_valid, slip_o.valid && !valid_o, clk_i, rst_ni)
+  `TDR_ASSERT_NEVER(erase_only_inserted, (erase_o != '0) && !(slip_o.valid && !slip_o.drop), clk_i,
+                    rst_ni)
+  `TDR_ASSERT(valid_stays, valid_o && !clear_i |=> valid_o, clk_i, rst_ni)
+  `TDR_ASSERT_KNOWN(word_known, synth_word_o, clk_i, rst_ni)
+  `TDR_ASSERT_KNOWN(output_known, {x_o, y_o, erase_o, slip_o, valid_o}, clk_i, rst_ni)
 
 endmodule

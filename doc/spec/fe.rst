@@ -1,0 +1,269 @@
+Front end (tdr_fe)
+==================
+
+The front end takes the four 8-bit ADC lanes (XI, XQ, YI, YQ) and hands
+timing recovery two streams of complex samples at a fixed power. Each real
+lane first has its DC removed and its skew corrected by a short
+interpolator. Each polarization is then made orthogonal by Gram-Schmidt
+(Q loses its projection on I), and every real lane gets its own gain, so the
+four components leave at the same mean power. Because each lane is scaled
+on its own, the gains finish the normalization step of Gram-Schmidt as
+well. Every loop in the unit converges by small steps. Nothing is divided.
+
+All arithmetic is two's complement. ``x >>> s`` is an arithmetic shift
+right (a floor division by 2^s), ``sat_w(x)`` clips x to the signed range of
+w bits and ``satu_w(x)`` to the unsigned range of w bits. L is log2(2N),
+the number of bits the block of 2N samples adds to a sum.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - ``xi_i``, ``xq_i``, ``yi_i``, ``yq_i``
+     - in
+     - 2N ADC samples per lane (``adc_t``), sample 0 earliest
+   * - ``cfg_pend_i``, ``cfg_load_i``
+     - in
+     - settings, copied into the active set when ``cfg_load_i`` is high
+   * - ``clear_i``
+     - in
+     - soft restart, every register except the active settings returns to
+       its reset value
+   * - ``x_o``, ``y_o``
+     - out
+     - 2N complex samples (``smp_t``), re from the I lane and im from Q
+   * - ``stat_o``
+     - out
+     - ``fe_stat_t``, see Status
+
+Beats and timing
+----------------
+
+The unit has no valid input. It works on every clock, and beat b is the
+sample block on the input ports in cycle b, counting the first cycle after
+reset (or after the cycle in which ``clear_i`` is high) as cycle 0. Every
+register resets to zero unless stated otherwise, so a model can start from
+zero state and treat the blocks before beat 0 as all zero. Note that the
+output of beat -1 (in cycle 10) already carries samples of beat 0 through
+the skew interpolator, and its power and correlation count in the loops.
+Beat b sits in pipeline stage k during cycle b + k, and it leaves on
+``x_o``/``y_o`` in cycle b + 11, so ``fe_latency(N)`` is 11 for every N.
+
+A load (``cfg_load_i`` high in cycle c) changes the active settings from
+cycle c + 1 on. Each setting is read in one stage, given below, so the first
+beat to see a load in cycle c is the beat in that stage in cycle c + 1.
+
+Datapath
+--------
+
+In the stage list, s is a sample of one real lane, j its index in the
+block (0 to 2N-1) and the bracketed widths are signed bit widths.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - operation
+   * - 1
+     - register the ADC block, ``a`` [8]
+   * - 2
+     - DC removal, ``v = (a << 2) - ((dc + 32) >>> 6)`` [11], with ``dc``
+       the DC register of the lane in this cycle
+   * - 3
+     - hold, so that the next block is available for the interpolator taps
+   * - 4
+     - skew tap select, ``t_i = v[j + base + i - 1]`` for i = 0..3, using
+       the active skew of this cycle
+   * - 5
+     - skew products ``p_i = t_i * w_i`` [27], weights registered from the
+       active skew of the previous cycle (the same value as stage 4 used)
+   * - 6
+     - pair sums ``p_0 + p_1`` and ``p_2 + p_3``
+   * - 7
+     - ``r = sat_12((pair_0 + pair_1 + 8192) >>> 14)`` [12]
+   * - 8
+     - orthogonalization product ``m = c * r_I`` per polarization [28], with
+       ``c`` the coefficient register of this cycle
+   * - 9
+     - ``I = r_I``, ``Q = sat_12(r_Q - ((m + 8192) >>> 14))`` [12]
+   * - 10
+     - gain products ``I * g_I`` and ``Q * g_Q`` [29], gains of this cycle
+   * - 11
+     - ``out = sat_10((product + 8192) >>> 14)``, the output register
+       itself
+
+The result of stage k is held in a register during cycle b + k, so it is
+computed in cycle b + k - 1, and "this cycle" in the table means that
+cycle. For example the DC register used by stage 2 is the one held in
+cycle b + 1.
+
+The DC-removed sample ``v`` carries two fraction bits (Q2, four times the
+ADC scale). Stage 4 reaches up to 3 samples into the previous block and 4
+into the next one, so the window ``v[-3]`` to ``v[2N+3]`` is built from
+the last 3 samples of beat b - 1, the block of beat b and the first 4
+samples of beat b + 1.
+
+DC removal
+----------
+
+The DC register of a lane (``dc`` [18], Q8 in ADC LSB, reset 0) follows a
+running mean of the block means. The 2N raw samples ``a`` of the beat in
+stage 1 are summed by a pipelined adder tree whose sum is readable 4 cycles
+later. In every cycle
+
+``dc <= dc + ((mean - dc) >>> dc_shift)``, with ``mean = sum << (8 - L)``
+
+where sum is the tree output of that cycle and ``dc_shift`` is the active
+setting. The sum readable in cycle t belongs to beat t - 5. The register
+written at the end of cycle t is first used by beat t in stage 2, so the DC
+subtracted from beat b includes the block means of beats up to b - 5. For N = 64 the mean is ``sum << 1``, for N = 4 it is ``sum << 5``.
+
+Skew correction
+---------------
+
+Each real lane has its own skew setting (``skew_xi`` and so on), a signed
+8-bit delay in units of 1/64 sample. A positive value delays the lane, so
+output sample j is the input at position ``j - skew/64``. The range is -2
+to +1.98 samples. With ``n = -skew`` (9 bits),
+``base = n >>> 6`` (-2 to 2) and ``u = n & 63``, the interpolator
+evaluates the cubic Lagrange polynomial through ``v[j + base - 1]`` to
+``v[j + base + 2]`` at ``mu = u/64`` past ``v[j + base]``.
+
+The weights come from a constant table of the Lagrange basis at the 64
+values of u, in Q14. With U = 64 (and U = 128 for the Farrow table of tr,
+which uses the same formula) and the numerators
+
+.. code-block:: text
+
+    n_0 = -u (u - U) (u - 2U)
+    n_1 =  3 (u + U) (u - U) (u - 2U)
+    n_2 = -3 (u + U) u (u - 2U)
+    n_3 =  (u + U) u (u - U)
+
+the weight is ``w_i = floor((n_i * 16384 + 3 U^3) / (6 U^3))``, a floor
+toward minus infinity, which rounds half up. At u = 0 the weights are
+(0, 16384, 0, 0). For example u = 32 gives (-1024, 9216, 9216, -1024).
+
+Gram-Schmidt orthogonalization
+------------------------------
+
+Each polarization has a coefficient ``c`` [16] (Q14, reset 0). Stage 9
+removes ``c`` times I from Q. The coefficient is trained on the output
+samples: the products ``out_I * out_Q`` of the 2N samples of a
+polarization are taken in the cycle the beat is on the output ports,
+registered, and summed by a 4-stage tree. In the cycle after the tree's
+output is readable, ``C = sum >>> L`` [20] is registered, and in the next
+cycle
+
+``c <= sat_16(c + (C >>> 6))``.
+
+So the correlation of the output beat b changes ``c`` at the end of cycle
+b + 17, and the first beat to use that value in stage 8 is beat b + 11.
+
+AGC
+---
+
+Each real lane has a gain ``g`` [16 unsigned] in Q12 with reset value
+4096 (a gain of 1.0, from Q2 input to output LSB). The output squares
+``out^2`` of the 2N samples of a lane are taken on the output ports,
+registered and summed by a 4-stage tree. In the cycle after the tree output
+is readable, ``err = agc_target - (sum >>> L)`` [20] is registered, and in
+the next cycle
+
+``g <= satu_16(g + (err >>> agc_shift))``.
+
+The timing is that of the coefficient, so the power of output beat b
+updates the gains used by beat b + 9 in stage 10. The error register itself
+resets to zero, and from cycle 1 on it holds ``agc_target`` minus the power
+of the (zero) blocks ahead of the first one, so the gains start to rise
+before real data reaches the output. The output then settles
+at ``agc_target`` mean power per real component (RMS 128 for 16384). The
+step per beat is about ``2 * agc_target / (g * 2^agc_shift)`` of the
+remaining error, so we keep agc_shift at 9 or above to avoid ringing when
+the gain is small (a strong input) against the loop delay of about 10
+beats.
+
+Loss of signal
+--------------
+
+The input power is measured on the DC-removed samples ``v``. In the cycle
+after stage 2 the squares ``v^2`` of all four lanes are registered, each
+lane is summed by a 4-stage tree, the four lane sums are added and
+registered, and in the next cycle
+
+``power = satu_16(total >>> (L + 6))``
+
+is registered. That is the mean power per real component per sample in ADC
+LSB^2, and the value for beat b is held in cycle b + 9. In the following
+cycle the hold counter ``count`` [16 unsigned] and the flag update:
+
+.. code-block:: text
+
+    below = power < los_threshold
+    count <= below ? satu_16(count + 1) : 0
+    los   <= below && (satu_16(count + 1) >= los_hold)
+
+So ``los`` is set after ``los_hold`` consecutive beats below the threshold
+(at once for a hold of 0 or 1) and is cleared by the first beat at or above
+it.
+
+Settings
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - reset
+     - stage that reads it
+     - meaning
+   * - ``dc_shift``
+     - 8
+     - DC update
+     - time constant of the DC mean, 2^dc_shift beats
+   * - ``skew_xi``, ``skew_xq``, ``skew_yi``, ``skew_yq``
+     - 0
+     - 4 (tap select) and the weight register
+     - lane delay in 1/64 sample, positive delays the lane
+   * - ``agc_target``
+     - 16384
+     - AGC error
+     - output power per real component
+   * - ``agc_shift``
+     - 9
+     - AGC gain update
+     - AGC step
+   * - ``los_threshold``
+     - 16
+     - loss of signal
+     - input power threshold in ADC LSB^2
+   * - ``los_hold``
+     - 256
+     - loss of signal
+     - beats below the threshold before ``los`` is set
+
+The active settings keep their value through ``clear_i``.
+
+Status
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - meaning
+   * - ``los``
+     - loss of signal, a level
+   * - ``power``
+     - input power of the latest measured beat, ADC LSB^2
+   * - ``gain_x``
+     - gain of the XI lane, Q12
+   * - ``gain_y``
+     - gain of the YI lane, Q12
+
+Every status field is a register output.

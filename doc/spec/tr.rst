@@ -1,0 +1,371 @@
+Timing recovery (tdr_tr)
+========================
+
+Timing recovery turns the front end's samples into T/2 samples aligned to
+the symbols. A cubic Farrow interpolator reads the input at a fractional
+offset, the Farrow phase, that stays inside a two-sample window. A Gardner
+detector summed over the whole output block drives a PI loop. The
+proportional path moves the Farrow phase and the integral path moves the
+24-bit synthesizer word, so the fast loop closes inside tr and only the
+frequency goes round the ADC. A slow third path feeds the Farrow phase's
+distance from mid-window into the synthesizer word, which keeps the phase
+centred through a Doppler ramp. At acquisition a feed-forward block
+estimate presets the Farrow phase.
+
+Arithmetic follows the front end's conventions (``>>>`` is a floor shift,
+``sat_w`` a signed clip to w bits). L2N is log2(N).
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - ``x_i``, ``y_i``
+     - in
+     - 2N complex samples per polarization from fe
+   * - ``acquire_i``
+     - in
+     - start of acquisition, a one-cycle pulse
+   * - ``cfg_pend_i``, ``cfg_load_i``
+     - in
+     - settings, copied into the active set when ``cfg_load_i`` is high
+   * - ``clear_i``
+     - in
+     - soft restart, every register except the active settings returns to
+       its reset value
+   * - ``valid_o``
+     - out
+     - the output beat carries data
+   * - ``x_o``, ``y_o``
+     - out
+     - 2N T/2 samples per polarization, samples 2k and 2k+1 in lane k
+   * - ``erase_o``
+     - out
+     - one bit per symbol lane, set on an inserted symbol
+   * - ``slip_o``
+     - out
+     - slip report (valid, drop, lane) of the beat on the outputs
+   * - ``synth_word_o``
+     - out
+     - synthesizer frequency word
+   * - ``stat_o``
+     - out
+     - ``tr_stat_t``, see Status
+
+Beats and timing
+----------------
+
+As in fe, beat b is the block on ``x_i``/``y_i`` in cycle b, counted from
+the first cycle after reset or clear, every register resets to zero unless
+stated, and the result of stage k is held in cycle b + k. The blocks before
+beat 0 count as zero, and beat -1 (on the outputs in cycle 5) already reads
+the first samples of beat 0, so its detector output enters the loop. Beat b leaves on
+``x_o``/``y_o`` with its erase mask and slip report in cycle b + 6, so
+``tr_latency(N)`` is 6. A load in cycle c changes the active settings from
+cycle c + 1.
+
+``valid_o`` is low for the first ``fe_latency(N) + tr_latency(N)`` = 17
+cycles after reset or clear and high from then on, which is the cycle in
+which the first ADC block taken after reset leaves tr.
+
+Farrow interpolator
+-------------------
+
+The Farrow phase ``tau`` [20] is in units of 2^-18 sample and lies in
+[-2^18, 2^18), one sample either side of mid-window. Output sample j of the
+beat (0 to 2N-1) is the input at position ``j + tau``. With
+``f = tau >>> 18`` (-1 or 0) and ``u = (tau >> 11) & 127``, the interpolator
+evaluates the cubic Lagrange polynomial through the inputs ``s[j + f - 1]``
+to ``s[j + f + 2]`` at ``mu = u/128``, with the weight table of fe at
+U = 128. Taps reach two samples into the previous and the next block. The
+real and imaginary parts of both polarizations use the same weights.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - operation
+   * - 1
+     - register the input block
+   * - 2
+     - hold, so that the next block is available for the taps
+   * - 3
+     - tap select and weight lookup from ``tau`` of cycle b + 2
+   * - 4
+     - products ``p_i = t_i * w_i`` [26]
+   * - 5
+     - pair sums ``p_0 + p_1`` and ``p_2 + p_3``
+   * - 6
+     - ``o = sat_10((pair_0 + pair_1 + 8192) >>> 14)``, the output register
+
+Gardner detector
+----------------
+
+The detector runs on the output samples o. For symbol lane k, each
+polarization and each of re and im:
+
+``d = o[2k] - o[2k-2]`` [11], ``m = o[2k-1]`` [10], ``e = d * m`` [21]
+
+where ``o[-2]`` and ``o[-1]`` are the last two samples of the previous
+output beat. d and m are registered in the cycle the beat is on the
+outputs (held in b + 7), the products in the next (held in b + 8). In a
+beat with a slip the four products of lane 0 are replaced by zero, because
+lane 0 then spans the slip. The 4N products are summed by a 4-stage tree,
+readable in cycle b + 12, and
+
+``E = sum >>> L2N`` [24]
+
+is the mean over the symbols of the beat. A positive E means the samples
+are late.
+
+Loop
+----
+
+In cycle b + 12 three values are registered from E (``pstep`` and
+``istep`` are registered as zero while the loop is held, see below):
+
+.. code-block:: text
+
+    pstep = clip(E >>> kp_shift, -65536, 65536)          [18]
+    istep = (E << 24) >>> ki_shift                       [48]
+    avg   = avg + ((E - avg) >>> 4)                      [24]
+
+In cycle b + 13 the Farrow phase and the frequency sum are updated. The
+recentring term ``centre`` is registered every cycle from the ``tau`` and
+``kc_shift`` of that cycle, so ``fsum`` sees the phase of one cycle
+earlier:
+
+.. code-block:: text
+
+    t       = tau - pstep
+    tau    <= t >= 2^18 ? t - 2^19 : t < -2^18 ? t + 2^19 : t
+    centre <= (tau << 16) >>> kc_shift                    [36]
+    fsum   <= istep - centre                              [49]   (0 while held)
+
+A wrap down (t at or above 2^18) is an insert and a wrap up is a drop. The
+flag is held beside ``tau``. In cycle b + 14 the frequency integrator
+``acc`` [41] (16 fraction bits below the word LSB) takes
+``acc <= sat_41(acc + fsum)``, and in cycle b + 15 the word register takes
+``word <= clip(2^23 + (acc >>> 16), 0, 2^24 - 1)``. The word resets to
+2^23.
+
+The value of ``tau`` written at the end of cycle b + 13 is first used by
+beat b + 12. The loop delay, from the beat that sees a phase to the
+beat that sees its correction, is therefore 12 clocks, which is the package
+constant ``TR_LOOP_DELAY``.
+
+Slips
+-----
+
+A wrap of ``tau`` moves the read position by exactly two samples, one
+symbol, so the interpolated stream itself is continuous. The beat that
+first uses a wrapped ``tau`` carries the slip at lane 0:
+
+* insert (tau went past +1 sample): output lane 0 repeats the symbol of
+  the previous beat's last lane. ``erase_o[0]`` is set on that beat.
+* drop (tau went below -1 sample): one input symbol is never output.
+  Output lane 0 holds the symbol that would have been in lane 1.
+
+``slip_o`` is ``{valid: 1, drop, lane: 0}`` in the cycle the slip beat is on
+the outputs, and the status pulses ``slip_drop`` and ``slip_insert`` are
+high in the same cycle. Slips, erasures and their pulses are suppressed
+while ``valid_o`` is low.
+
+Feed-forward preset
+-------------------
+
+The preset uses the square-law estimator for two samples per symbol from
+"A New Non-Data-Aided Feedforward Symbol Timing Estimator Using Two
+Samples per Symbol" (Lee), with its weighting factor set to 1, which is
+unbiased for every roll-off. It runs on the first P = min(2N, 32) input
+samples s_j of each beat, both polarizations added:
+
+.. code-block:: text
+
+    Xr = sum_{j=0}^{P-1} (-1)^j (re_j^2 + im_j^2)
+    Xi = sum_{j=1}^{P-1} (-1)^j (re_j re_{j-1} + im_j im_{j-1})
+
+The products are registered in cycle b + 2 and summed by 4-stage trees, so
+the per-beat Xr and Xi of beat b are readable in cycle b + 6. When
+``acquire_i`` is high in cycle c, the two accumulators [32] are zeroed at
+the end of c, and in each of the 32 cycles c + 1 to c + 32 they add the
+per-beat values readable in that cycle. In cycle c + 33 the vectoring
+CORDIC below starts on ``sat_22(acc >>> 9)`` and its angle z (``phase_t``,
+arg(X) in 2^16 per turn) is ready in cycle c + 48. If ``preset_enable`` is
+set in that cycle, ``tau`` is written at the end of it with
+
+``tau = sign_extend_16(-z) << 3``
+
+taking priority over the loop update, and no slip is flagged. arg(X)/2pi is
+the lateness of the input in symbols, so -z << 3 moves the read position by
+twice that in samples. A new ``acquire_i`` restarts the window and drops an
+angle still in the CORDIC.
+
+While the preset is on its way the loop is held, because its integrator
+would otherwise wind up on the error of a phase that is about to be
+replaced. The hold lasts until the errors of the first beat read at the
+preset phase come back, so the new phase is not moved by errors of the old
+one. A hold flag is set at the end of a cycle c with ``acquire_i`` high and
+``preset_enable`` set, and a counter [6] is loaded with 58 at the same
+time. While the flag is set the counter counts down by one per cycle, and
+the flag is cleared at the end of the cycle in which the counter holds 1,
+so the flag is held in cycles c + 1 to c + 58. While the flag is set, the
+``pstep`` and ``istep`` registered in that cycle are zero and ``fsum`` is
+registered as zero, so ``tau`` and ``acc`` stand still. ``avg`` and the
+lock logic keep running.
+
+CORDIC, one step per cycle, widths 24 bits:
+
+.. code-block:: text
+
+    step 0:  xr < 0 ? (x, y, z) = (-xr, -xi, 32768) : (xr, xi, 0)
+    step i = 1..14, k = i - 1:
+        y < 0 ? (x - (y >>> k), y + (x >>> k), z - A_k)
+              : (x + (y >>> k), y - (x >>> k), z + A_k)
+    A = 8192 4836 2555 1297 651 326 163 81 41 20 10 5 3 1
+
+z is kept modulo 2^16.
+
+Lock
+----
+
+``locked`` is set when ``|avg| < 4096`` has held for 32 consecutive
+beats and cleared when ``|avg| >= 8192`` or when ``acquire_i`` is high.
+With the detector gain below, 4096 is about 0.06 sample of mean timing
+error. The counter [6] and the flag update at the end of every cycle from
+the ``avg`` held in it (the ``avg`` of beat b is held in cycle b + 13):
+
+.. code-block:: text
+
+    in_range = |avg| < 4096
+    count  <= acquire_i ? 0 : in_range ? min(count + 1, 32) : 0
+    locked <= acquire_i ? 0 : |avg| >= 8192 ? 0
+            : (in_range && count == 31) ? 1 : locked
+
+Settings
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - reset
+     - meaning
+   * - ``kp_shift``
+     - 2
+     - proportional step, read in cycle b + 12
+   * - ``ki_shift``
+     - 4 + L2N
+     - integral step, read in cycle b + 12
+   * - ``kc_shift``
+     - 3 + L2N
+     - recentring step, read every cycle by ``centre``
+   * - ``preset_enable``
+     - 1
+     - hold the loop and load the preset into ``tau``, read in the cycle of
+       ``acquire_i`` for the hold and in the cycle the preset is ready for
+       the load
+
+Status
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - meaning
+   * - ``locked``
+     - lock flag, as above
+   * - ``slip_drop``, ``slip_insert``
+     - one-cycle pulses with the slip report
+   * - ``timing_error``
+     - ``sat_16(avg)``
+   * - ``synth_word``
+     - the word on ``synth_word_o``
+
+Synthesizer contract
+--------------------
+
+The word is unsigned, and 2^23 is the nominal rate of exactly two samples
+per symbol. The ADC sample frequency is
+``f_nominal * (1 + (word - 2^23) * 2^-32)``. A word that changes at a clock
+edge applies to the samples of the fourth beat after that edge, so a word
+written at the end of cycle t sets the rate of the ADC block presented in
+cycle t + 4.
+
+Loop design
+-----------
+
+We design the gains around the detector gain K, the mean E per sample of
+timing error. For root-raised-cosine pulses at the AGC level (RMS 128 per
+component) K is about 2^16 at roll-off 0.2, 2^15 at 0.1 and 2.3 * 2^16 at
+0.5, both polarizations together. Per beat the proportional path corrects
+``g_p = K * 2^-kp_shift / 2^18`` of the timing error, 1/16 at the reset
+value. With the 12-clock loop delay this keeps about 45 degrees of phase
+margin, and one step less (1/8) rings.
+
+A word step of one LSB moves the sampling phase by ``G = 2N * 2^-32``
+sample per beat, and the integral path adds ``k_i = K * 2^(8 - ki_shift)``
+word LSB per beat and sample of error. The pair forms a type-2 loop with
+``w_n^2 = G * k_i`` and ``2 * zeta * w_n = g_p``. The reset value
+``ki_shift = 4 + L2N`` makes ``G * k_i = 2^-11`` for every N, so w_n is
+1/45 per beat and zeta is 1.4. The integral path goes round the
+synthesizer, the ADC and fe, about 30 clocks in all, and one step more
+integral gain leaves too little margin for that delay. Settling takes
+about 180 beats, which is 11,500 symbols at N = 64.
+
+The Farrow travel is the problem at N = 64. While the integrator follows a
+frequency change dw (in word LSB), the phase moves by ``(g_p / k_i) * dw``
+samples, 2^-18 sample per LSB at N = 64, which is 0.82 sample for a 50 ppm
+change (214,748 LSB) against a window of one sample each way. The
+recentring term adds ``k_c = 2^(18 - kc_shift)`` word LSB per beat and
+sample of phase offset to the integrator, so in a ramp of r LSB per beat
+the phase settles at ``r / k_c`` instead of drifting. The reset value
+``kc_shift = 3 + L2N`` gives k_c = 512 at N = 64, so a ramp across
++/-50 ppm in 10^6 symbols (27 LSB per beat) holds the phase 0.05 sample off
+centre. It adds a slow pole near ``k_c * g_p / k_i`` = 2^-9 per beat for
+every N, far enough below w_n to leave the damping alone.
+
+We checked this in closed loop with the fixed-point definition above
+(which matches the RTL beat for beat) and a synthesizer that follows the
+contract, on root-raised-cosine PM-QPSK with roll-off 0.2 and the fe
+latency in the sample path. The table gives the results at N = 64 over
+three runs per row (two in the last), with acquisition started at beat 20.
+
+.. list-table::
+   :header-rows: 1
+
+   * - symbol-rate offset
+     - noise per component
+     - locked after (symbols)
+     - Farrow phase after lock (sample)
+     - slips after lock
+   * - -50 to +50 ppm over 10^6 symbols
+     - 8 LSB
+     - 11,900 to 12,900
+     - -0.53 to +0.93
+     - 0
+   * - +50 to -50 ppm over 2 * 10^5 symbols
+     - 8 LSB
+     - 12,200 to 14,000
+     - -0.93 to +0.28
+     - 0
+   * - -50 to +50 ppm over 1.9 * 10^5 symbols
+     - 41 LSB (Es/N0 near 10 dB)
+     - 12,200 to 12,500
+     - -0.83 to +0.96
+     - 0
+
+The largest excursions come from the pull-in of the start offset, and the
+ramp itself holds the phase at ``r / k_c`` (0.27 sample in the faster
+ramp). The RMS sampling error after lock is 0.007 to 0.013 symbol. Two of
+the eight runs slipped once during pull-in, before ``locked`` was set. The
+pull-in at the end of the ramp can still bring the phase within 0.05
+sample of the window edge at N = 64, so the margin there is small. A
+frequency preset from the phase drift of the block estimate would remove
+most of that travel. At N = 8 the same ramp stays within -0.06 to +0.23
+sample.

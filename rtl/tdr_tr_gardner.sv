@@ -1,0 +1,93 @@
+// Gardner timing error summed over every symbol lane and both polarizations
+module tdr_tr_gardner
+  import tdr_pkg::*;
+#(
+    parameter int SYM_PER_CLK = 8,
+    parameter int PARTS = 4,
+    parameter int ERROR_W = 24
+) (
+    input logic clk_i,
+    // The assertions' disable iff reads the reset as data, which is harmless
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input logic clear_i,
+    input logic [PARTS-1:0][2*SYM_PER_CLK-1:0][SMP_W-1:0] block_i,
+    input logic mask_first_i,
+    output logic signed [ERROR_W-1:0] error_o
+);
+
+  `include "tdr_assert.svh"
+
+  localparam int N = SYM_PER_CLK;
+  localparam int SAMPLES = 2 * N;
+  localparam int TERMS = PARTS * N;
+  localparam int DIFF_W = SMP_W + 1;
+  localparam int PRODUCT_W = DIFF_W + SMP_W;
+  localparam int SUM_W = PRODUCT_W + $clog2(TERMS);
+
+  typedef logic signed [SMP_W-1:0] sample_t;
+  typedef logic signed [DIFF_W-1:0] diff_t;
+  typedef logic signed [PRODUCT_W-1:0] product_t;
+
+  sample_t [PARTS-1:0][SAMPLES-1:0] block;
+  assign block = block_i;
+
+  // Differences and midpoints, the previous beat's last samples for lane 0
+  sample_t [PARTS-1:0][1:0] tail_q;
+  diff_t [PARTS-1:0][N-1:0] diff_q;
+  sample_t [PARTS-1:0][N-1:0] mid_q;
+  product_t [TERMS-1:0] product_q;
+  logic signed [SUM_W-1:0] sum;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_q <= '0;
+      diff_q <= '0;
+      mid_q <= '0;
+      product_q <= '0;
+    end else if (clear_i) begin
+      tail_q <= '0;
+      diff_q <= '0;
+      mid_q <= '0;
+      product_q <= '0;
+    end else begin
+      for (int c = 0; c < PARTS; c++) begin
+        tail_q[c] <= block[c][SAMPLES-1-:2];
+        diff_q[c][0] <= DIFF_W'(block[c][0]) - DIFF_W'(tail_q[c][0]);
+        mid_q[c][0] <= tail_q[c][1];
+        for (int k = 1; k < N; k++) begin
+          diff_q[c][k] <= DIFF_W'(block[c][2*k]) - DIFF_W'(block[c][2*k-2]);
+          mid_q[c][k]  <= block[c][2*k-1];
+        end
+      end
+
+      // Lane 0 spans a slip, so it is left out of that beat's sum
+      for (int c = 0; c < PARTS; c++) begin
+        for (int k = 0; k < N; k++) begin
+          if (k == 0 && mask_first_i) begin
+            product_q[c*N+k] <= '0;
+          end else begin
+            product_q[c*N+k] <= PRODUCT_W'(diff_q[c][k]) * PRODUCT_W'(mid_q[c][k]);
+          end
+        end
+      end
+    end
+  end
+
+  tdr_fe_sum #(
+      .COUNT(TERMS),
+      .IN_W (PRODUCT_W)
+  ) u_sum (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(clear_i),
+      .data_i (product_q),
+      .sum_o  (sum)
+  );
+
+  assign error_o = ERROR_W'(sum >>> $clog2(N));
+
+  `TDR_ASSERT_KNOWN(error_known, error_o, clk_i, rst_ni)
+
+endmodule
