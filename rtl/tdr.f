@@ -1,6 +1,7 @@
 +incdir+${TDR_ROOT}/rtl
 ${TDR_ROOT}/rtl/tdr_pkg.sv
 ${TDR_ROOT}/rtl/tdr_ctl_pkg.sv
+${TDR_ROOT}/rtl/tdr_eq_pkg.sv
 ${TDR_ROOT}/rtl/tdr_rst_sync.sv
 ${TDR_ROOT}/rtl/tdr_delay.sv
 ${TDR_ROOT}/rtl/tdr_ram_sp.sv
@@ -13,6 +14,10 @@ ${TDR_ROOT}/rtl/tdr_tr_gardner.sv
 ${TDR_ROOT}/rtl/tdr_tr_cordic.sv
 ${TDR_ROOT}/rtl/tdr_tr_preset.sv
 ${TDR_ROOT}/rtl/tdr_tr.sv
+${TDR_ROOT}/rtl/tdr_eq_lane.sv
+${TDR_ROOT}/rtl/tdr_eq_hist.sv
+${TDR_ROOT}/rtl/tdr_eq_error.sv
+${TDR_ROOT}/rtl/tdr_eq_adapt.sv
 ${TDR_ROOT}/rtl/tdr_eq.sv
 ${TDR_ROOT}/rtl/tdr_pal.sv
 ${TDR_ROOT}/rtl/tdr_foe.sv

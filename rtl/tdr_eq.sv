@@ -1,37 +1,406 @@
-// Port shell, replaced by the unit's implementation
+// Adaptive 2x2 butterfly equalizer with 9 taps at half the symbol period
+//
+// Each of the N output lanes filters the 9 samples centred on its symbol in
+// both polarizations with taps copied from one master set. A few update lanes
+// per beat are written to a history that returns them together with the
+// carrier phase from cpe, and their CMA or radius-directed gradients are
+// accumulated over a block and stepped into the master taps. A hold reloads
+// the centre spike, and a singularity guard rebuilds the y filters.
 module tdr_eq
   import tdr_pkg::*;
+  import tdr_eq_pkg::*;
 #(
     parameter int SYM_PER_CLK = 8
 ) (
-    input  logic clk_i,
-    input  logic rst_ni,
-    input  logic clear_i,
-    input  smp_t [2*SYM_PER_CLK-1:0] x_i,
-    input  smp_t [2*SYM_PER_CLK-1:0] y_i,
-    input  logic [SYM_PER_CLK-1:0] erase_i,
-    input  side_t side_i,
-    input  format_e format_pend_i,
-    input  eq_cfg_t cfg_pend_i,
-    input  logic cfg_force_i,
-    input  logic pol_swap_i,
-    input  phase_t [eq_update_lanes(SYM_PER_CLK)-1:0] phase_x_i,
-    input  phase_t [eq_update_lanes(SYM_PER_CLK)-1:0] phase_y_i,
-    input  logic phase_valid_i,
-    input  logic snapshot_i,
-    output sym_t [SYM_PER_CLK-1:0] x_o,
-    output sym_t [SYM_PER_CLK-1:0] y_o,
-    output logic [SYM_PER_CLK-1:0] erase_o,
-    output side_t side_o,
-    output tap_set_t taps_o,
-    output eq_stat_t stat_o
+    input  logic                                        clk_i,
+    // The assertions' disable iff reads the reset as data, which is harmless
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                                        rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                                        clear_i,
+    input  smp_t     [               2*SYM_PER_CLK-1:0] x_i,
+    input  smp_t     [               2*SYM_PER_CLK-1:0] y_i,
+    input  logic     [                 SYM_PER_CLK-1:0] erase_i,
+    input  side_t                                       side_i,
+    input  format_e                                     format_pend_i,
+    input  eq_cfg_t                                     cfg_pend_i,
+    input  logic                                        cfg_force_i,
+    input  logic                                        pol_swap_i,
+    input  phase_t   [eq_update_lanes(SYM_PER_CLK)-1:0] phase_x_i,
+    input  phase_t   [eq_update_lanes(SYM_PER_CLK)-1:0] phase_y_i,
+    input  logic                                        phase_valid_i,
+    input  logic                                        snapshot_i,
+    output sym_t     [                 SYM_PER_CLK-1:0] x_o,
+    output sym_t     [                 SYM_PER_CLK-1:0] y_o,
+    output logic     [                 SYM_PER_CLK-1:0] erase_o,
+    output side_t                                       side_o,
+    output tap_set_t                                    taps_o,
+    output eq_stat_t                                    stat_o
 );
 
-  assign x_o = '0;
-  assign y_o = '0;
-  assign erase_o = '0;
-  assign side_o = '0;
-  assign taps_o = '0;
-  assign stat_o = '0;
+  `include "tdr_assert.svh"
+
+  localparam int N = SYM_PER_CLK;
+  localparam int SAMPLES = 2 * N;
+  localparam int UPDATE_LANES = eq_update_lanes(N);
+  localparam int LANE_STRIDE = N / UPDATE_LANES;
+  localparam int LATENCY = eq_latency(N);
+  localparam int RETURN_DELAY = return_delay(N);
+  localparam int TAIL = CENTRE_TAP;
+  localparam int COPIES = N / TAP_GROUP;
+  localparam int WINDOW_TO_OUTPUT = 5;
+  localparam int ERROR_DELAY = 10;
+  localparam int GRAD_DELAY = LATENCY + RETURN_DELAY + ERROR_DELAY + 1;
+
+  typedef smp_t [SAMPLES-1:0] beat_t;
+  typedef smp_t [TAIL-1:0] tail_t;
+
+  function automatic eq_rule_e select_rule(format_e format, acq_e acq);
+    unique case (format)
+      FMT_PM_QPSK, FMT_PS_QPSK: return RULE_CMA;
+      FMT_PM_16QAM, FMT_SP_128QAM: begin
+        unique case (acq)
+          ACQ_EQUALIZE: return RULE_CMA;
+          ACQ_CARRIER: return RULE_RDE;
+          default: return RULE_DD;
+        endcase
+      end
+      default: return RULE_NONE;
+    endcase
+  endfunction
+
+  // Beat regressor: sample 2k + 4 - j of the beat, reaching into its neighbours
+  function automatic regressor_t window(beat_t current, tail_t previous, beat_t following,
+                                        int lane);
+    regressor_t regressor;
+    for (int j = 0; j < TAPS; j++) begin
+      int index;
+      index = 2 * lane + CENTRE_TAP - j;
+      if (index < 0) begin
+        regressor[j] = previous[index+TAIL];
+      end else if (index >= SAMPLES) begin
+        regressor[j] = following[index-SAMPLES];
+      end else begin
+        regressor[j] = current[index];
+      end
+    end
+    return regressor;
+  endfunction
+
+  logic hold;
+  logic hold_q;
+
+  // Generations of the two outputs
+  mark_t commit_0;
+  mark_t commit_1;
+  eq_gen_t pend;
+  eq_gen_t old_0;
+  eq_gen_t new_0;
+  eq_gen_t old_1;
+  eq_gen_t new_1;
+  mark_t bound_0;
+  mark_t bound_1;
+
+  assign commit_0 = pol_swap_i ? side_i.commit_y : side_i.commit_x;
+  assign commit_1 = pol_swap_i ? side_i.commit_x : side_i.commit_y;
+  assign pend = '{format: format_pend_i, cfg: cfg_pend_i};
+
+  tdr_gen_track #(
+      .cfg_t(eq_gen_t)
+  ) u_gen_0 (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .pend_i  (pend),
+      .force_i (cfg_force_i),
+      .commit_i(commit_0),
+      .old_o   (old_0),
+      .new_o   (new_0),
+      .bound_o (bound_0)
+  );
+
+  tdr_gen_track #(
+      .cfg_t(eq_gen_t)
+  ) u_gen_1 (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .pend_i  (pend),
+      .force_i (cfg_force_i),
+      .commit_i(commit_1),
+      .old_o   (old_1),
+      .new_o   (new_1),
+      .bound_o (bound_1)
+  );
+
+  // Update lane rules
+  eq_lane_meta_t [UPDATE_LANES-1:0] meta;
+  eq_lane_meta_t [UPDATE_LANES-1:0] meta_out;
+
+  always_comb begin
+    for (int u = 0; u < UPDATE_LANES; u++) begin
+      logic lane_new_0;
+      logic lane_new_1;
+      eq_gen_t gen_0;
+      eq_gen_t gen_1;
+      lane_new_0 = bound_0.valid && (LANE_W'(u * LANE_STRIDE) >= bound_0.lane);
+      lane_new_1 = bound_1.valid && (LANE_W'(u * LANE_STRIDE) >= bound_1.lane);
+      gen_0 = lane_new_0 ? new_0 : old_0;
+      gen_1 = lane_new_1 ? new_1 : old_1;
+      meta[u].rule_x = select_rule(gen_0.format, side_i.acq);
+      meta[u].rule_y = select_rule(gen_1.format, side_i.acq);
+      meta[u].radius_x = gen_0.cfg.radius;
+      meta[u].radius_y = gen_1.cfg.radius;
+      meta[u].flag = side_i.valid && !erase_i[u*LANE_STRIDE];
+    end
+  end
+
+  tdr_delay #(
+      .WIDTH(UPDATE_LANES * $bits(eq_lane_meta_t)),
+      .DEPTH(LATENCY),
+      .RESET(1'b1)
+  ) u_meta_delay (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(meta),
+      .data_o(meta_out)
+  );
+
+  // Hold, registered to spare the fan-out into the taps and accumulators
+  assign hold = clear_i || (side_i.acq == ACQ_RESET) || (side_i.acq == ACQ_TIMING);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= 1'b1;
+    end else begin
+      hold_q <= hold;
+    end
+  end
+
+  // Input beats
+  beat_t current_x_q;
+  beat_t current_y_q;
+  beat_t last_x_q;
+  beat_t last_y_q;
+  tail_t tail_x_q;
+  tail_t tail_y_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      current_x_q <= '0;
+      current_y_q <= '0;
+      last_x_q <= '0;
+      last_y_q <= '0;
+      tail_x_q <= '0;
+      tail_y_q <= '0;
+    end else if (clear_i) begin
+      current_x_q <= '0;
+      current_y_q <= '0;
+      last_x_q <= '0;
+      last_y_q <= '0;
+      tail_x_q <= '0;
+      tail_y_q <= '0;
+    end else begin
+      current_x_q <= x_i;
+      current_y_q <= y_i;
+      last_x_q <= current_x_q;
+      last_y_q <= current_y_q;
+      tail_x_q <= last_x_q[SAMPLES-1-:TAIL];
+      tail_y_q <= last_y_q[SAMPLES-1-:TAIL];
+    end
+  end
+
+  // Tap copies, one per group of lanes
+  master_set_t master;
+  tap_set_t [COPIES-1:0] copy_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int g = 0; g < COPIES; g++) begin
+      copy_q[g] <= filter_taps(master);
+    end
+  end
+
+  // Butterfly lanes
+  regressor_t [N-1:0] regressor_x;
+  regressor_t [N-1:0] regressor_y;
+
+  for (genvar lane = 0; lane < N; lane++) begin : g_lane
+    assign regressor_x[lane] = window(last_x_q, tail_x_q, current_x_q, lane);
+    assign regressor_y[lane] = window(last_y_q, tail_y_q, current_y_q, lane);
+
+    tdr_eq_lane u_lane (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .regressor_x_i(regressor_x[lane]),
+        .regressor_y_i(regressor_y[lane]),
+        .taps_i       (copy_q[lane/TAP_GROUP]),
+        .valid_i      (side_o.valid),
+        .x_o          (x_o[lane]),
+        .y_o          (y_o[lane])
+    );
+  end
+
+  // Sideband and erasures
+  tdr_delay #(
+      .WIDTH($bits(side_t) + N),
+      .DEPTH(LATENCY),
+      .RESET(1'b1)
+  ) u_side_delay (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i({side_i, erase_i}),
+      .data_o({side_o, erase_o})
+  );
+
+  // History rows
+  regressor_t [UPDATE_LANES-1:0][1:0] update_regressor;
+  regressor_t [UPDATE_LANES-1:0][1:0] update_regressor_out;
+  eq_lane_row_t [UPDATE_LANES-1:0] row_in;
+  eq_lane_row_t [UPDATE_LANES-1:0] row_out;
+
+  always_comb begin
+    for (int u = 0; u < UPDATE_LANES; u++) begin
+      update_regressor[u][0] = regressor_x[u*LANE_STRIDE];
+      update_regressor[u][1] = regressor_y[u*LANE_STRIDE];
+    end
+  end
+
+  tdr_delay #(
+      .WIDTH(UPDATE_LANES * 2 * $bits(regressor_t)),
+      .DEPTH(WINDOW_TO_OUTPUT),
+      .RESET(1'b0)
+  ) u_regressor_delay (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(update_regressor),
+      .data_o(update_regressor_out)
+  );
+
+  always_comb begin
+    for (int u = 0; u < UPDATE_LANES; u++) begin
+      row_in[u].regressor_x = update_regressor_out[u][0];
+      row_in[u].regressor_y = update_regressor_out[u][1];
+      row_in[u].out_x = x_o[u*LANE_STRIDE];
+      row_in[u].out_y = y_o[u*LANE_STRIDE];
+      row_in[u].meta = meta_out[u];
+    end
+  end
+
+  tdr_eq_hist #(
+      .WIDTH(UPDATE_LANES * $bits(eq_lane_row_t)),
+      .DELAY(RETURN_DELAY)
+  ) u_hist (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(clear_i),
+      .row_i  (row_in),
+      .row_o  (row_out)
+  );
+
+  // Errors and gradients
+  grad_set_t [UPDATE_LANES-1:0] lane_grad;
+  logic [UPDATE_LANES-1:0][DISTANCE_W-1:0] lane_sample;
+  logic [UPDATE_LANES-1:0] lane_sample_valid;
+  beat_grad_set_t beat_grad_q;
+  logic accept;
+  logic [DISTANCE_W-1:0] sample_q;
+  logic sample_valid_q;
+  phase_t [UPDATE_LANES-1:0] phase_0;
+  phase_t [UPDATE_LANES-1:0] phase_1;
+
+  // Returned phases are per transmitted polarization
+  assign phase_0 = pol_swap_i ? phase_y_i : phase_x_i;
+  assign phase_1 = pol_swap_i ? phase_x_i : phase_y_i;
+
+  for (genvar u = 0; u < UPDATE_LANES; u++) begin : g_update
+    tdr_eq_error u_error (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .row_i         (row_out[u]),
+        .phase_i       ({phase_1[u], phase_0[u]}),
+        .phase_valid_i (phase_valid_i),
+        .grad_o        (lane_grad[u]),
+        .sample_o      (lane_sample[u]),
+        .sample_valid_o(lane_sample_valid[u])
+    );
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int f = 0; f < FILTERS; f++) begin
+      for (int j = 0; j < TAPS; j++) begin
+        logic signed [BEAT_GRAD_W-1:0] sum_re;
+        logic signed [BEAT_GRAD_W-1:0] sum_im;
+        sum_re = '0;
+        sum_im = '0;
+        for (int u = 0; u < UPDATE_LANES; u++) begin
+          sum_re = sum_re + BEAT_GRAD_W'(lane_grad[u][f][j].re);
+          sum_im = sum_im + BEAT_GRAD_W'(lane_grad[u][f][j].im);
+        end
+        beat_grad_q[f][j].re <= accept ? sum_re : '0;
+        beat_grad_q[f][j].im <= accept ? sum_im : '0;
+      end
+    end
+    sample_q <= lane_sample[0];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sample_valid_q <= 1'b0;
+    end else begin
+      sample_valid_q <= lane_sample_valid[0];
+    end
+  end
+
+  // Lanes other than 0 feed only the gradient
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic sample_unused;
+  assign sample_unused = ^{lane_sample[UPDATE_LANES-1:1], lane_sample_valid[UPDATE_LANES-1:1]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Adaptation
+  tdr_eq_adapt #(
+      .GRAD_DELAY(GRAD_DELAY)
+  ) u_adapt (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .hold_i         (hold_q),
+      .grad_i         (beat_grad_q),
+      .sample_i       (sample_q),
+      .sample_valid_i (sample_valid_q),
+      .block_log2_i   (new_0.cfg.block_log2),
+      .mu_shift_i     (new_0.cfg.mu_shift),
+      .threshold_i    (new_0.cfg.converge_threshold),
+      .snapshot_i     (snapshot_i),
+      .accept_o       (accept),
+      .master_o       (master),
+      .taps_o         (taps_o),
+      .converged_o    (stat_o.converged),
+      .singular_o     (stat_o.singular),
+      .snapshot_done_o(stat_o.snapshot_done)
+  );
+
+  `TDR_ASSERT_KNOWN(SideKnown_A, side_o.valid, clk_i, rst_ni)
+  `TDR_ASSERT_KNOWN(OutputKnown_A, side_o.valid ? {x_o, y_o, erase_o} : '0, clk_i, rst_ni)
+  `TDR_ASSERT_KNOWN(PhaseKnown_A, phase_valid_i ? {phase_x_i, phase_y_i} : '0, clk_i, rst_ni)
+  `TDR_ASSERT_KNOWN(StatKnown_A, stat_o, clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // Latency invariant against a plain shift register, once it has filled
+  logic [LATENCY-1:0][$bits(side_t)+N-1:0] shadow_q;
+  int filled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_q <= '0;
+      filled_q <= 0;
+    end else begin
+      shadow_q <= {shadow_q[LATENCY-2:0], {side_i, erase_i}};
+      if (filled_q != LATENCY) begin
+        filled_q <= filled_q + 1;
+      end
+    end
+  end
+
+  `TDR_ASSERT(SideLatency_A, filled_q != LATENCY || {side_o, erase_o} == shadow_q[LATENCY-1],
+              clk_i, rst_ni)
+`endif
 
 endmodule

@@ -1,0 +1,513 @@
+Adaptive equalizer (tdr_eq)
+===========================
+
+The equalizer is a 2x2 butterfly of four complex FIR filters with 9 taps at
+half the symbol period. Every clock it takes 2N complex samples per
+polarization from tr and gives N complex symbols per polarization. The taps
+adapt by block delayed LMS on a few update lanes of every beat, using the
+rule that the format and the acquisition state select. A singularity guard
+rebuilds the y filters from the x filters when both outputs lock onto the
+same source.
+
+Outputs are not swapped here. ``x_o`` is output 0 and ``y_o`` is output 1,
+and pal maps them to the transmitted polarizations with the assignment bit.
+
+This page defines the arithmetic exactly. All sums are exact integer sums
+unless a rounding or a saturation is named. ``>>>`` is an arithmetic
+(floor) shift, ``sat_W(v)`` clamps v to the W-bit signed range, and
+``M(t)`` is the content of a register during cycle t, that is after the
+clock edge that ends cycle t-1. Cycle c is the clock in which input beat c
+is on ``x_i``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - width
+     - meaning
+   * - ``x_i``, ``y_i``
+     - 2N x smp_t
+     - T/2 samples per polarization, sample 2k centred on symbol lane k
+   * - ``erase_i``
+     - N
+     - erased symbol lanes, delayed to ``erase_o``
+   * - ``side_i``
+     - side_t
+     - sideband, delayed to ``side_o``
+   * - ``format_pend_i``, ``cfg_pend_i``, ``cfg_force_i``
+     -
+     - pending generation, switched by two generation trackers
+   * - ``pol_swap_i``
+     - 1
+     - polarization assignment (output 0 carries transmitted x when low)
+   * - ``phase_x_i``, ``phase_y_i``, ``phase_valid_i``
+     - U x phase_t
+     - carrier phase returned from cpe for the update lanes
+   * - ``snapshot_i``
+     - 1
+     - request for an atomic tap snapshot
+   * - ``x_o``, ``y_o``
+     - N x sym_t
+     - equalized symbols of output 0 and output 1
+   * - ``taps_o``
+     - tap_set_t
+     - tap snapshot, held until the next one
+   * - ``stat_o``
+     - eq_stat_t
+     - ``converged`` level, ``singular`` and ``snapshot_done`` pulses
+
+The configuration (``eq_cfg_t``) comes with each generation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - bits
+     - meaning
+   * - ``mu_shift``
+     - 4
+     - step size as a power of two, larger is slower
+   * - ``block_log2``
+     - 4
+     - gradient block of 2^block_log2 cycles
+   * - ``radius``
+     - 16
+     - CMA radius as ``|y|^2 / 4`` (32768 for PM-QPSK and PS-QPSK, 43254 for the 16-QAM formats)
+   * - ``converge_threshold``
+     - 16
+     - ``stat.converged`` is high while the filtered modulus error is below it
+
+Latency
+-------
+
+``eq_latency(N)`` is 7 clocks for every N. Input beat c leaves on ``x_o``,
+``y_o``, ``erase_o`` and ``side_o`` in cycle c + 7. The sideband and the
+erase mask are delayed unchanged.
+
+Filter
+------
+
+Tap format
+~~~~~~~~~~
+
+A tap is a complex pair of 16-bit signed integers (``TAP_W``) in Q2.13, so
+8192 is 1.0 and the range is -4.0 to just under 4.0. The four filters are
+indexed as in ``tap_set_t``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - index
+     - filter
+     - from input
+     - to output
+   * - 0
+     - h_xx
+     - x
+     - output 0
+   * - 1
+     - h_xy
+     - y
+     - output 0
+   * - 2
+     - h_yx
+     - x
+     - output 1
+   * - 3
+     - h_yy
+     - y
+     - output 1
+
+Each tap is kept in a 24-bit master register (per component), with 8 bits
+below the filter tap. The filter tap is ``master >>> 8``, which is the top 16
+bits. Snapshots show the filter taps.
+
+Alignment
+~~~~~~~~~
+
+Let s_p(c, i) be sample i of input beat c in polarization p, extended across
+beat boundaries so that s_p(c, -1) = s_p(c-1, 2N-1) and s_p(c, 2N) =
+s_p(c+1, 0). The regressor of output lane k is::
+
+    r_p(c, k)[j] = s_p(c, 2k + 4 - j),  j = 0 .. 8
+
+so tap 4 multiplies the centred sample 2k, tap 0 the latest sample and tap 8
+the earliest. Output lane k reaches 4 samples back into beat c-1 (k = 0) and
+3 samples forward into beat c+1 (k = N-1).
+
+The input registers are zero after reset. A clear in cycle c also zeroes
+them at the edge that ends the cycle, in place of beat c, beat c-1 and the
+last four samples of beat c-2. Every output computed after that edge (beat
+c-1 and later) therefore sees those samples as zero, and beat c-1 comes out
+as exactly zero.
+
+Products and sum
+~~~~~~~~~~~~~~~~
+
+For output 0 of beat c and lane k::
+
+    A_0 = sum_j ( h_xx[j] * r_x[j] + h_xy[j] * r_y[j] )
+
+and for output 1::
+
+    A_1 = sum_j ( h_yx[j] * r_x[j] + h_yy[j] * r_y[j] )
+
+with complex products written out as re = hr*sr - hi*si and im = hr*si +
+hi*sr. These are 36 real products per output component, summed exactly (the
+sum fits in 32 bits). The output component is::
+
+    y = sat_12( (A + 4096) >>> 13 )
+
+A centre tap of 2.0 (16384) therefore maps the fe scale (RMS 128 per
+component) to the symbol scale (PM-QPSK at +/-256).
+
+The taps that filter beat c are ``M(c+1) >>> 8``, the master taps in the
+cycle after the beat arrived.
+
+Pipeline
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - step
+   * - c
+     - beat c registered
+   * - c+1
+     - beat c+1 registered, beat c kept, tail of beat c-1 kept, master taps copied to one register per group of 4 lanes
+   * - c+2
+     - 72 real products per lane
+   * - c+3
+     - two adder levels, 36 to 9 terms per component
+   * - c+4
+     - two adder levels, 9 to 3 terms
+   * - c+5
+     - two adder levels, 3 to 1 term
+   * - c+6
+     - round and saturate
+   * - c+7
+     - symbols on ``x_o`` and ``y_o``
+
+Initial taps
+~~~~~~~~~~~~
+
+The initial set is a centre spike of 2.0 on the direct filters: master
+h_xx[4] and h_yy[4] are (4194304, 0), which is the filter tap (16384, 0), and
+every other master tap is zero. Reset loads it.
+
+Adaptation
+----------
+
+Update lanes and history
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Adaptation uses U = ``eq_update_lanes(N)`` lanes of every beat (2 for N below
+16, else 4). Update lane u is output lane k_u = u*N/U, so lanes 0 and 4 at N
+= 8, lanes 0, 16, 32 and 48 at N = 64.
+
+In cycle c+7, when beat c leaves, one history row is written. For each update
+lane the row holds both regressors r_x and r_y, both outputs, the rule and
+the radius chosen for each output, and a flag that is set when
+``side_i.valid`` was high and ``erase_i[k_u]`` was low for beat c. The row
+comes back out of the history in cycle h = c + 7 + RB, with RB =
+``return_delay(N)`` from the package. This is the cycle in which cpe returns
+the carrier phase of the same beat, so decision-directed errors can be formed
+from the row and the phase together. The delay is::
+
+    return_delay(N) = pal_latency(N) + foe_latency(N) + cpe_latency(N)
+                      + ceil(32/N) + ROTATE_LATENCY + 2
+
+rounded up to an even number. The even value lets the history use two
+one-port RAMs: even rows go to one bank and odd rows to the other, and each
+clock one bank is written while the other is read.
+
+Return contract with cpe
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+In cycle t, ``phase_x_i[u]`` must hold the total carrier phase (foe ramp plus
+cpe estimate) of the transmitted x symbol that left eq in lane k_u of the
+beat that left in cycle t - RB, and ``phase_y_i[u]`` the same for the
+transmitted y symbol. Each phase is taken at that symbol's own position at the
+pal output, which is why RB includes ceil(32/N) beats for the largest delay
+D = 32. ``phase_valid_i`` is high when the phases belong to a valid beat.
+
+We map the phases to our outputs with ``pol_swap_i`` as it is in cycle h.
+Output 0 takes ``phase_x_i[u]`` when it is low and ``phase_y_i[u]`` when it
+is high, and output 1 takes the other one. Call the result phi_0 and phi_1.
+
+Rule selection
+~~~~~~~~~~~~~~
+
+Each output has its own generation. Output 0 switches at
+``side_i.commit_x`` when ``pol_swap_i`` is low and at ``side_i.commit_y``
+when it is high. Output 1 switches at the other mark. In the commit beat,
+update lanes at or above the mark use the pending format and configuration,
+and a force loads them at once (as ``tdr_gen_track``). For each update lane
+and output the rule is chosen from the lane's format and ``side_i.acq`` of
+the beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - format
+     - ACQ_EQUALIZE
+     - ACQ_CARRIER
+     - ACQ_SEARCH, ACQ_UP
+   * - PM-QPSK
+     - CMA
+     - CMA
+     - CMA
+   * - PS-QPSK
+     - CMA
+     - CMA
+     - CMA
+   * - PM-16-QAM, 128-SP-QAM
+     - CMA
+     - RDE (radius-directed)
+     - DD (decision-directed)
+   * - PM-2-PPM-QPSK
+     - none
+     - none
+     - none
+
+The rule ``none`` gives a zero error, so the taps are frozen. The states
+ACQ_RESET and ACQ_TIMING hold the taps (see below) whatever the format.
+
+``mu_shift``, ``block_log2`` and ``converge_threshold`` are taken, in the
+cycle where they are used, from output 0's generation for the last lane of
+the beat at the input in that cycle. That is the pending configuration when
+the beat carries output 0's commit mark or a force comes, and the active one
+otherwise.
+
+Error
+~~~~~
+
+In cycle h, for every update lane and output, from the stored output y
+(12-bit components)::
+
+    m = (y_re^2 + y_im^2) >>> 2
+
+The target T is the lane's ``radius`` for CMA (and for none). For RDE and DD
+it is the nearest ring of the 16-QAM constellation at the symbol scale.
+
+.. list-table::
+   :header-rows: 1
+
+   * - condition
+     - T
+   * - m < 19661
+     - 6554
+   * - 19661 <= m < 45875
+     - 32768
+   * - m >= 45875
+     - 58982
+
+Then::
+
+    d = sat_16(T - m)
+
+    e = ( (y_re * d) >>> 12, (y_im * d) >>> 12 )
+
+so e is ``y * (R - |y|^2)`` scaled by 2^-14, with the radius expressed as
+``|y|^2 / 4``. The PM-QPSK radius is 2*256^2 / 4 = 32768. For CMA on PM-16-QAM
+the radius for the dispersion constant ``E|y|^4 / E|y|^2 = 1.32 * 131072`` is
+43254. The rings above are 2 b^2, 10 b^2 and 18 b^2 over 4, with b =
+256/sqrt(5).
+
+For DD the error is formed in the carrier frame and rotated back. With
+rot(v, p) the arithmetic of ``tdr_rotate`` (multiplication by exp(-j*p) with
+its table, rounding and saturation)::
+
+    z = rot(y, phi_o)
+
+    q = ( sat_12(L(z_re) - z_re), sat_12(L(z_im) - z_im) )
+
+    e = 16 * rot(q, (2^16 - phi_o) mod 2^16)
+
+where L(v) is 343 for v >= 229, 114 for 0 <= v < 229, -114 for -229 < v < 0
+and -343 for v <= -229 (the levels b and 3b rounded, and the threshold 2b).
+The factor 16 gives about the same loop gain as CMA near the constellation.
+The DD error uses phi_0 or phi_1 and ``phase_valid_i`` of cycle h.
+
+e is zero when the lane flag is clear, the rule is none, or the rule is DD
+and ``phase_valid_i`` was low in cycle h.
+
+Gradient
+~~~~~~~~
+
+For filter f with output o(f) and input p(f), and tap j::
+
+    g_f[j] = e_o * conj(r_p[j])
+    re = e_re * r_re + e_im * r_im
+    im = e_im * r_re - e_re * r_im
+
+The beat gradient G_f[j] is the exact sum of g_f[j] over the U update lanes.
+
+Block accumulation
+~~~~~~~~~~~~~~~~~~
+
+The beat gradient of beat c reaches the accumulator in cycle a = c + RB + 18
+(h + 11). The DD path takes two rotations and a decision, and the CMA and RDE
+errors are delayed to match it. Holds and rebuilds restart the adaptation at a clock edge, called a
+restart edge below. A 15-bit block counter is zero in the cycle after a
+restart edge and counts every cycle. With B = ``block_log2``, cycle a ends a
+block when the low B bits of the counter are all ones.
+
+The accumulator takes G of beat c only when beat c arrived after the last
+restart edge, that is when c is greater than the cycle that the edge ends.
+Otherwise it adds zero. At the end of a cycle that ends a block, the sum
+including that cycle's term is moved to the step stage and the accumulator
+restarts at zero. The accumulator is 44 bits and never overflows.
+
+Step
+~~~~
+
+With s = ``mu_shift`` + B (both latched at the block end) and S the block
+sum, per component::
+
+    delta = S            if s = 0
+    delta = (S + 2^(s-1)) >>> s   otherwise
+
+which rounds half up. The rounding half is added in cycle a+1, and the shift
+and a clamp to 25 bits (which changes no result below) take cycle a+2. At the
+edge that ends cycle a+3 every master component is updated::
+
+    M = sat_24(M + delta)
+
+so ``M(a+4)`` holds the new taps and beat a+3 is the first one filtered with
+them. A step is dropped when a restart edge ends any of the cycles a to a+3.
+The step is thus 2^-mu_shift times the block mean of the beat gradient, and
+mu_shift = 7 with block_log2 = 2 is a good start for PM-QPSK.
+
+Hold
+~~~~
+
+A cycle c is a hold cycle when ``clear_i`` is high or ``side_i.acq`` is
+ACQ_RESET or ACQ_TIMING, whether or not the beat is valid. The flag is
+registered, because it fans out to every tap and accumulator, so the hold
+acts at the edge that ends cycle c+1. That restart edge loads the initial
+set into the master taps, clears the accumulator, block counter, step stages
+and singularity test, and loads 65535 into the filtered error. Beat c+1 is
+therefore the first one filtered with the initial taps, and the first
+gradient taken is that of beat c+2. A hold takes priority over a rebuild,
+which takes priority over a step.
+
+Singularity guard
+-----------------
+
+After every step the determinant of the centre filter taps (complex, filter
+precision) is tested::
+
+    det = (h_xx[4]*h_yy[4] - h_xy[4]*h_yx[4]) >>> 13   (per component)
+
+    small = |det_re| + |det_im| < 4096
+
+The initial set gives det = 4.0 (32768), and a unitary channel keeps its
+magnitude, while two outputs locked to the same source drive it towards zero.
+If the step was written at the edge ending cycle p, the test of ``M(p+1)`` is
+counted in cycle p+5. The count rises for every small result and returns to
+zero on any other. When the eighth small result in a row is counted in cycle
+p+5, the y filters are rebuilt at the edge ending that cycle from the x
+filters of ``M(p+5)``, in master precision::
+
+    h_yy[k] = conj(h_xx[8-k])      h_yx[k] = -conj(h_xy[8-k])
+
+where a negation saturates (-2^23 becomes 2^23-1). The x filters are kept, a
+step that would land on the same edge is dropped, and this restart edge
+clears the accumulator, block counter, step stages and singularity test as a
+hold does. ``stat.singular`` pulses in cycle p+6, and ctl then invalidates
+the polarization assignment.
+
+Convergence
+-----------
+
+A filtered modulus error f (16 bits unsigned) is updated in every
+accumulator cycle in which update lane 0 contributes, that is when its flag
+is set, its output 0 error is not forced to zero by the rule and the beat
+arrived after the last restart edge::
+
+    sample = (|d_0| + |d_1|) >> 1
+    f = f + ((sample - f) >>> 6)
+
+with d_0, d_1 the clamped modulus errors of the two outputs of lane 0 (ring
+distances under DD). ``stat.converged`` is high in cycle t+1 when f < ``converge_threshold`` in
+cycle t.
+
+Tap snapshot
+------------
+
+A snapshot request (``snapshot_i`` high for a cycle) is served at the first
+clock edge, at or after the one that ends the request cycle, that writes the
+master taps with a step or a restart. ``taps_o`` then loads the filter taps
+of the value written at that edge, all 36 from the same block boundary, and
+``stat.snapshot_done`` pulses in the next cycle. ``taps_o`` holds until the
+next snapshot and is zero after reset.
+
+Storage
+-------
+
+A history row holds, per update lane, 18 samples (360 bits), two symbols (48
+bits), two rules (4 bits), two radii (32 bits) and the flag, 445 bits in all.
+The history is two one-port RAMs of RB/2 rows each, through the RAM wrapper.
+
+.. list-table::
+   :header-rows: 1
+
+   * - N
+     - U
+     - RB
+     - row bits
+     - history bits
+   * - 4
+     - 2
+     - 92
+     - 890
+     - 81,880
+   * - 8
+     - 2
+     - 68
+     - 890
+     - 60,520
+   * - 16
+     - 4
+     - 56
+     - 1,780
+     - 99,680
+   * - 32
+     - 4
+     - 52
+     - 1,780
+     - 92,560
+   * - 64
+     - 4
+     - 48
+     - 1,780
+     - 85,440
+
+The values follow the latencies of pal, foe and cpe in the package as they
+stand now, and change with them. Flops hold the master taps (1,728 bits), the
+accumulators (72 x 44 bits), N/4 registered tap copies (1,152 bits each) and
+the pipeline.
+
+Rules not yet complete
+----------------------
+
+CMA, RDE and DD are complete. PS-CMA for PS-QPSK and the PPM rules are not
+implemented, and the table above shows what runs in their place. They would
+use the same place in the design as DD: the rule field of the history row,
+the carrier phase that arrives with the row in cycle h, and the row's output
+and regressor.
+
+* PS-CMA: the aligned partner of a PS-QPSK symbol lies D symbols away in the
+  other output, so it has to be read from history rows up to ceil(32/N)
+  beats apart.
+* PPM: before pal the two outputs keep their own pair phase. Output 1's pair
+  phase equals output 0's XOR the low bit of D, mapped through the
+  polarization assignment, so an odd D must be handled. D comes from the
+  link settings, which are not a port of this unit today. Acquisition uses
+  the slot-pair energy modulus on both pair phases and follows the lower
+  cost, then tracking switches to power decisions.

@@ -1,0 +1,373 @@
+// Block accumulation, tap step, singularity guard, snapshot and convergence
+//
+// Beat gradients are summed over a block of 2^block_log2 cycles, scaled by
+// 2^-(mu_shift + block_log2) with rounding and added to the 24-bit master
+// taps three clocks after the block ends. After every step the determinant of
+// the centre taps is tested, and a run of small values rebuilds the y filters
+// from the x filters. A hold reloads the centre spike and drops every gradient
+// still in flight.
+module tdr_eq_adapt
+  import tdr_pkg::*;
+  import tdr_eq_pkg::*;
+#(
+    parameter int GRAD_DELAY = 40
+) (
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             hold_i,
+    input  beat_grad_set_t                   grad_i,
+    input  logic           [ DISTANCE_W-1:0] sample_i,
+    input  logic                             sample_valid_i,
+    input  logic           [CFG_SHIFT_W-1:0] block_log2_i,
+    input  logic           [CFG_SHIFT_W-1:0] mu_shift_i,
+    input  logic           [ FILTERED_W-1:0] threshold_i,
+    input  logic                             snapshot_i,
+    output logic                             accept_o,
+    output master_set_t                      master_o,
+    output tap_set_t                         taps_o,
+    output logic                             converged_o,
+    output logic                             singular_o,
+    output logic                             snapshot_done_o
+);
+
+  `include "tdr_assert.svh"
+
+  localparam int SETTLE_W = $clog2(GRAD_DELAY + 1);
+  localparam int CHECK_DEPTH = 5;
+  localparam int RUN_W = $clog2(SINGULAR_RUN);
+  localparam int SUM_W = MASTER_W + 2;
+  localparam int DET_PRODUCT_W = 2 * TAP_W;
+  localparam int DET_SHIFTED_W = DET_W - DET_SHIFT;
+  localparam logic [FILTERED_W-1:0] FILTERED_RESET = '1;
+  localparam logic signed [DELTA_W-1:0] DELTA_MAX = (1 << (DELTA_W - 1)) - 1;
+  localparam logic signed [DELTA_W-1:0] DELTA_MIN = -(1 << (DELTA_W - 1));
+  localparam logic signed [SUM_W-1:0] MASTER_MAX = (1 << (MASTER_W - 1)) - 1;
+  localparam logic signed [SUM_W-1:0] MASTER_MIN = -(1 << (MASTER_W - 1));
+
+  typedef struct packed {
+    logic signed [ACC_W-1:0] re;
+    logic signed [ACC_W-1:0] im;
+  } acc_t;
+
+  typedef acc_t [FILTERS-1:0][TAPS-1:0] acc_set_t;
+
+  typedef struct packed {
+    logic signed [DELTA_W-1:0] re;
+    logic signed [DELTA_W-1:0] im;
+  } delta_t;
+
+  typedef delta_t [FILTERS-1:0][TAPS-1:0] delta_set_t;
+
+  typedef struct packed {
+    logic signed [DET_PRODUCT_W-1:0] rr;
+    logic signed [DET_PRODUCT_W-1:0] ii;
+    logic signed [DET_PRODUCT_W-1:0] ri;
+    logic signed [DET_PRODUCT_W-1:0] ir;
+  } det_product_t;
+
+  function automatic logic signed [ACC_W-1:0] round_half(logic signed [ACC_W-1:0] value,
+                                                         logic [SHIFT_W-1:0] shift);
+    if (shift == '0) begin
+      return value;
+    end
+    return value + (ACC_W'(1) << (shift - 1'b1));
+  endfunction
+
+  function automatic logic signed [DELTA_W-1:0] shift_clamp(logic signed [ACC_W-1:0] value,
+                                                            logic [SHIFT_W-1:0] shift);
+    logic signed [ACC_W-1:0] shifted;
+    shifted = value >>> shift;
+    if (shifted > ACC_W'(DELTA_MAX)) begin
+      return DELTA_MAX;
+    end else if (shifted < ACC_W'(DELTA_MIN)) begin
+      return DELTA_MIN;
+    end
+    return shifted[DELTA_W-1:0];
+  endfunction
+
+  function automatic logic signed [MASTER_W-1:0] step_tap(logic signed [MASTER_W-1:0] tap,
+                                                          logic signed [DELTA_W-1:0] delta);
+    logic signed [SUM_W-1:0] sum;
+    sum = SUM_W'(tap) + SUM_W'(delta);
+    if (sum > MASTER_MAX) begin
+      return MASTER_MAX[MASTER_W-1:0];
+    end else if (sum < MASTER_MIN) begin
+      return MASTER_MIN[MASTER_W-1:0];
+    end
+    return sum[MASTER_W-1:0];
+  endfunction
+
+  // y filters from the time-reversed conjugate of the x filters
+  function automatic master_set_t rebuilt_taps(master_set_t master);
+    master_set_t taps;
+    taps = master;
+    for (int j = 0; j < TAPS; j++) begin
+      taps[FILTER_YY][j].re = master[FILTER_XX][TAPS-1-j].re;
+      taps[FILTER_YY][j].im = negate_master(master[FILTER_XX][TAPS-1-j].im);
+      taps[FILTER_YX][j].re = negate_master(master[FILTER_XY][TAPS-1-j].re);
+      taps[FILTER_YX][j].im = master[FILTER_XY][TAPS-1-j].im;
+    end
+    return taps;
+  endfunction
+
+  function automatic det_product_t det_product(tap_t first, tap_t second);
+    det_product_t product;
+    product.rr = DET_PRODUCT_W'(first.re) * DET_PRODUCT_W'(second.re);
+    product.ii = DET_PRODUCT_W'(first.im) * DET_PRODUCT_W'(second.im);
+    product.ri = DET_PRODUCT_W'(first.re) * DET_PRODUCT_W'(second.im);
+    product.ir = DET_PRODUCT_W'(first.im) * DET_PRODUCT_W'(second.re);
+    return product;
+  endfunction
+
+  function automatic logic [DET_SHIFTED_W-1:0] det_magnitude(logic signed [DET_W-1:0] value);
+    logic signed [DET_SHIFTED_W-1:0] shifted;
+    shifted = DET_SHIFTED_W'(value >>> DET_SHIFT);
+    return (shifted < 0) ? DET_SHIFTED_W'(-shifted) : DET_SHIFTED_W'(shifted);
+  endfunction
+
+  logic restart;
+  logic rebuild;
+  logic gate;
+  logic gate_q;
+  logic block_end;
+  logic write_step;
+  logic snapshot_pending;
+  logic [BLOCK_W-1:0] block_mask;
+  logic [SHIFT_W-1:0] shift;
+  acc_set_t acc_sum;
+  master_set_t master_d;
+  tap_set_t centre_taps;
+
+  logic [SETTLE_W-1:0] settle_q;
+  logic [BLOCK_W-1:0] count_q;
+  acc_set_t acc_q;
+  logic step_valid_q;
+  acc_set_t step_q;
+  logic [SHIFT_W-1:0] shift_q;
+  logic round_valid_q;
+  acc_set_t round_q;
+  logic [SHIFT_W-1:0] round_shift_q;
+  logic delta_valid_q;
+  delta_set_t delta_q;
+  master_set_t master_q;
+
+  det_product_t det_direct_q;
+  det_product_t det_cross_q;
+  logic signed [DET_W-1:0] det_re_q;
+  logic signed [DET_W-1:0] det_im_q;
+  logic [DET_SHIFTED_W-1:0] det_abs_re_q;
+  logic [DET_SHIFTED_W-1:0] det_abs_im_q;
+  logic small_q;
+  logic [CHECK_DEPTH-1:0] check_q;
+  logic [RUN_W-1:0] run_q;
+  logic singular_q;
+
+  logic snapshot_pending_q;
+  logic snapshot_done_q;
+  tap_set_t taps_q;
+  logic [FILTERED_W-1:0] filtered_q;
+  logic converged_q;
+
+  // Restart and gate. The caller zeroes grad_i when accept_o was low in the
+  // cycle before, so the accumulator needs no gate of its own.
+  assign rebuild = !hold_i && check_q[CHECK_DEPTH-1] && small_q
+      && (run_q == RUN_W'(SINGULAR_RUN - 1));
+  assign restart = hold_i || rebuild;
+  assign gate = gate_q;
+  assign accept_o = !restart && (gate_q || (settle_q == SETTLE_W'(1)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_q <= SETTLE_W'(GRAD_DELAY);
+      gate_q   <= 1'b0;
+    end else begin
+      gate_q <= accept_o;
+      if (restart) begin
+        settle_q <= SETTLE_W'(GRAD_DELAY);
+      end else if (!gate_q) begin
+        settle_q <= settle_q - 1'b1;
+      end
+    end
+  end
+
+  // Block accumulation
+  assign block_mask = ~({BLOCK_W{1'b1}} << block_log2_i);
+  assign block_end = ((count_q & block_mask) == block_mask);
+  assign shift = SHIFT_W'(mu_shift_i) + SHIFT_W'(block_log2_i);
+
+  always_comb begin
+    for (int f = 0; f < FILTERS; f++) begin
+      for (int j = 0; j < TAPS; j++) begin
+        acc_sum[f][j].re = acc_q[f][j].re + ACC_W'(grad_i[f][j].re);
+        acc_sum[f][j].im = acc_q[f][j].im + ACC_W'(grad_i[f][j].im);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+      acc_q <= '0;
+      step_valid_q <= 1'b0;
+    end else if (restart) begin
+      count_q <= '0;
+      acc_q <= '0;
+      step_valid_q <= 1'b0;
+    end else begin
+      count_q <= count_q + 1'b1;
+      acc_q <= block_end ? '0 : acc_sum;
+      step_valid_q <= block_end;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (block_end) begin
+      step_q  <= acc_sum;
+      shift_q <= shift;
+    end
+  end
+
+  // Step: round, then shift and clamp
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      round_valid_q <= 1'b0;
+      delta_valid_q <= 1'b0;
+    end else begin
+      round_valid_q <= step_valid_q && !restart;
+      delta_valid_q <= round_valid_q && !restart;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int f = 0; f < FILTERS; f++) begin
+      for (int j = 0; j < TAPS; j++) begin
+        round_q[f][j].re <= round_half(step_q[f][j].re, shift_q);
+        round_q[f][j].im <= round_half(step_q[f][j].im, shift_q);
+        delta_q[f][j].re <= shift_clamp(round_q[f][j].re, round_shift_q);
+        delta_q[f][j].im <= shift_clamp(round_q[f][j].im, round_shift_q);
+      end
+    end
+    round_shift_q <= shift_q;
+  end
+
+  // Master taps
+  assign write_step = delta_valid_q && !restart;
+
+  always_comb begin
+    master_d = master_q;
+    if (hold_i) begin
+      master_d = initial_taps();
+    end else if (rebuild) begin
+      master_d = rebuilt_taps(master_q);
+    end else if (delta_valid_q) begin
+      for (int f = 0; f < FILTERS; f++) begin
+        for (int j = 0; j < TAPS; j++) begin
+          master_d[f][j].re = step_tap(master_q[f][j].re, delta_q[f][j].re);
+          master_d[f][j].im = step_tap(master_q[f][j].im, delta_q[f][j].im);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      master_q <= initial_taps();
+    end else begin
+      master_q <= master_d;
+    end
+  end
+
+  assign master_o = master_q;
+
+  // Determinant of the centre taps
+  assign centre_taps = filter_taps(master_q);
+
+  always_ff @(posedge clk_i) begin
+    det_direct_q <= det_product(
+        centre_taps[FILTER_XX][CENTRE_TAP], centre_taps[FILTER_YY][CENTRE_TAP]
+    );
+    det_cross_q <= det_product(
+        centre_taps[FILTER_XY][CENTRE_TAP], centre_taps[FILTER_YX][CENTRE_TAP]
+    );
+    det_re_q <= (DET_W'(det_direct_q.rr) - DET_W'(det_direct_q.ii))
+        - (DET_W'(det_cross_q.rr) - DET_W'(det_cross_q.ii));
+    det_im_q <= (DET_W'(det_direct_q.ri) + DET_W'(det_direct_q.ir))
+        - (DET_W'(det_cross_q.ri) + DET_W'(det_cross_q.ir));
+    det_abs_re_q <= det_magnitude(det_re_q);
+    det_abs_im_q <= det_magnitude(det_im_q);
+    small_q <= ((DET_SHIFTED_W + 1)'(det_abs_re_q) + (DET_SHIFTED_W + 1)'(det_abs_im_q))
+        < (DET_SHIFTED_W + 1)'(DET_LIMIT);
+  end
+
+  // Singularity run
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_q <= '0;
+      run_q <= '0;
+      singular_q <= 1'b0;
+    end else begin
+      singular_q <= rebuild;
+      if (restart) begin
+        check_q <= '0;
+        run_q   <= '0;
+      end else begin
+        check_q <= {check_q[CHECK_DEPTH-2:0], write_step};
+        if (check_q[CHECK_DEPTH-1]) begin
+          run_q <= small_q ? run_q + 1'b1 : '0;
+        end
+      end
+    end
+  end
+
+  // Snapshot at the next tap write
+  assign snapshot_pending = snapshot_i || snapshot_pending_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snapshot_pending_q <= 1'b0;
+      snapshot_done_q <= 1'b0;
+      taps_q <= '0;
+    end else if (snapshot_pending && (restart || write_step)) begin
+      snapshot_pending_q <= 1'b0;
+      snapshot_done_q <= 1'b1;
+      taps_q <= filter_taps(master_d);
+    end else begin
+      snapshot_pending_q <= snapshot_pending;
+      snapshot_done_q <= 1'b0;
+    end
+  end
+
+  // Filtered modulus error
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      filtered_q  <= FILTERED_RESET;
+      converged_q <= 1'b0;
+    end else begin
+      converged_q <= filtered_q < threshold_i;
+      if (hold_i) begin
+        filtered_q <= FILTERED_RESET;
+      end else if (gate && sample_valid_i) begin
+        filtered_q <= FILTERED_W
+            '($signed({2'b00, filtered_q}) +
+              (($signed({2'b00, sample_i}) - $signed({2'b00, filtered_q})) >>> FILTER_SHIFT));
+      end
+    end
+  end
+
+  assign taps_o = taps_q;
+  assign converged_o = converged_q;
+  assign singular_o = singular_q;
+  assign snapshot_done_o = snapshot_done_q;
+
+  `TDR_ASSERT(HoldLoadsInitial_A, hold_i |=> master_q == initial_taps(), clk_i, rst_ni)
+  `TDR_ASSERT(SingularPulse_A, singular_o |=> !singular_o, clk_i, rst_ni)
+  `TDR_ASSERT(SnapshotPulse_A, snapshot_done_o |=> !snapshot_done_o || $past(snapshot_i), clk_i,
+              rst_ni)
+  `TDR_ASSERT(NoGradientWhileSettling_A, restart |=> !gate, clk_i, rst_ni)
+  `TDR_ASSERT(GateMatchesSettle_A, gate == (settle_q == '0), clk_i, rst_ni)
+  `TDR_ASSERT(StepOnlyAfterBlock_A, delta_valid_q |-> $past(round_valid_q), clk_i, rst_ni)
+  `TDR_ASSERT_KNOWN(MasterKnown_A, master_q, clk_i, rst_ni)
+  `TDR_ASSERT_KNOWN(GradientKnown_A, gate ? {grad_i, sample_valid_i} : '0, clk_i, rst_ni)
+  `TDR_ASSERT(GradientZeroWhileSettling_A, !gate |-> grad_i == '0, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,367 @@
+// Error and gradient terms of one update lane
+//
+// From a history row we form the modulus error d of both outputs against the
+// CMA radius or the nearest 16-QAM ring and the error e = y * d. In parallel
+// the decision-directed error is formed in the carrier frame given by the
+// returned phase and rotated back. The rule picks one, and the gradient
+// e * conj(r) of all 36 taps leaves 10 clocks after the row.
+module tdr_eq_error
+  import tdr_pkg::*;
+  import tdr_eq_pkg::*;
+(
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  eq_lane_row_t                  row_i,
+    input  phase_t       [   OUTPUTS-1:0] phase_i,
+    input  logic                          phase_valid_i,
+    output grad_set_t                     grad_o,
+    output logic         [DISTANCE_W-1:0] sample_o,
+    output logic                          sample_valid_o
+);
+
+  `include "tdr_assert.svh"
+
+  localparam int CMA_ALIGN = 4;
+  localparam int REGRESSOR_ALIGN = 5;
+  localparam int SAMPLE_ALIGN = 7;
+  localparam int RULE_ALIGN = 5;
+  localparam logic signed [SYM_W:0] SYM_MAX = (1 << (SYM_W - 1)) - 1;
+  localparam logic signed [SYM_W:0] SYM_MIN = -(1 << (SYM_W - 1));
+  localparam int ERROR_PRODUCT_W = SYM_W + DISTANCE_W;
+  localparam int DIFFERENCE_W = POWER_W;
+  localparam logic signed [DIFFERENCE_W-1:0] DISTANCE_MAX = (1 << (DISTANCE_W - 1)) - 1;
+  localparam logic signed [DIFFERENCE_W-1:0] DISTANCE_MIN = -(1 << (DISTANCE_W - 1));
+
+  typedef struct packed {
+    logic [POWER_W-1:0] re;
+    logic [POWER_W-1:0] im;
+  } square_t;
+
+  typedef struct packed {
+    logic signed [ERROR_W-1:0] re;
+    logic signed [ERROR_W-1:0] im;
+  } error_t;
+
+  typedef struct packed {
+    logic signed [GRAD_PRODUCT_W-1:0] rr;
+    logic signed [GRAD_PRODUCT_W-1:0] ii;
+    logic signed [GRAD_PRODUCT_W-1:0] ir;
+    logic signed [GRAD_PRODUCT_W-1:0] ri;
+  } product_t;
+
+  function automatic logic [POWER_W-1:0] square(logic signed [SYM_W-1:0] value);
+    logic signed [POWER_W-1:0] wide;
+    wide = POWER_W'(value);
+    return POWER_W'(wide * wide);
+  endfunction
+
+  function automatic logic signed [DISTANCE_W-1:0] distance(logic [RADIUS_W:0] target,
+                                                            logic [MODULUS_W-1:0] modulus);
+    logic signed [DIFFERENCE_W-1:0] difference;
+    difference = $signed(DIFFERENCE_W'(target)) - $signed(DIFFERENCE_W'(modulus));
+    if (difference > DISTANCE_MAX) begin
+      return DISTANCE_MAX[DISTANCE_W-1:0];
+    end else if (difference < DISTANCE_MIN) begin
+      return DISTANCE_MIN[DISTANCE_W-1:0];
+    end
+    return difference[DISTANCE_W-1:0];
+  endfunction
+
+  // Distance from the nearest 16-QAM level, clamped to the symbol width
+  function automatic logic signed [SYM_W-1:0] level_error(logic signed [SYM_W-1:0] value);
+    logic signed [SYM_W:0] level;
+    logic signed [SYM_W:0] difference;
+    if (value >= SYM_W'(DD_EDGE)) begin
+      level = (SYM_W + 1)'(DD_OUTER);
+    end else if (value >= 0) begin
+      level = (SYM_W + 1)'(DD_INNER);
+    end else if (value > -SYM_W'(DD_EDGE)) begin
+      level = -(SYM_W + 1)'(DD_INNER);
+    end else begin
+      level = -(SYM_W + 1)'(DD_OUTER);
+    end
+    difference = level - (SYM_W + 1)'(value);
+    if (difference > SYM_MAX) begin
+      return SYM_MAX[SYM_W-1:0];
+    end else if (difference < SYM_MIN) begin
+      return SYM_MIN[SYM_W-1:0];
+    end
+    return difference[SYM_W-1:0];
+  endfunction
+
+  function automatic logic signed [ERROR_W-1:0] scale(logic signed [SYM_W-1:0] value,
+                                                      logic signed [DISTANCE_W-1:0] distance_in);
+    logic signed [ERROR_PRODUCT_W-1:0] product;
+    product = ERROR_PRODUCT_W'(value) * ERROR_PRODUCT_W'(distance_in);
+    return ERROR_W'(product >>> ERROR_SHIFT);
+  endfunction
+
+  function automatic logic [DISTANCE_W:0] magnitude(logic signed [DISTANCE_W-1:0] value);
+    logic signed [DISTANCE_W:0] wide;
+    wide = (DISTANCE_W + 1)'(value);
+    return (wide < 0) ? -wide : wide;
+  endfunction
+
+  function automatic product_t gradient_product(error_t error, smp_t sample);
+    product_t product;
+    product.rr = GRAD_PRODUCT_W'(error.re) * GRAD_PRODUCT_W'(sample.re);
+    product.ii = GRAD_PRODUCT_W'(error.im) * GRAD_PRODUCT_W'(sample.im);
+    product.ir = GRAD_PRODUCT_W'(error.im) * GRAD_PRODUCT_W'(sample.re);
+    product.ri = GRAD_PRODUCT_W'(error.re) * GRAD_PRODUCT_W'(sample.im);
+    return product;
+  endfunction
+
+  eq_lane_row_t row_q;
+  square_t [OUTPUTS-1:0] square_q;
+  logic phase_valid_q;
+  sym_t [OUTPUTS-1:0] out;
+  eq_rule_e [OUTPUTS-1:0] rule;
+  logic [OUTPUTS-1:0][RADIUS_W-1:0] radius;
+
+  sym_t [OUTPUTS-1:0] out_q;
+  regressor_t [OUTPUTS-1:0] regressor_q;
+  logic signed [OUTPUTS-1:0][DISTANCE_W-1:0] distance_q;
+  logic [OUTPUTS-1:0] active_q;
+  logic [OUTPUTS-1:0] decided_q;
+
+  error_t [OUTPUTS-1:0] modulus_error_q;
+  logic [DISTANCE_W-1:0] sample_q;
+  logic sample_valid_q;
+
+  phase_t [OUTPUTS-1:0] back_phase;
+  phase_t [OUTPUTS-1:0] back_phase_late;
+  sym_t [OUTPUTS-1:0] carrier;
+  sym_t [OUTPUTS-1:0] carrier_error_q;
+  sym_t [OUTPUTS-1:0] line_error;
+
+  error_t [OUTPUTS-1:0] modulus_error_late;
+  regressor_t [OUTPUTS-1:0] regressor_late;
+  logic [OUTPUTS-1:0] active_late;
+  logic [OUTPUTS-1:0] decided_late;
+
+  // The error is copied per filter and the regressors per output, which
+  // halves the load on each flop of the product stage
+  error_t [FILTERS-1:0] error_q;
+  regressor_t [OUTPUTS-1:0][OUTPUTS-1:0] regressor_late_q;
+  product_t [FILTERS-1:0][TAPS-1:0] product_q;
+  grad_set_t grad_q;
+
+  // Squares
+  always_ff @(posedge clk_i) begin
+    row_q <= row_i;
+    square_q[0].re <= square(row_i.out_x.re);
+    square_q[0].im <= square(row_i.out_x.im);
+    square_q[1].re <= square(row_i.out_y.re);
+    square_q[1].im <= square(row_i.out_y.im);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_valid_q <= 1'b0;
+    end else begin
+      phase_valid_q <= phase_valid_i;
+    end
+  end
+
+  assign out[0] = row_q.out_x;
+  assign out[1] = row_q.out_y;
+  assign rule[0] = row_q.meta.rule_x;
+  assign rule[1] = row_q.meta.rule_y;
+  assign radius[0] = row_q.meta.radius_x;
+  assign radius[1] = row_q.meta.radius_y;
+
+  // Modulus error. Every target is subtracted in parallel with the ring
+  // compares, so the stage holds two adder levels.
+  always_ff @(posedge clk_i) begin
+    out_q <= out;
+    regressor_q[0] <= row_q.regressor_x;
+    regressor_q[1] <= row_q.regressor_y;
+    for (int o = 0; o < OUTPUTS; o++) begin
+      logic [MODULUS_W-1:0] modulus;
+      logic signed [DISTANCE_W-1:0] to_radius;
+      logic signed [DISTANCE_W-1:0] to_inner;
+      logic signed [DISTANCE_W-1:0] to_middle;
+      logic signed [DISTANCE_W-1:0] to_outer;
+      modulus   = MODULUS_W'((square_q[o].re + square_q[o].im) >> 2);
+      to_radius = distance({1'b0, radius[o]}, modulus);
+      to_inner  = distance((RADIUS_W + 1)'(RING_INNER), modulus);
+      to_middle = distance((RADIUS_W + 1)'(RING_MIDDLE), modulus);
+      to_outer  = distance((RADIUS_W + 1)'(RING_OUTER), modulus);
+      if (rule[o] == RULE_CMA || rule[o] == RULE_NONE) begin
+        distance_q[o] <= to_radius;
+      end else if (modulus < MODULUS_W'(RING_EDGE_LOW)) begin
+        distance_q[o] <= to_inner;
+      end else if (modulus < MODULUS_W'(RING_EDGE_HIGH)) begin
+        distance_q[o] <= to_middle;
+      end else begin
+        distance_q[o] <= to_outer;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q  <= '0;
+      decided_q <= '0;
+    end else begin
+      for (int o = 0; o < OUTPUTS; o++) begin
+        active_q[o] <= row_q.meta.flag && (rule[o] != RULE_NONE)
+            && (rule[o] != RULE_DD || phase_valid_q);
+        decided_q[o] <= (rule[o] == RULE_DD);
+      end
+    end
+  end
+
+  // Modulus error and convergence sample
+  always_ff @(posedge clk_i) begin
+    for (int o = 0; o < OUTPUTS; o++) begin
+      modulus_error_q[o].re <= scale(out_q[o].re, distance_q[o]);
+      modulus_error_q[o].im <= scale(out_q[o].im, distance_q[o]);
+    end
+    sample_q <= DISTANCE_W'(((DISTANCE_W + 2)'(magnitude(
+        distance_q[0]
+    )) + (DISTANCE_W + 2)'(magnitude(
+        distance_q[1]
+    ))) >> 1);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sample_valid_q <= 1'b0;
+    end else begin
+      sample_valid_q <= active_q[0];
+    end
+  end
+
+  // Decision-directed error: derotate, decide, rotate the difference back
+  always_comb begin
+    for (int o = 0; o < OUTPUTS; o++) begin
+      back_phase[o] = -phase_i[o];
+    end
+  end
+
+  tdr_rotate #(
+      .LANES(OUTPUTS)
+  ) u_derotate (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .data_i ({row_i.out_y, row_i.out_x}),
+      .phase_i(phase_i),
+      .data_o (carrier)
+  );
+
+  always_ff @(posedge clk_i) begin
+    for (int o = 0; o < OUTPUTS; o++) begin
+      carrier_error_q[o].re <= level_error(carrier[o].re);
+      carrier_error_q[o].im <= level_error(carrier[o].im);
+    end
+  end
+
+  tdr_delay #(
+      .WIDTH(OUTPUTS * PHASE_W),
+      .DEPTH(ROTATE_LATENCY + 1),
+      .RESET(1'b0)
+  ) u_back_phase_delay (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(back_phase),
+      .data_o(back_phase_late)
+  );
+
+  tdr_rotate #(
+      .LANES(OUTPUTS)
+  ) u_rerotate (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .data_i (carrier_error_q),
+      .phase_i(back_phase_late),
+      .data_o (line_error)
+  );
+
+  // Alignment with the decision-directed path
+  tdr_delay #(
+      .WIDTH(OUTPUTS * $bits(error_t)),
+      .DEPTH(CMA_ALIGN),
+      .RESET(1'b0)
+  ) u_modulus_delay (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(modulus_error_q),
+      .data_o(modulus_error_late)
+  );
+
+  tdr_delay #(
+      .WIDTH(OUTPUTS * $bits(regressor_t)),
+      .DEPTH(REGRESSOR_ALIGN),
+      .RESET(1'b0)
+  ) u_regressor_delay (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(regressor_q),
+      .data_o(regressor_late)
+  );
+
+  tdr_delay #(
+      .WIDTH(2 * OUTPUTS),
+      .DEPTH(RULE_ALIGN),
+      .RESET(1'b1)
+  ) u_rule_delay (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i({active_q, decided_q}),
+      .data_o({active_late, decided_late})
+  );
+
+  tdr_delay #(
+      .WIDTH(DISTANCE_W + 1),
+      .DEPTH(SAMPLE_ALIGN),
+      .RESET(1'b1)
+  ) u_sample_delay (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i({sample_q, sample_valid_q}),
+      .data_o({sample_o, sample_valid_o})
+  );
+
+  // Rule select
+  always_ff @(posedge clk_i) begin
+    for (int o = 0; o < OUTPUTS; o++) begin
+      regressor_late_q[o] <= regressor_late;
+    end
+    for (int f = 0; f < FILTERS; f++) begin
+      if (!active_late[f/2]) begin
+        error_q[f] <= '0;
+      end else if (decided_late[f/2]) begin
+        error_q[f].re <= ERROR_W'(line_error[f/2].re) <<< DD_SHIFT;
+        error_q[f].im <= ERROR_W'(line_error[f/2].im) <<< DD_SHIFT;
+      end else begin
+        error_q[f] <= modulus_error_late[f/2];
+      end
+    end
+  end
+
+  // Gradient products
+  always_ff @(posedge clk_i) begin
+    for (int f = 0; f < FILTERS; f++) begin
+      for (int j = 0; j < TAPS; j++) begin
+        product_q[f][j] <= gradient_product(error_q[f], regressor_late_q[f/2][f%2][j]);
+      end
+    end
+  end
+
+  // Gradient terms
+  always_ff @(posedge clk_i) begin
+    for (int f = 0; f < FILTERS; f++) begin
+      for (int j = 0; j < TAPS; j++) begin
+        grad_q[f][j].re <= GRAD_W'(product_q[f][j].rr) + GRAD_W'(product_q[f][j].ii);
+        grad_q[f][j].im <= GRAD_W'(product_q[f][j].ir) - GRAD_W'(product_q[f][j].ri);
+      end
+    end
+  end
+
+  assign grad_o = grad_q;
+
+  `TDR_ASSERT(SampleRange_A, sample_valid_o |-> sample_o <= DISTANCE_W'(1 << (DISTANCE_W - 1)),
+              clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,153 @@
+// Equalizer internal types and fixed-point widths
+package tdr_eq_pkg;
+
+  import tdr_pkg::*;
+
+  // Taps
+  localparam int OUTPUTS = 2;
+  localparam int TAP_EXT_W = 8;
+  localparam int MASTER_W = TAP_W + TAP_EXT_W;
+  localparam int CENTRE_TAP = TAPS / 2;
+  localparam int FILTER_XX = 0;
+  localparam int FILTER_XY = 1;
+  localparam int FILTER_YX = 2;
+  localparam int FILTER_YY = 3;
+  localparam int INIT_CENTRE = 16384;
+
+  // Filter arithmetic
+  localparam int PRODUCT_W = SMP_W + TAP_W;
+  localparam int FILTER_SUM_W = 32;
+  localparam int OUT_SHIFT = 13;
+  localparam int TAP_GROUP = 4;
+
+  // Error and gradient arithmetic
+  localparam int POWER_W = 2 * SYM_W;
+  localparam int MODULUS_W = POWER_W - 2;
+  localparam int RADIUS_W = 16;
+  localparam int DISTANCE_W = 16;
+  localparam int ERROR_W = 16;
+  localparam int ERROR_SHIFT = 12;
+  localparam int GRAD_PRODUCT_W = ERROR_W + SMP_W;
+  localparam int GRAD_W = GRAD_PRODUCT_W + 1;
+  localparam int ACC_W = 44;
+  localparam int DELTA_W = MASTER_W + 1;
+  localparam int SHIFT_W = 5;
+  localparam int CFG_SHIFT_W = 4;
+  localparam int BLOCK_W = 15;
+
+  // Radius-directed rings of 16-QAM, as |y|^2 / 4 at the symbol scale
+  localparam int RING_INNER = 6554;
+  localparam int RING_MIDDLE = 32768;
+  localparam int RING_OUTER = 58982;
+  localparam int RING_EDGE_LOW = 19661;
+  localparam int RING_EDGE_HIGH = 45875;
+
+  // Decision-directed 16-QAM levels b and 3b, the threshold 2b and the gain
+  localparam int DD_INNER = 114;
+  localparam int DD_OUTER = 343;
+  localparam int DD_EDGE = 229;
+  localparam int DD_SHIFT = 4;
+
+  // Singularity guard and convergence filter
+  localparam int DET_W = 2 * TAP_W + 2;
+  localparam int DET_SHIFT = 13;
+  localparam int DET_LIMIT = 4096;
+  localparam int SINGULAR_RUN = 8;
+  localparam int FILTERED_W = 16;
+  localparam int FILTER_SHIFT = 6;
+
+  // Generation of one output, switched by its own tracker
+  typedef struct packed {
+    format_e format;
+    eq_cfg_t cfg;
+  } eq_gen_t;
+
+  typedef enum logic [1:0] {
+    RULE_NONE = 2'd0,
+    RULE_CMA  = 2'd1,
+    RULE_RDE  = 2'd2,
+    RULE_DD   = 2'd3
+  } eq_rule_e;
+
+  typedef smp_t [TAPS-1:0] regressor_t;
+
+  typedef struct packed {
+    logic signed [MASTER_W-1:0] re;
+    logic signed [MASTER_W-1:0] im;
+  } master_tap_t;
+
+  typedef master_tap_t [FILTERS-1:0][TAPS-1:0] master_set_t;
+
+  typedef struct packed {
+    logic signed [GRAD_W-1:0] re;
+    logic signed [GRAD_W-1:0] im;
+  } grad_t;
+
+  typedef grad_t [FILTERS-1:0][TAPS-1:0] grad_set_t;
+
+  // Gradient summed over the update lanes of a beat, at most 4
+  localparam int BEAT_GRAD_W = GRAD_W + 2;
+
+  typedef struct packed {
+    logic signed [BEAT_GRAD_W-1:0] re;
+    logic signed [BEAT_GRAD_W-1:0] im;
+  } beat_grad_t;
+
+  typedef beat_grad_t [FILTERS-1:0][TAPS-1:0] beat_grad_set_t;
+
+  // Rule and flag of one update lane, chosen at the input
+  typedef struct packed {
+    eq_rule_e rule_x;
+    eq_rule_e rule_y;
+    logic [RADIUS_W-1:0] radius_x;
+    logic [RADIUS_W-1:0] radius_y;
+    logic flag;
+  } eq_lane_meta_t;
+
+  // One update lane of a history row
+  typedef struct packed {
+    regressor_t regressor_x;
+    regressor_t regressor_y;
+    sym_t out_x;
+    sym_t out_y;
+    eq_lane_meta_t meta;
+  } eq_lane_row_t;
+
+  localparam master_tap_t MASTER_ZERO = '{re: '0, im: '0};
+  localparam master_tap_t MASTER_CENTRE = '{
+      re: MASTER_W'(INIT_CENTRE * (2 ** TAP_EXT_W)),
+      im: '0
+  };
+
+  function automatic master_set_t initial_taps();
+    master_set_t taps;
+    for (int f = 0; f < FILTERS; f++) begin
+      for (int j = 0; j < TAPS; j++) begin
+        taps[f][j] = MASTER_ZERO;
+      end
+    end
+    taps[FILTER_XX][CENTRE_TAP] = MASTER_CENTRE;
+    taps[FILTER_YY][CENTRE_TAP] = MASTER_CENTRE;
+    return taps;
+  endfunction
+
+  function automatic tap_set_t filter_taps(master_set_t master);
+    tap_set_t taps;
+    for (int f = 0; f < FILTERS; f++) begin
+      for (int j = 0; j < TAPS; j++) begin
+        taps[f][j].re = master[f][j].re[MASTER_W-1-:TAP_W];
+        taps[f][j].im = master[f][j].im[MASTER_W-1-:TAP_W];
+      end
+    end
+    return taps;
+  endfunction
+
+  // Negation that maps the most negative value to the most positive
+  function automatic logic signed [MASTER_W-1:0] negate_master(logic signed [MASTER_W-1:0] value);
+    if (value == {1'b1, {(MASTER_W - 1) {1'b0}}}) begin
+      return {1'b0, {(MASTER_W - 1) {1'b1}}};
+    end
+    return -value;
+  endfunction
+
+endpackage
