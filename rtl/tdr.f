@@ -19,9 +19,11 @@ ${TDR_ROOT}/rtl/tdr_eq_hist.sv
 ${TDR_ROOT}/rtl/tdr_eq_error.sv
 ${TDR_ROOT}/rtl/tdr_eq_adapt.sv
 ${TDR_ROOT}/rtl/tdr_eq.sv
+${TDR_ROOT}/rtl/tdr_pal_lead.sv
 ${TDR_ROOT}/rtl/tdr_pal.sv
 ${TDR_ROOT}/rtl/tdr_foe.sv
 ${TDR_ROOT}/rtl/tdr_cpe.sv
+${TDR_ROOT}/rtl/tdr_det_evm.sv
 ${TDR_ROOT}/rtl/tdr_det.sv
 ${TDR_ROOT}/rtl/tdr_dif.sv
 ${TDR_ROOT}/rtl/tdr_ctl.sv

@@ -1,32 +1,491 @@
-// Port shell, replaced by the unit's implementation
+// Polarization aligner
+//
+// The leading equalizer output (transmitted x) passes through a fixed delay,
+// and the lagging one is read from a short history at D symbols ahead, so the
+// output pairs are aligned 4D symbols at the x position and the sideband needs
+// only a plain delay. Near a slip mark the y read point moves by one symbol and
+// the one pair that cannot be matched is erased. The PPM pair phase is kept on
+// the output beats and corrected from violation counts, and tdr_pal_lead
+// tests the assignment in PS-QPSK.
 module tdr_pal
   import tdr_pkg::*;
 #(
     parameter int SYM_PER_CLK = 8
 ) (
-    input  logic clk_i,
-    input  logic rst_ni,
-    input  logic clear_i,
-    input  sym_t [SYM_PER_CLK-1:0] x_i,
-    input  sym_t [SYM_PER_CLK-1:0] y_i,
-    input  logic [SYM_PER_CLK-1:0] erase_i,
-    input  side_t side_i,
-    input  format_e format_pend_i,
-    input  pal_cfg_t cfg_pend_i,
-    input  logic cfg_force_i,
-    input  link_cfg_t link_i,
-    input  logic pol_swap_i,
-    output sym_t [SYM_PER_CLK-1:0] x_o,
-    output sym_t [SYM_PER_CLK-1:0] y_o,
-    output logic [SYM_PER_CLK-1:0] erase_o,
-    output side_t side_o,
-    output pal_stat_t stat_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        clear_i,
+    input  sym_t      [SYM_PER_CLK-1:0] x_i,
+    input  sym_t      [SYM_PER_CLK-1:0] y_i,
+    input  logic      [SYM_PER_CLK-1:0] erase_i,
+    input  side_t                       side_i,
+    input  format_e                     format_pend_i,
+    input  pal_cfg_t                    cfg_pend_i,
+    input  logic                        cfg_force_i,
+    // Only the polarization delay of the link settings is used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  link_cfg_t                   link_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                        pol_swap_i,
+    output sym_t      [SYM_PER_CLK-1:0] x_o,
+    output sym_t      [SYM_PER_CLK-1:0] y_o,
+    output logic      [SYM_PER_CLK-1:0] erase_o,
+    output side_t                       side_o,
+    output pal_stat_t                   stat_o
 );
 
-  assign x_o = '0;
-  assign y_o = '0;
-  assign erase_o = '0;
-  assign side_o = '0;
-  assign stat_o = '0;
+  `include "tdr_assert.svh"
+
+  localparam int N = SYM_PER_CLK;
+  localparam int LATENCY = pal_latency(N);
+  // Beats of lagging history ahead of the output beat
+  localparam int AHEAD = LATENCY - 2;
+  localparam int HISTORY = AHEAD + 1;
+  localparam int WINDOW = 1 + N * HISTORY;
+  localparam int SHIFT_STAGES = $clog2(MAX_POL_DELAY + 1);
+  localparam int DIST_W = $clog2(N * HISTORY) + 2;
+  localparam int VIOLATION_W = $clog2(N + 1);
+  localparam int HOLD_W = $bits(cfg_pend_i.ppm_hold);
+  localparam int PPM_POWER = QPSK_AMPLITUDE;
+
+  typedef logic signed [DIST_W-1:0] dist_t;
+  typedef logic [VIOLATION_W-1:0] count_t;
+  typedef logic [SYM_W:0] energy_t;
+
+  function automatic energy_t magnitude(logic signed [SYM_W-1:0] value);
+    logic signed [SYM_W:0] wide;
+    wide = {value[SYM_W-1], value};
+    return (wide < 0) ? energy_t'(-wide) : energy_t'(wide);
+  endfunction
+
+  // Link delay
+  logic [DELAY_W-1:0] delay_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      delay_q <= '0;
+    end else if (link_i.pol_delay > DELAY_W'(MAX_POL_DELAY)) begin
+      delay_q <= DELAY_W'(MAX_POL_DELAY);
+    end else begin
+      delay_q <= link_i.pol_delay;
+    end
+  end
+
+  // Polarization assignment
+  sym_t [N-1:0] lead;
+  sym_t [N-1:0] lag;
+
+  assign lead = pol_swap_i ? y_i : x_i;
+  assign lag  = pol_swap_i ? x_i : y_i;
+
+  // Histories, entry 0 is the newest beat
+  sym_t  [HISTORY-1:0][N-1:0] lag_q;
+  logic  [HISTORY-1:0][N-1:0] erase_q;
+  side_t [HISTORY-1:0]        side_q;
+
+  always_ff @(posedge clk_i) begin
+    lag_q[0] <= lag;
+    for (int i = 1; i < HISTORY; i++) begin
+      lag_q[i] <= lag_q[i-1];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      erase_q <= '0;
+      side_q  <= '0;
+    end else if (clear_i) begin
+      erase_q <= '0;
+      side_q  <= '0;
+    end else begin
+      erase_q[0] <= erase_i;
+      side_q[0]  <= side_i;
+      for (int i = 1; i < HISTORY; i++) begin
+        erase_q[i] <= erase_q[i-1];
+        side_q[i]  <= side_q[i-1];
+      end
+    end
+  end
+
+  // Leading delay, one beat short of the output register
+  sym_t [HISTORY-1:0][N-1:0] lead_q;
+  sym_t [N-1:0] lead_late;
+
+  always_ff @(posedge clk_i) begin
+    lead_q[0] <= lead;
+    for (int i = 1; i < HISTORY; i++) begin
+      lead_q[i] <= lead_q[i-1];
+    end
+  end
+
+  assign lead_late = lead_q[HISTORY-1];
+
+  // Lagging window, position 0 is a spare in front of the output beat
+  sym_t [WINDOW-1:0] window;
+  logic [WINDOW-1:0] window_erase;
+
+  always_comb begin
+    window[0] = '0;
+    window_erase[0] = 1'b0;
+    for (int i = 0; i < HISTORY; i++) begin
+      for (int k = 0; k < N; k++) begin
+        window[1+N*i+k] = lag_q[HISTORY-1-i][k];
+        window_erase[1+N*i+k] = erase_q[HISTORY-1-i][k];
+      end
+    end
+  end
+
+  // Barrel shift by D, one stage per delay bit
+  for (genvar b = 0; b <= SHIFT_STAGES; b++) begin : g_shift
+    sym_t [WINDOW-1:0] level;
+    logic [WINDOW-1:0] level_erase;
+
+    if (b == 0) begin : g_window
+      assign level = window;
+      assign level_erase = window_erase;
+    end else begin : g_stage
+      always_comb begin
+        for (int j = 0; j < WINDOW; j++) begin
+          if (delay_q[b-1] && (j + (1 << (b - 1)) < WINDOW)) begin
+            level[j] = g_shift[b-1].level[j+(1<<(b-1))];
+            level_erase[j] = g_shift[b-1].level_erase[j+(1<<(b-1))];
+          end else begin
+            level[j] = g_shift[b-1].level[j];
+            level_erase[j] = g_shift[b-1].level_erase[j];
+          end
+        end
+      end
+    end
+  end
+
+  sym_t [WINDOW-1:0] shifted;
+  logic [WINDOW-1:0] shifted_erase;
+
+  assign shifted = g_shift[SHIFT_STAGES].level;
+  assign shifted_erase = g_shift[SHIFT_STAGES].level_erase;
+
+  // Read offset near a slip, one clock ahead of its use. The newest mark is
+  // still on side_i then, so entry 0 of the marks is the input beat.
+  side_t [HISTORY-1:0] marks;
+  dist_t delay_dist;
+  logic [N-1:0] ahead_d;
+  logic [N-1:0] behind_d;
+  logic [N-1:0] unmatched_d;
+  logic [N-1:0] ahead;
+  logic [N-1:0] behind;
+  logic [N-1:0] unmatched;
+
+  assign delay_dist = dist_t'(delay_q);
+
+  always_comb begin
+    marks[0] = side_i;
+    for (int i = 1; i < HISTORY; i++) begin
+      marks[i] = side_q[i-1];
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < N; k++) begin
+      ahead_d[k] = 1'b0;
+      behind_d[k] = 1'b0;
+      unmatched_d[k] = 1'b0;
+      // The nearest mark wins, so the earliest beat is applied last
+      for (int i = 0; i < HISTORY; i++) begin
+        dist_t distance;
+        distance = dist_t'(N * (HISTORY - 1 - i)) + dist_t'(marks[i].slip.lane) - dist_t'(k);
+        if (marks[i].valid && marks[i].slip.valid && (distance >= dist_t'(1))
+            && (distance <= delay_dist)) begin
+          ahead_d[k] = !marks[i].slip_drop;
+          behind_d[k] = marks[i].slip_drop && (distance != delay_dist);
+          unmatched_d[k] = marks[i].slip_drop && (distance == delay_dist);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead <= '0;
+      behind <= '0;
+      unmatched <= '0;
+    end else if (clear_i) begin
+      ahead <= '0;
+      behind <= '0;
+      unmatched <= '0;
+    end else begin
+      ahead <= ahead_d;
+      behind <= behind_d;
+      unmatched <= unmatched_d;
+    end
+  end
+
+  // Output pick
+  sym_t [N-1:0] lag_pick;
+  logic [N-1:0] erase_pick;
+
+  always_comb begin
+    for (int k = 0; k < N; k++) begin
+      if (ahead[k]) begin
+        lag_pick[k]   = shifted[k+2];
+        erase_pick[k] = shifted_erase[k+2];
+      end else if (behind[k]) begin
+        lag_pick[k]   = shifted[k];
+        erase_pick[k] = shifted_erase[k];
+      end else begin
+        lag_pick[k]   = shifted[k+1];
+        erase_pick[k] = shifted_erase[k+1];
+      end
+    end
+  end
+
+  // Output register
+  side_t side_out;
+
+  always_comb begin
+    side_out = side_q[HISTORY-1];
+    side_out.commit_y = '0;
+    side_out.frame_y = '0;
+  end
+
+  always_ff @(posedge clk_i) begin
+    x_o <= lead_late;
+    y_o <= lag_pick;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      erase_o <= '0;
+      side_o  <= '0;
+    end else if (clear_i) begin
+      erase_o <= '0;
+      side_o  <= '0;
+    end else begin
+      erase_o <= erase_q[HISTORY-1] | erase_pick | unmatched;
+      side_o  <= side_out;
+    end
+  end
+
+  // Generation at the output
+  localparam int FORMAT_W = $bits(format_e);
+
+  logic     [FORMAT_W-1:0] format_old;
+  logic     [FORMAT_W-1:0] format_new;
+  mark_t                   bound;
+  pal_cfg_t                cfg_new;
+  // Only the newest hold matters, so the old set and its bound stay unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  pal_cfg_t                cfg_old;
+  mark_t                   cfg_bound;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  tdr_gen_track #(
+      .cfg_t(logic [FORMAT_W-1:0])
+  ) u_format_track (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .pend_i  (format_pend_i),
+      .force_i (cfg_force_i),
+      .commit_i(side_o.commit_x),
+      .old_o   (format_old),
+      .new_o   (format_new),
+      .bound_o (bound)
+  );
+
+  tdr_gen_track #(
+      .cfg_t(pal_cfg_t)
+  ) u_cfg_track (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .pend_i  (cfg_pend_i),
+      .force_i (cfg_force_i),
+      .commit_i(side_o.commit_x),
+      .old_o   (cfg_old),
+      .new_o   (cfg_new),
+      .bound_o (cfg_bound)
+  );
+
+  // Violation counts of the output beat
+  logic   [N-1:0] powered_x;
+  logic   [N-1:0] powered_y;
+  logic   [N-1:0] lane_ppm;
+  logic           beat_clean;
+  count_t         violations_even;
+  count_t         violations_odd;
+
+  always_comb begin
+    for (int k = 0; k < N; k++) begin
+      powered_x[k] = (magnitude(x_o[k].re) + magnitude(x_o[k].im)) >= energy_t'(PPM_POWER);
+      powered_y[k] = (magnitude(y_o[k].re) + magnitude(y_o[k].im)) >= energy_t'(PPM_POWER);
+      lane_ppm[k] = (bound.valid && (k >= int'(bound.lane))) ? (format_e'(format_new) == FMT_PPM_QPSK)
+                                                            : (format_e'(format_old) == FMT_PPM_QPSK);
+    end
+  end
+
+  always_comb begin
+    violations_even = '0;
+    violations_odd  = '0;
+    for (int k = 0; k + 1 < N; k++) begin
+      count_t pair;
+      pair = count_t'(powered_x[k] == powered_x[k+1]) + count_t'(powered_y[k] == powered_y[k+1]);
+      if (k % 2 == 0) begin
+        violations_even = violations_even + pair;
+      end else begin
+        violations_odd = violations_odd + pair;
+      end
+    end
+  end
+
+  assign beat_clean = side_o.valid && (&lane_ppm) && !(|erase_o) && !side_o.slip.valid
+                    && !side_o.commit_x.valid && !cfg_force_i;
+
+  logic   check_q;
+  count_t violations_even_q;
+  count_t violations_odd_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_q <= 1'b0;
+      violations_even_q <= '0;
+      violations_odd_q <= '0;
+    end else if (clear_i) begin
+      check_q <= 1'b0;
+      violations_even_q <= '0;
+      violations_odd_q <= '0;
+    end else begin
+      check_q <= beat_clean;
+      violations_even_q <= violations_even;
+      violations_odd_q <= violations_odd;
+    end
+  end
+
+  // Pair phase and its correction
+  logic                phase_d;
+  logic                phase_q;
+  logic   [HOLD_W-1:0] hold_d;
+  logic   [HOLD_W-1:0] hold_q;
+  logic                fix_d;
+  logic                fix_q;
+  logic                phase_marked;
+  count_t              violations_now;
+  count_t              violations_other;
+
+  always_comb begin
+    phase_marked = phase_q;
+    if (cfg_force_i) begin
+      phase_marked = 1'b0;
+    end else if (side_o.valid) begin
+      if (side_o.commit_x.valid) begin
+        phase_marked = side_o.commit_x.lane[0]
+                     ^ (side_o.slip.valid && (side_o.slip.lane >= side_o.commit_x.lane));
+      end else begin
+        phase_marked = phase_q ^ side_o.slip.valid;
+      end
+    end
+  end
+
+  assign violations_now   = phase_q ? violations_odd_q : violations_even_q;
+  assign violations_other = phase_q ? violations_even_q : violations_odd_q;
+
+  always_comb begin
+    hold_d = hold_q;
+    fix_d  = 1'b0;
+    if (check_q && (cfg_new.ppm_hold != '0)) begin
+      if (violations_other < violations_now) begin
+        if (hold_q + HOLD_W'(1) >= cfg_new.ppm_hold) begin
+          hold_d = '0;
+          fix_d  = 1'b1;
+        end else begin
+          hold_d = hold_q + HOLD_W'(1);
+        end
+      end else if (violations_other > violations_now) begin
+        hold_d = '0;
+      end
+    end
+    phase_d = phase_marked ^ fix_d;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= 1'b0;
+      hold_q  <= '0;
+      fix_q   <= 1'b0;
+    end else if (clear_i) begin
+      phase_q <= 1'b0;
+      hold_q  <= '0;
+      fix_q   <= 1'b0;
+    end else begin
+      phase_q <= phase_d;
+      hold_q  <= hold_d;
+      fix_q   <= fix_d;
+    end
+  end
+
+  // PS-QPSK lead test. The other hypothesis pairs the lagging output at the
+  // x position with the leading one D symbols later, read from the lead history.
+  localparam int LANE_BITS = $clog2(N);
+
+  int   other_beat;
+  int   other_lane;
+  sym_t other_lag;
+  sym_t other_lead_q;
+  sym_t other_lag_q;
+  logic lead_check;
+  logic swap_q;
+  logic lead_swap;
+
+  assign other_beat = int'(delay_q) >> LANE_BITS;
+  assign other_lane = int'(delay_q) & (N - 1);
+
+  always_comb begin
+    other_lag = lead_q[HISTORY-1][0];
+    for (int i = 0; i < HISTORY; i++) begin
+      for (int k = 0; k < N; k++) begin
+        if ((other_beat == i) && (other_lane == k)) begin
+          other_lag = lead_q[HISTORY-1-i][k];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    other_lead_q <= lag_q[HISTORY-1][0];
+    other_lag_q  <= other_lag;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      swap_q <= 1'b0;
+    end else begin
+      swap_q <= pol_swap_i;
+    end
+  end
+
+  assign lead_check = side_o.valid && !erase_o[0] && (delay_q != '0)
+                    && ((bound.valid && (bound.lane == '0)) ? (format_e'(format_new) == FMT_PS_QPSK)
+                                                             : (format_e'(format_old) == FMT_PS_QPSK));
+
+  tdr_pal_lead u_lead (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear_i || (swap_q != pol_swap_i)),
+      .check_i     (lead_check),
+      .lead_i      (x_o[0]),
+      .lag_i       (y_o[0]),
+      .other_lead_i(other_lead_q),
+      .other_lag_i (other_lag_q),
+      .swap_o      (lead_swap)
+  );
+
+  assign stat_o = '{lead_swap: lead_swap, ppm_fix: fix_q, ppm_phase: phase_q};
+
+  // Assertions
+  `TDR_ASSERT_KNOWN(a_side_valid_known, side_o.valid, clk_i, rst_ni)
+  `TDR_ASSERT_KNOWN(a_erase_known, erase_o, clk_i, rst_ni)
+  `TDR_ASSERT_NEVER(a_y_marks_cleared, side_o.commit_y.valid || side_o.frame_y.valid, clk_i, rst_ni)
+  `TDR_ASSERT(
+      a_delay_range,
+      (link_i.pol_delay == '0) || ((link_i.pol_delay >= DELAY_W'(MIN_POL_DELAY)) && (link_i.pol_delay <= DELAY_W'(MAX_POL_DELAY))),
+      clk_i, rst_ni)
+  `TDR_ASSERT_NEVER(a_read_both_ways, |(ahead & behind), clk_i, rst_ni)
 
 endmodule
