@@ -26,6 +26,8 @@ ${TDR_ROOT}/rtl/tdr_cpe.sv
 ${TDR_ROOT}/rtl/tdr_det_evm.sv
 ${TDR_ROOT}/rtl/tdr_det.sv
 ${TDR_ROOT}/rtl/tdr_dif.sv
+${TDR_ROOT}/rtl/tdr_ctl_track.sv
+${TDR_ROOT}/rtl/tdr_ctl_report.sv
 ${TDR_ROOT}/rtl/tdr_ctl.sv
 ${TDR_ROOT}/rtl/tdr_mon.sv
 ${TDR_ROOT}/rtl/tdr_csr.sv

@@ -3,7 +3,23 @@ package tdr_ctl_pkg;
 
   import tdr_pkg::*;
 
-  // Commands from the register block to ctl, single-cycle pulses
+  // Frame tracker countdown, signed symbols from lane 0 of the current beat
+  localparam int TRACK_W = 27;
+
+  // Slips kept for late framer reports
+  localparam int SLIP_HISTORY = 8;
+
+  // Clocks from a framer report to its compare with the prediction
+  localparam int REPORT_STAGES = 4;
+
+  // Arm state: idle, waiting for the armed frame, token between ctl and the output
+  typedef enum logic [1:0] {
+    ARM_IDLE    = 2'd0,
+    ARM_PENDING = 2'd1,
+    ARM_FLIGHT  = 2'd2
+  } arm_e;
+
+  // Commands from the register block to ctl, single-clock pulses, at most one
   typedef struct packed {
     logic arm;
     logic [FRAME_NUM_W-1:0] arm_frame;
@@ -13,26 +29,38 @@ package tdr_ctl_pkg;
   } ctl_cmd_t;
 
   typedef struct packed {
+    // Levels
     acq_e acq;
     logic link_up;
+    logic los;
     logic arm_pending;
-    logic token_in_flight;
+    logic in_flight;
+    logic pol_swap;
+    logic [FRAME_NUM_W-1:0] pend_frame;
+    logic [FRAME_NUM_W-1:0] next_frame;
+    logic [COUNT_W-1:0] commit_index;
+    lane_t commit_lane;
+    // Single-clock events
+    logic arm_accepted;
     logic arm_refused;
     logic arm_late;
     logic arm_cancelled;
     logic committed;
-    logic pol_swap;
+    logic commit_done;
+    logic load_done;
+    logic report;
     logic report_mismatch;
     logic assign_flip;
-    logic [COUNT_W-1:0] commit_index;
+    logic overrun;
   } ctl_status_t;
 
-  // Register-block read port into the monitors
+  // Register-block access to the monitors, answered in the next clock
   typedef struct packed {
     logic read;
     logic write;
     logic [APB_ADDR_W-1:0] addr;
     logic [APB_DATA_W-1:0] wdata;
+    logic [APB_DATA_W/8-1:0] strb;
   } mon_req_t;
 
   typedef struct packed {

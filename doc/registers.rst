@@ -1,0 +1,665 @@
+Register map
+============
+
+Software reaches the receiver through a 32-bit APB4 slave (tdr_csr) on
+``clk_i``. The map has byte addresses in a 16-bit space, one register per
+32-bit word. csr holds the control, status, interrupt and shadow
+configuration registers itself and passes the counter, monitor and tap
+regions to tdr_mon. ``sw/tdr_regs.h`` gives every address, field, reset value
+and access type below as C macros.
+
+Bus behaviour
+-------------
+
+Every transfer takes exactly one wait state. PREADY is low in the first
+access clock (PSEL and PENABLE high) and high in the second, which completes
+the transfer. A read returns the value the register held at the edge that
+ends the first access clock. A write to the control, status or shadow
+registers takes effect at that edge, and a write to the counter, monitor or
+tap regions at the edge that ends the second access clock. PSLVERR is valid
+with PREADY and is high for:
+
+- an address outside every region below, or a hole inside a region,
+- a write to a read-only register,
+- any access to the capture regions, which are reserved and not built.
+
+A transfer with PSLVERR changes nothing. The two low address bits are
+ignored, and PPROT is ignored.
+
+PREADY stays low while the block is in reset, which lasts from ``rst_ni``
+going low until the reset synchronizer releases, two clocks after ``rst_ni``
+rises. No transfer completes during reset. A transfer whose access phase is
+already waiting at the release completes with PREADY in the second clock
+after it, like any other.
+
+Writes honour PSTRB byte by byte. A byte lane whose strobe is low keeps its
+old value, clears nothing and pulses nothing. A write with every strobe low
+changes nothing, but to a read-only register or an unmapped address it still
+ends with PSLVERR. Bits above a field's width read as 0 and are ignored on
+write, unless a register says it sign-extends.
+
+.. list-table:: Access types
+   :header-rows: 1
+
+   * - type
+     - read
+     - write
+   * - RO
+     - current value
+     - PSLVERR
+   * - RW
+     - last value written
+     - stores the written bytes
+   * - W1C
+     - current value
+     - a 1 clears that bit, a 0 leaves it
+   * - W1P
+     - 0
+     - a 1 starts the action for one clock, a 0 does nothing
+
+Regions
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - addresses
+     - region
+     - served by
+   * - 0x0000 to 0x00FF
+     - control, status and interrupt
+     - csr
+   * - 0x0100 to 0x02FF
+     - shadow configuration and link settings
+     - csr
+   * - 0x0400 to 0x04FF
+     - event counters
+     - mon
+   * - 0x0500 to 0x05FF
+     - monitor readouts
+     - mon
+   * - 0x0600 to 0x06FF
+     - equalizer tap snapshot
+     - mon
+   * - 0x0700 to 0x07FF
+     - capture control (reserved, not built)
+     - PSLVERR
+   * - 0x8000 to 0xFFFF
+     - capture data, 4,096 symbols (reserved, not built)
+     - PSLVERR
+
+Control and status
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - bits and meaning
+   * - 0x000
+     - ID
+     - RO
+     - 0x54445201
+     - block identifier and register map version 1
+   * - 0x004
+     - PARAM
+     - RO
+     - N
+     - [7:0] SYM_PER_CLK, symbols per clock of this build
+   * - 0x008
+     - LATENCY
+     - RO
+     - total latency
+     - [15:0] input-to-output latency in clocks (``total_latency(N)``)
+   * - 0x010
+     - CTRL
+     - W1P
+     - 0
+     - [0] ARM, [1] DISARM, [2] LOAD_NOW, [3] SOFT_RESTART
+   * - 0x014
+     - ARM_FRAME
+     - RW
+     - 0
+     - [15:0] frame number F that the next ARM names
+   * - 0x018
+     - STATUS
+     - RO
+     - 0
+     - [2:0] ACQ, [3] LINK_UP, [4] LOS, [5] ARM_PENDING, [6] IN_FLIGHT,
+       [7] POL_SWAP
+   * - 0x01C
+     - FRAME
+     - RO
+     - 0
+     - [15:0] NEXT_FRAME, number of the next predicted frame start,
+       [31:16] PEND_FRAME, frame of the pending or last accepted arm
+   * - 0x020
+     - COMMIT_INDEX_LO
+     - RO
+     - 0
+     - [31:0] symbol index of the last commit, low word
+   * - 0x024
+     - COMMIT_INDEX_HI
+     - RO
+     - 0
+     - [15:0] symbol index of the last commit, high bits
+   * - 0x028
+     - COMMIT_LANE
+     - RO
+     - 0
+     - [5:0] lane of the last commit
+   * - 0x040
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - sticky interrupt causes, table below
+   * - 0x044
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - one enable per cause, same bit positions
+
+ACQ in STATUS uses the ``acq_e`` encoding: 0 ACQ_RESET, 1 ACQ_TIMING,
+2 ACQ_EQUALIZE, 3 ACQ_CARRIER, 4 ACQ_SEARCH, 5 ACQ_UP. The frame tracker,
+arm rules and sequencer behind these bits are described in the control unit
+specification. The commit index is N times the output beat index plus the
+commit lane, and it changes only when a token is inserted.
+
+CTRL side effects
+~~~~~~~~~~~~~~~~~
+
+A CTRL write passes a one-clock command to ctl in the second access clock.
+If a write sets several bits, only the first of SOFT_RESTART, LOAD_NOW,
+DISARM and ARM acts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - action
+   * - ARM
+     - arms a switch to the shadow set at frame ARM_FRAME. The outcome shows as
+       ARM_PENDING or as the ARM_REFUSED or ARM_LATE cause.
+   * - DISARM
+     - cancels a pending arm (ARM_CANCELLED). An inserted token is not
+       affected.
+   * - LOAD_NOW
+     - loads the shadow set into every unit at once (LOAD_DONE). Refused
+       (ARM_REFUSED) while the link is up or a token is in flight.
+   * - SOFT_RESTART
+     - clears the datapath and restarts acquisition. Registers, counters and
+       the polarization assignment are kept.
+
+Interrupt
+~~~~~~~~~
+
+``irq_o`` is a level, high exactly while some bit is set in both IRQ_STATUS
+and IRQ_ENABLE. A cause sets its bit in the clock after the event. If an
+event and a W1C write to the same bit meet in one clock, the bit stays set.
+
+.. list-table:: Interrupt causes
+   :header-rows: 1
+
+   * - bit
+     - name
+     - set when
+   * - 0
+     - ARM_REFUSED
+     - an arm or a load-now is refused
+   * - 1
+     - ARM_LATE
+     - an arm is refused as late
+   * - 2
+     - ARM_CANCELLED
+     - a pending arm is cancelled
+   * - 3
+     - COMMITTED
+     - the commit token is inserted
+   * - 4
+     - COMMIT_DONE
+     - the token has left the output
+   * - 5
+     - LOAD_DONE
+     - a load-now was applied
+   * - 6
+     - LINK_UP
+     - the state enters ACQ_UP
+   * - 7
+     - LINK_DOWN
+     - the state leaves ACQ_UP
+   * - 8
+     - LOS
+     - loss of signal rises
+   * - 9
+     - REPORT_MISMATCH
+     - a framer report disagreed with the prediction
+   * - 10
+     - ASSIGN_FLIP
+     - the polarization assignment toggled
+   * - 11
+     - OVERRUN
+     - an output beat carried the overrun flag
+
+Shadow configuration
+--------------------
+
+These registers hold the set that the next ARM or LOAD_NOW freezes. Writing
+them changes nothing in the datapath by itself. The fields follow ``cfg_t``
+in ``tdr_pkg``, and each unit's specification gives their meaning. Every
+register is RW. The reset values bring up a PM-QPSK link with the default
+settings of every unit, and ctl loads them into the units in the first clock
+after reset. TR_KI_SHIFT and TR_KC_SHIFT reset to values that depend on the
+build (7 and 6 at N = 8, 10 and 9 at N = 64), as the timing recovery
+specification explains. EQ_CONVERGE_THRESHOLD lies between the filtered
+modulus error of a converged PM-QPSK equalizer near the sensitivity limit
+(about 12,500) and that of two fully mixed polarizations (16,384).
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - field
+     - bits
+     - reset
+   * - 0x100
+     - FORMAT
+     - ``format``
+     - [2:0]
+     - 0 (PM-QPSK)
+   * - 0x104
+     - FRAME_LEN
+     - ``frame_len``, symbols
+     - [23:0]
+     - 16384
+   * - 0x140
+     - FE_DC_SHIFT
+     - ``fe.dc_shift``
+     - [3:0]
+     - 8
+   * - 0x144
+     - FE_SKEW_XI
+     - ``fe.skew_xi``, signed
+     - [7:0]
+     - 0
+   * - 0x148
+     - FE_SKEW_XQ
+     - ``fe.skew_xq``, signed
+     - [7:0]
+     - 0
+   * - 0x14C
+     - FE_SKEW_YI
+     - ``fe.skew_yi``, signed
+     - [7:0]
+     - 0
+   * - 0x150
+     - FE_SKEW_YQ
+     - ``fe.skew_yq``, signed
+     - [7:0]
+     - 0
+   * - 0x154
+     - FE_AGC_TARGET
+     - ``fe.agc_target``
+     - [15:0]
+     - 16384
+   * - 0x158
+     - FE_AGC_SHIFT
+     - ``fe.agc_shift``
+     - [3:0]
+     - 9
+   * - 0x15C
+     - FE_LOS_THRESHOLD
+     - ``fe.los_threshold``
+     - [15:0]
+     - 16
+   * - 0x160
+     - FE_LOS_HOLD
+     - ``fe.los_hold``, beats
+     - [15:0]
+     - 256
+   * - 0x180
+     - TR_KP_SHIFT
+     - ``tr.kp_shift``
+     - [4:0]
+     - 2
+   * - 0x184
+     - TR_KI_SHIFT
+     - ``tr.ki_shift``
+     - [4:0]
+     - 4 + log2 N
+   * - 0x188
+     - TR_KC_SHIFT
+     - ``tr.kc_shift``
+     - [4:0]
+     - 3 + log2 N
+   * - 0x18C
+     - TR_PRESET_ENABLE
+     - ``tr.preset_enable``
+     - [0]
+     - 1
+   * - 0x1C0
+     - EQ_MU_SHIFT
+     - ``eq.mu_shift``
+     - [3:0]
+     - 7
+   * - 0x1C4
+     - EQ_BLOCK_LOG2
+     - ``eq.block_log2``
+     - [3:0]
+     - 2
+   * - 0x1C8
+     - EQ_RADIUS
+     - ``eq.radius``
+     - [15:0]
+     - 32768
+   * - 0x1CC
+     - EQ_CONVERGE_THRESHOLD
+     - ``eq.converge_threshold``
+     - [15:0]
+     - 14336
+   * - 0x200
+     - PAL_PPM_HOLD
+     - ``pal.ppm_hold``
+     - [15:0]
+     - 256
+   * - 0x240
+     - FOE_BLOCK_LOG2
+     - ``foe.block_log2``
+     - [3:0]
+     - 8
+   * - 0x244
+     - FOE_LO_ENABLE
+     - ``foe.lo_enable``
+     - [0]
+     - 0
+   * - 0x248
+     - FOE_LO_SHIFT
+     - ``foe.lo_shift``
+     - [3:0]
+     - 8
+   * - 0x280
+     - CPE_WINDOW
+     - ``cpe.window``
+     - [8:0]
+     - 32
+   * - 0x284
+     - CPE_WINDOW_FINE
+     - ``cpe.window_fine``
+     - [8:0]
+     - 20
+   * - 0x288
+     - CPE_SLIP_THRESHOLD
+     - ``cpe.slip_threshold``
+     - [15:0]
+     - 6144
+
+Link settings
+~~~~~~~~~~~~~
+
+The link settings follow ``link_cfg_t``. They are RW, but the units see a
+copy that csr takes in every clock in which the acquisition state is
+ACQ_RESET, so a new value takes effect at the next soft restart or loss of
+signal. A read returns the value written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - field
+     - bits
+     - reset
+   * - 0x2C0
+     - LINK_POL_DELAY
+     - ``link.pol_delay``, D in symbols (0 or 8 to 32)
+     - [5:0]
+     - 0
+   * - 0x2C4
+     - LINK_REPORT_DELAY
+     - ``link.report_delay``, clocks from an output beat to its report
+     - [15:0]
+     - 16
+   * - 0x2C8
+     - LINK_FLIP_TIMEOUT
+     - ``link.flip_timeout``, clocks in ACQ_SEARCH before a flip (0 never)
+     - [23:0]
+     - 65536
+
+Event counters
+--------------
+
+Each counter is RO, 32 bits, resets to 0, stops at 0xFFFFFFFF and counts one
+for every clock in which its event is high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - event
+   * - 0x400
+     - CNT_SLIP_DROP
+     - tr dropped a symbol (``tr_stat.slip_drop``)
+   * - 0x404
+     - CNT_SLIP_INSERT
+     - tr inserted a symbol (``tr_stat.slip_insert``)
+   * - 0x408
+     - CNT_CPE_SLIP_X
+     - cycle slip in x (``cpe_stat.slip_x``)
+   * - 0x40C
+     - CNT_CPE_SLIP_Y
+     - cycle slip in y (``cpe_stat.slip_y``)
+   * - 0x410
+     - CNT_EQ_SINGULAR
+     - singularity rebuild (``eq_stat.singular``)
+   * - 0x414
+     - CNT_PPM_FIX
+     - PPM pair phase corrected (``pal_stat.ppm_fix``)
+   * - 0x418
+     - CNT_LEAD_SWAP
+     - PS-QPSK lead test swapped the assignment (``pal_stat.lead_swap``)
+   * - 0x41C
+     - CNT_OVERRUN
+     - output beat with the overrun flag (``dif_stat.overrun``)
+   * - 0x420
+     - CNT_ERASED
+     - output beat with an erased symbol (``dif_stat.erased``)
+   * - 0x424
+     - CNT_REPORT
+     - framer report taken by the tracker
+   * - 0x428
+     - CNT_REPORT_MISMATCH
+     - framer report disagreed with the prediction
+   * - 0x42C
+     - CNT_ASSIGN_FLIP
+     - polarization assignment toggled
+   * - 0x430
+     - CNT_ARM_REFUSED
+     - arm or load-now refused
+   * - 0x434
+     - CNT_ARM_LATE
+     - arm refused as late
+   * - 0x438
+     - CNT_ARM_CANCELLED
+     - pending arm cancelled
+   * - 0x43C
+     - CNT_COMMIT
+     - commit token inserted
+   * - 0x4FC
+     - CNT_CLEAR
+     - W1P, [0] CLEAR sets every counter to 0 (an event in the same clock is
+       lost)
+
+Monitor readouts
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - bits and meaning
+   * - 0x500
+     - EVM_CTRL
+     - RW
+     - 0
+     - [0] HOLD, keeps the EVM results from updating
+   * - 0x504
+     - EVM_BEATS
+     - RW
+     - 1024
+     - [15:0] valid beats per EVM window, 0 stops the accumulation
+   * - 0x508
+     - EVM_SEQ
+     - RO
+     - 0
+     - [31:0] number of windows whose results were latched
+   * - 0x510
+     - EVM_ERROR_X_LO
+     - RO
+     - 0
+     - [31:0] error power sum of x, low word
+   * - 0x514
+     - EVM_ERROR_X_HI
+     - RO
+     - 0
+     - [15:0] error power sum of x, high bits
+   * - 0x518
+     - EVM_REF_X_LO
+     - RO
+     - 0
+     - [31:0] reference power sum of x, low word
+   * - 0x51C
+     - EVM_REF_X_HI
+     - RO
+     - 0
+     - [15:0] reference power sum of x, high bits
+   * - 0x520
+     - EVM_ERROR_Y_LO
+     - RO
+     - 0
+     - as x, for y
+   * - 0x524
+     - EVM_ERROR_Y_HI
+     - RO
+     - 0
+     - as x, for y
+   * - 0x528
+     - EVM_REF_Y_LO
+     - RO
+     - 0
+     - as x, for y
+   * - 0x52C
+     - EVM_REF_Y_HI
+     - RO
+     - 0
+     - as x, for y
+   * - 0x540
+     - FREQ
+     - RO
+     - 0
+     - ``foe_stat.freq``, sign-extended to 32 bits
+   * - 0x544
+     - SYNTH_WORD
+     - RO
+     - 0
+     - [23:0] ``tr_stat.synth_word``
+   * - 0x548
+     - TIMING_ERROR
+     - RO
+     - 0
+     - ``tr_stat.timing_error``, sign-extended to 32 bits
+   * - 0x54C
+     - FE_POWER
+     - RO
+     - 0
+     - [15:0] ``fe_stat.power``
+   * - 0x550
+     - FE_GAIN_X
+     - RO
+     - 0
+     - [15:0] ``fe_stat.gain_x``
+   * - 0x554
+     - FE_GAIN_Y
+     - RO
+     - 0
+     - [15:0] ``fe_stat.gain_y``
+   * - 0x558
+     - UNIT_STATUS
+     - RO
+     - 0
+     - [0] LOS, [1] TR_LOCKED, [2] EQ_CONVERGED, [3] FOE_LOCKED,
+       [4] CPE_LOCKED
+   * - 0x560
+     - SYM_COUNT_LO
+     - RO
+     - 0
+     - [31:0] symbol counter, low word. Reading it latches the high bits.
+   * - 0x564
+     - SYM_COUNT_HI
+     - RO
+     - 0
+     - [15:0] high bits latched by the last SYM_COUNT_LO read
+
+The readouts of unit status are taken every clock and lag the units by one
+clock. The sample rate offset in ppm is (SYNTH_WORD - 2^23) * 2^-32 * 10^6.
+The EVM of a polarization over the last window is
+EVM_ERROR / EVM_REF, which software computes. The monitor specification
+gives the window rules.
+
+Tap snapshot
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - bits and meaning
+   * - 0x600 + 4 * (9f + k)
+     - TAP (f = 0 to 3, k = 0 to 8)
+     - RO
+     - 0
+     - [15:0] real part, [31:16] imaginary part of tap k of filter f
+   * - 0x6F0
+     - TAP_CTRL
+     - W1P
+     - 0
+     - [0] SNAPSHOT requests a snapshot of all 36 taps
+   * - 0x6F4
+     - TAP_STATUS
+     - RO
+     - 0
+     - [0] DONE, the snapshot is complete, [1] BUSY, a request waits for eq
+
+Filters are numbered as in eq (0 h_xx, 1 h_xy, 2 h_yx, 3 h_yy) and taps are
+Q2.13. A SNAPSHOT write sets BUSY and clears DONE. When eq reports the
+snapshot complete, BUSY clears and DONE sets, and the TAP words then hold that
+snapshot until the next one. A SNAPSHOT while BUSY is ignored.
+
+Capture
+-------
+
+The 4,096-symbol capture at an exact symbol index is not built. Its control
+and data regions are reserved, and every access to them ends with PSLVERR.
+
+Bring-up sequence
+-----------------
+
+After reset the units run the reset values, and acquisition starts by itself.
+A typical bring-up on a different link:
+
+1. Write the link settings and the shadow set for the far end's format.
+2. Write CTRL.SOFT_RESTART, so the link settings take effect.
+3. Write CTRL.LOAD_NOW while STATUS.LINK_UP is low, and wait for LINK_UP.
+4. To switch format on the live link, write the new shadow set, read
+   FRAME.NEXT_FRAME, write ARM_FRAME with a frame far enough ahead, and write
+   CTRL.ARM. COMMITTED and then COMMIT_DONE follow, and COMMIT_INDEX_LO,
+   COMMIT_INDEX_HI and COMMIT_LANE give the first new symbol.

@@ -1,0 +1,520 @@
+Control unit (tdr_ctl)
+======================
+
+ctl sits beside the one-clock tag stage between tr and eq. Every beat that
+leaves tr is tagged by ctl in the next clock with its sideband: the commit
+token, the frame marks of both polarizations, the slip mark and the
+acquisition state. To place those marks ctl counts symbols, tracks frame
+starts from the framer's reports and the slips that tr reports, and runs the
+acquisition sequencer that brings the link up. It also holds the pending
+generation of the configuration and decides when a switch may be armed.
+
+In this document N is ``SYM_PER_CLK``, D is ``link.pol_delay``, R is
+``link.report_delay`` and the latency functions are those of ``tdr_pkg``. Two
+derived numbers are used throughout:
+
+.. list-table::
+   :header-rows: 1
+
+   * - name
+     - value
+     - meaning
+   * - L_OUT
+     - eq + pal + foe + cpe + det + dif latencies
+     - clocks from a beat on ``side_o`` to the same beat on the output stream
+   * - K
+     - R + L_OUT + 1
+     - beats from the output beat a report names back to the beat ctl
+       processes when the report arrives
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - ``tr_valid_i``, ``slip_i``
+     - in
+     - the beat leaving tr in this clock and its slip report
+   * - ``side_o``
+     - out
+     - sideband of the beat on the eq input (registered, one clock after tr)
+   * - ``frame_valid_i``, ``frame_number_i``, ``frame_lane_i``
+     - in
+     - frame start report from the framer
+   * - ``*_stat_i``
+     - in
+     - unit status (locks, loss of signal, singularity, lead swap, overrun)
+   * - ``det_side_i``
+     - in
+     - sideband at the det output, used to see the token leave
+   * - ``shadow_i``, ``link_i``
+     - in
+     - shadow configuration and link settings from csr
+   * - ``cmd_i``
+     - in
+     - single-clock commands from csr (``ctl_cmd_t``)
+   * - ``cfg_pend_o``
+     - out
+     - pending generation, registered
+   * - ``cfg_load_o``
+     - out
+     - beat strobe for fe and tr, high in the clock the token is on ``side_o``
+   * - ``cfg_force_o``
+     - out
+     - loads ``cfg_pend_o`` into every unit at once
+   * - ``clear_o``
+     - out
+     - datapath clear, one clock, at a soft restart
+   * - ``acquire_o``
+     - out
+     - one clock when acquisition starts, tr presets its timing phase
+   * - ``pol_swap_o``
+     - out
+     - polarization assignment, 1 when eq output 1 carries transmitted x
+   * - ``sym_count_o``
+     - out
+     - symbol index of lane 0 of the beat on ``side_o``
+   * - ``status_o``
+     - out
+     - levels and event pulses for csr and mon (``ctl_status_t``)
+
+Every output is a register. All state resets on ``rst_ni`` and nothing relies
+on an initial value.
+
+Clocks and symbol index
+-----------------------
+
+We call the clock in which a beat leaves tr the processing clock of that beat.
+ctl computes the beat's sideband in that clock and presents it on ``side_o``
+in the next one, together with the beat on the eq input. A beat is valid when
+``tr_valid_i`` is high and ``clear_o`` is low.
+
+The symbol index S of lane 0 of a valid beat is N times the number of valid
+beats processed before it since reset or the last soft restart, modulo 2^48.
+``sym_count_o`` shows S of the beat on ``side_o``. In a clock where ``side_o``
+is not valid it shows the index that the next valid beat will get. Lane L of
+the beat has index S + L.
+
+tr raises its valid once after reset or a clear and keeps it high, so valid
+beats are contiguous. ctl relies on this when it converts a framer report to
+an index.
+
+Slips
+-----
+
+A slip report (``slip_i.valid``) names the lane l of the beat in its
+processing clock, and its index is s = S + l. The two directions are defined
+as follows:
+
+- An insert at s means lane l holds an inserted symbol. The transmitted symbol
+  that would have been at s is now at s + 1, and everything after it moves one
+  index later.
+- A drop at s means one transmitted symbol was removed just before lane l. The
+  symbol at s is the one that followed the dropped symbol, and everything after
+  it moves one index earlier.
+
+A slip moves the mark of a frame start p (an index) that lies in the same
+beat or later as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - slip
+     - condition
+     - mark
+   * - insert at s
+     - p >= s
+     - p + 1
+   * - drop at s
+     - p > s
+     - p - 1
+   * - either
+     - otherwise
+     - p
+
+A start on the dropped symbol itself (p = s) has lost its first symbol, so
+its mark goes on the symbol that followed, at s. The start after it is still
+counted from p, so it moves one earlier like every later start. In short,
+every start after the slip moves by one, and only the mark of a start on a
+dropped symbol stays put.
+
+The slip mark on ``side_o`` is a copy of ``slip_i`` (valid, lane, drop) for
+the same beat, with lane 0 when no slip is reported. Every mark that is not
+set carries lane 0.
+
+Frame tracker
+-------------
+
+Prediction
+~~~~~~~~~~
+
+The tracker keeps, for each polarization, the next predicted frame start and
+its frame number. It holds the start as a countdown c, the distance in symbols
+from lane 0 of the beat being processed, so that it never needs a 48-bit
+comparison per beat. In the processing clock of every valid beat, for the x
+tracker and then the same way for the y tracker:
+
+1. The mark position m is c moved by the beat's slip as in the table above,
+   with p - s taken as c - l. In the beat right after a start, c is far
+   beyond the beat and no start is due.
+2. If 0 <= m < N, the start is in this beat. The frame mark of that
+   polarization is set on lane m, the frame number increments, and c
+   increases by the frame length (below).
+3. If c < 0 the start has been missed (possible only after a report that broke
+   the limits below). No mark is set, but the number increments and c
+   increases by the frame length, as in step 2.
+4. If the beat has a slip, c increases by one for an insert or decreases by
+   one for a drop, whatever the lane, because the next start always lies
+   after the slip.
+5. c decreases by N for the next beat.
+
+For example, with N = 8 and a frame length of 2048, a start predicted at lane
+2 of a beat with a drop at lane 6 is marked on lane 2, and the next start is
+predicted 2047 symbols later.
+
+Frame numbers are 16 bits and wrap. The frame length is ``frame_len`` of the
+generation that the frame following the start belongs to. The x tracker uses
+the active generation's length, or the pending one's at the start where the
+token is inserted. The y tracker keeps its own copy of the length, which
+switches at the y start that carries ``commit_y``. A force (below) sets both
+lengths at once.
+
+Frame marks are set only while the state is ACQ_UP. The trackers hold no
+prediction outside ACQ_UP, and the first report in ACQ_SEARCH anchors them.
+
+Reports
+~~~~~~~
+
+A report (``frame_valid_i``) in clock t names frame n starting at lane L of
+the output beat that was presented R clocks earlier. That output beat was
+processed by ctl K clocks before t, and its lane L carries the transmitted x
+symbol that had lane L there, because pal keeps x on its own beat and lane.
+So the report's start index is
+
+    P = S(t) - N*K + L
+
+where S(t) is the index of lane 0 of the beat processed in clock t. The next
+start that the report implies is frame n + 1 at
+
+    c_report = P + frame_len + I - Dr
+
+where I and Dr count the inserts and drops with index after P (below) in
+beats processed from the reported beat up to and including the beat of clock
+t + 3. A slip index s is after P when (s - P) mod 2^48 lies in 1 to 2^47 - 1.
+Slips in the beats of clocks t + 1 to t + 3 always count, and the slip of
+the beat of clock t + 4 is applied by the normal per-beat rule.
+
+In the processing clock t + 4 (``REPORT_STAGES`` = 4) ctl compares the
+implied start, as a countdown from that beat before its own slip, and number
+n + 1 with the x prediction held at the start of that clock.
+
+- In ACQ_SEARCH the report anchors both trackers and the state moves to
+  ACQ_UP. No mismatch is counted.
+- In ACQ_UP, if the index or the number differs, ``report_mismatch`` pulses
+  and both trackers are re-anchored: x to the implied start, y to the implied
+  start plus D, both with number n + 1. A pending arm is cancelled.
+- In any other state the report is ignored.
+
+The beat of clock t + 4 is still processed with the old prediction. The
+trackers take the implied starts, moved on by that beat and its slip, at the
+start of clock t + 5, so the first mark that can move is on ``side_o`` in
+clock t + 6. Both clocks, t + 4 and t + 5, refuse arms.
+
+Slip history
+~~~~~~~~~~~~
+
+A late report must see every slip after its start, so ctl keeps the last
+eight slips (index and direction, ``SLIP_HISTORY``) in a history that a soft
+restart or reset empties. At the specified rate offset of at most 50 ppm tr
+slips at most once in 20,000 symbols, so eight slips cover a report window of
+160,000 symbols. Software must keep N * K at or below that (report_delay up
+to about 2,400 clocks at N = 64, less the output latency). More slips inside
+one window lose the oldest, and the tracker then counts a mismatch and
+re-anchors, possibly to a start that is off by the lost slips until the next
+report.
+
+A report cannot tell a drop of the frame's first symbol from a drop just
+before the frame, and ctl takes it as the latter. If a framer reports a frame
+whose first symbol was dropped, ctl counts a mismatch and re-anchors one
+symbol late, and the next report counts a second mismatch and puts it right.
+
+Example (N = 8, K = 59, frame length 16384): a report of frame 7 at lane 3
+arrives while ctl processes the beat with S = 80000, so P = 80000 - 472 + 3 =
+79531. A drop at index 79600 and an insert at 79700 are in the history and
+the beats of the next three clocks carry no slip, so frame 8 is expected at
+79531 + 16384 + 1 - 1 = 95915.
+
+Limits
+~~~~~~
+
+The tracker is exact only if at most one frame start lies between a reported
+start and the processing clock of its report, and if arms see at most one
+start in the latency window. Software must therefore program
+
+    frame_len >= N * (R + total_latency(N) + 4)
+
+For example, with R = 16 and a total latency of 89 clocks at N = 8 that is
+872 symbols. A shorter frame is not refused, but marks and commits after it
+are unspecified until the next correct report.
+
+The y boundary
+--------------
+
+The transmitter delays y by D, so the y start of a frame is predicted D
+symbols after the x start and then follows its own slips. When the x tracker
+is anchored at c, the y tracker is anchored at c + D with the same number.
+Every slip is then applied to each tracker by its own comparison, so a slip
+inside the D symbols after an x start moves only the y start.
+
+Example (N = 8, D = 16): frame F starts at index 1000 (beat 125, lane 0), so
+``commit_x`` is on lane 0 of beat 125. With no slip ``commit_y`` is on lane 0
+of beat 127 (index 1016). An insert at 1005 puts it on lane 1 of beat 127
+(1017), and a drop at 1003 puts it on lane 7 of beat 126 (1015).
+
+Generations
+-----------
+
+The shadow set (``shadow_i``) is whatever software has written. ctl holds one
+pending set (``cfg_pend_o``). Units from eq on switch to the pending set at
+the commit mark, fe and tr at ``cfg_load_o``, and every unit at
+``cfg_force_o``.
+
+Force
+~~~~~
+
+``cfg_force_o`` is high for one clock, with ``cfg_pend_o`` already holding the
+set it loads, in these cases:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cause
+     - set loaded
+     - clock of ``cfg_force_o``
+   * - reset
+     - the shadow set (csr reset values)
+     - the first clock after reset ends
+   * - load-now accepted
+     - the shadow set
+     - the clock after the command
+   * - the state leaves ACQ_UP while the token is in flight
+     - the in-flight generation
+     - the clock after the cause, with ``clear_o`` for a restart
+
+Load-now is accepted only when the state is not ACQ_UP. Otherwise
+``arm_refused`` pulses and nothing changes. A token is only ever in flight in
+ACQ_UP, so a load-now never meets one. A load-now lets acquisition start in
+the far end's format after an outage.
+
+Arm
+~~~
+
+An arm command carries a frame number F. ctl decides in the command's clock
+t, by the first rule that applies:
+
+.. list-table::
+   :header-rows: 1
+
+   * - condition in clock t
+     - result
+   * - state is not ACQ_UP, or leaves ACQ_UP in this clock
+     - refused
+   * - ``shadow_i.format`` is not one of the five formats, or it is PS-QPSK
+       and D is 0
+     - refused
+   * - a token is in flight, including the clock in which it is inserted
+     - refused
+   * - a report anchors the trackers in this clock or the next (its compare
+       clock t + 4 or the clock t + 5)
+     - refused
+   * - (F - x number) mod 2^16 >= 2^15, so frame F has passed
+     - late
+   * - F equals the x number and its countdown (before this beat's slip) is
+       below N * total_latency(N)
+     - late
+   * - otherwise
+     - accepted
+
+Here the x number and countdown are the prediction held at the start of
+clock t. An accepted arm copies ``shadow_i`` into the pending set and F into
+the pending frame number at the end of clock t. If an arm was already pending
+it is replaced (no cancel event). A refused or late arm changes nothing, and
+an earlier pending arm stays pending.
+
+A disarm cancels a pending arm (``arm_cancelled``). It has no effect on a
+token already inserted.
+
+Insertion
+~~~~~~~~~
+
+While an arm is pending, the x start whose number equals F carries the token,
+unless the arm is cancelled in the same clock (then no token is inserted).
+In that beat ``commit_x`` is set on the same lane as ``frame_x``,
+``cfg_load_o`` is high in the clock the beat is on ``side_o``, the x tracker
+takes the pending frame length for the next start, and ``committed`` pulses.
+ctl records the commit index (S + lane) and lane. The output beat that carries
+the first new symbol has the same index and lane, L_OUT clocks later.
+
+``commit_y`` is set on the y start of frame F, D symbols later with the y
+tracker's slips, in the same beat or a later one.
+
+The token is in flight from insertion until it leaves dif. When
+``det_side_i.commit_x.valid`` is high in clock c, the flight ends and
+``commit_done`` pulses in clock c + dif_latency(N). An arm in that clock is
+judged as if no token were in flight.
+
+Cancel and restart
+~~~~~~~~~~~~~~~~~~
+
+A pending arm that was not inserted is cancelled (``arm_cancelled``) by a
+disarm, by any exit from ACQ_UP (soft restart, loss of signal, singularity)
+and by a report mismatch. A token already inserted is never cancelled, it
+counts as committed. If the state leaves ACQ_UP while the token is in flight,
+ctl ends the flight and forces the in-flight generation into every unit, so
+every unit ends up on the new generation whether or not the token reached
+it. A unit that the token reaches later loads the same set again, which
+changes nothing.
+
+If one write holds several commands, only the first of soft restart,
+load-now, disarm and arm acts.
+
+Acquisition sequencer
+---------------------
+
+The state goes into ``side.acq`` of every beat processed in that clock, so the
+units see it with the data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - meaning
+     - leaves for
+     - when
+   * - ACQ_RESET
+     - after reset, soft restart or loss of signal
+     - ACQ_TIMING
+     - ``tr_valid_i`` high and ``fe_stat.los`` low (``acquire_o`` pulses in the
+       next clock)
+   * - ACQ_TIMING
+     - tr locks
+     - ACQ_EQUALIZE
+     - ``tr_stat.locked``
+   * - ACQ_EQUALIZE
+     - eq converges
+     - ACQ_CARRIER
+     - ``eq_stat.converged``
+   * - ACQ_CARRIER
+     - foe and cpe lock on the trial assignment
+     - ACQ_SEARCH
+     - ``foe_stat.locked`` and ``cpe_stat.locked``
+   * - ACQ_SEARCH
+     - the framer searches (search flag on the output)
+     - ACQ_UP
+     - a report reaches the compare stage (clock t + 4)
+   * - ACQ_UP
+     - link up, arms accepted
+     - 
+     - 
+
+These override the table. The first that applies acts and the later ones
+do not:
+
+1. A soft restart puts the state in ACQ_RESET, with ``clear_o`` high in the
+   next clock.
+2. ``fe_stat.los`` high in any state other than ACQ_RESET puts it in
+   ACQ_RESET. The state stays there while ``los`` is high.
+3. ``eq_stat.singular`` in ACQ_CARRIER, ACQ_SEARCH or ACQ_UP puts it in
+   ACQ_CARRIER, so the assignment is trialled again. ``pol_swap_o`` keeps its
+   value.
+4. ACQ_SEARCH lasts at most T = ``link.flip_timeout`` clocks. If no report
+   reaches the compare stage in the T-th clock or before, the state returns to
+   ACQ_CARRIER after that clock, ``pol_swap_o`` toggles and ``assign_flip``
+   pulses. A timeout of 0 never flips. A report in the T-th clock wins.
+5. ``pal_stat.lead_swap`` in ACQ_CARRIER or ACQ_SEARCH toggles ``pol_swap_o``,
+   pulses ``assign_flip`` and puts the state in ACQ_CARRIER. It is ignored in
+   the other states.
+
+Locks that drop in later states are not followed: once past a state, only the
+rules above bring the sequencer back. ``pol_swap_o`` is 0 after reset and is
+held across format switches and restarts.
+
+Soft restart
+~~~~~~~~~~~~
+
+A soft restart command in clock t sets ``clear_o`` in clock t + 1. ctl's own
+stream state (symbol count, trackers, slip history, report stages and the
+sideband register) returns to its reset value at the end of clock t, and the
+beat of clock t + 1 is not counted. Configuration, ``pol_swap_o`` and the
+commit record are kept.
+
+Status
+------
+
+``ctl_status_t`` carries levels and single-clock pulses. csr turns the pulses
+into sticky interrupt causes and mon counts them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - kind
+     - meaning
+   * - ``acq``
+     - level
+     - acquisition state
+   * - ``link_up``
+     - level
+     - state is ACQ_UP
+   * - ``los``
+     - level
+     - ``fe_stat.los``, registered
+   * - ``arm_pending``
+     - level
+     - an arm waits for its frame
+   * - ``in_flight``
+     - level
+     - a token is between insertion and the dif output
+   * - ``pol_swap``
+     - level
+     - ``pol_swap_o``
+   * - ``pend_frame``
+     - level
+     - frame number of the pending or last accepted arm
+   * - ``next_frame``
+     - level
+     - number of the next predicted x start (valid in ACQ_UP)
+   * - ``commit_index``, ``commit_lane``
+     - level
+     - symbol index and lane of the last inserted token
+   * - ``arm_accepted``, ``arm_refused``, ``arm_late``, ``arm_cancelled``
+     - pulse
+     - arm outcomes (``arm_refused`` also for a refused load-now)
+   * - ``committed``
+     - pulse
+     - token inserted
+   * - ``commit_done``
+     - pulse
+     - token left dif
+   * - ``load_done``
+     - pulse
+     - an accepted load-now loaded the shadow set
+   * - ``report``
+     - pulse
+     - a report reached the compare stage in ACQ_SEARCH or ACQ_UP
+   * - ``report_mismatch``
+     - pulse
+     - the report disagreed with the prediction
+   * - ``assign_flip``
+     - pulse
+     - the polarization assignment toggled
+   * - ``overrun``
+     - pulse
+     - ``dif_stat.overrun``, registered
+
+Every pulse is high in the clock after its cause, when the state it describes
+is already visible in the levels.

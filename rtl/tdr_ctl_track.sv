@@ -1,0 +1,229 @@
+// Frame start prediction for one polarization
+//
+// We hold the next predicted start as a signed countdown from lane 0 of the
+// beat being processed, split into a count and the previous beat's slip (-1,
+// 0 or +1) still to be added. After a start the frame length is added one beat
+// later, when the next start is surely far, so this beat's slip never reaches
+// the adder. An anchor replaces the prediction before the beat is applied.
+module tdr_ctl_track
+  import tdr_pkg::*;
+  import tdr_ctl_pkg::*;
+#(
+    parameter int SYM_PER_CLK = 8
+) (
+    input  logic                          clk_i,
+    // The assertions' disable iff reads the reset as data, which is harmless
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                          rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                          clear_i,
+    input  logic                          beat_valid_i,
+    input  slip_t                         slip_i,
+    input  logic                          enable_i,
+    input  logic                          anchor_i,
+    input  logic signed [    TRACK_W-1:0] anchor_count_i,
+    input  logic signed [            1:0] anchor_delta_i,
+    input  logic        [FRAME_NUM_W-1:0] anchor_number_i,
+    input  logic signed [    TRACK_W-1:0] length_i,
+    output mark_t                         mark_o,
+    output logic        [FRAME_NUM_W-1:0] start_number_o,
+    output logic signed [    TRACK_W-1:0] count_o,
+    output logic signed [            1:0] delta_o,
+    output logic                          after_start_o,
+    output logic        [FRAME_NUM_W-1:0] number_o
+);
+
+  `include "tdr_assert.svh"
+
+  localparam int N = SYM_PER_CLK;
+  localparam int LANE_BITS = $clog2(SYM_PER_CLK);
+  localparam logic signed [TRACK_W-1:0] BACK = -TRACK_W'(N);
+
+  logic signed [TRACK_W-1:0] count_d;
+  logic signed [TRACK_W-1:0] count_q;
+  logic signed [1:0] delta_d;
+  logic signed [1:0] delta_q;
+  logic [FRAME_NUM_W-1:0] number_d;
+  logic [FRAME_NUM_W-1:0] number_q;
+  logic after_start_d;
+  logic after_start_q;
+  logic signed [TRACK_W-1:0] length_d;
+  logic signed [TRACK_W-1:0] length_q;
+
+  // Prediction for this beat: count + delta, plus the length after a start
+  logic signed [TRACK_W-1:0] count;
+  logic signed [1:0] delta;
+  logic [FRAME_NUM_W-1:0] base_number;
+  logic after_start;
+
+  assign count = anchor_i ? anchor_count_i : count_q;
+  assign delta = anchor_i ? anchor_delta_i : delta_q;
+  assign base_number = anchor_i ? anchor_number_i : number_q;
+  assign after_start = !anchor_i && after_start_q;
+
+  // Where the prediction lies, from compares of the count alone
+  logic at_or_above_minus_one;
+  logic at_or_above_zero;
+  logic at_or_above_one;
+  logic at_or_above_last;
+  logic at_or_above_beat;
+  logic at_or_above_beyond;
+  logic equal_last_less;
+  logic equal_last;
+  logic equal_beat;
+  logic equal_beyond;
+  logic base_negative;
+  logic base_beyond;
+  logic base_last;
+  logic base_next_beat;
+  logic [LANE_BITS-1:0] base_lane;
+
+  assign at_or_above_minus_one = (count >= -TRACK_W'(1));
+  assign at_or_above_zero = !count[TRACK_W-1];
+  assign at_or_above_one = (count >= TRACK_W'(1));
+  assign at_or_above_last = (count >= TRACK_W'(N - 1));
+  assign at_or_above_beat = (count >= TRACK_W'(N));
+  assign at_or_above_beyond = (count >= TRACK_W'(N + 1));
+  assign equal_last_less = (count == TRACK_W'(N - 2));
+  assign equal_last = (count == TRACK_W'(N - 1));
+  assign equal_beat = (count == TRACK_W'(N));
+  assign equal_beyond = (count == TRACK_W'(N + 1));
+
+  always_comb begin
+    unique case (delta)
+      2'sd1: begin
+        base_negative = !at_or_above_minus_one;
+        base_beyond = at_or_above_last;
+        base_last = equal_last_less;
+        base_next_beat = equal_last;
+      end
+      -2'sd1: begin
+        base_negative = !at_or_above_one;
+        base_beyond = at_or_above_beyond;
+        base_last = equal_beat;
+        base_next_beat = equal_beyond;
+      end
+      default: begin
+        base_negative = !at_or_above_zero;
+        base_beyond = at_or_above_beat;
+        base_last = equal_last;
+        base_next_beat = equal_beat;
+      end
+    endcase
+    if (after_start) begin
+      base_negative = 1'b0;
+      base_beyond = 1'b1;
+      base_last = 1'b0;
+      base_next_beat = 1'b0;
+    end
+  end
+
+  assign base_lane = count[LANE_BITS-1:0] + LANE_BITS'(delta);
+
+  // Slip correction of the mark: an insert moves a start at or after it, a
+  // drop one after it. A start on the dropped symbol keeps its lane.
+  logic [LANE_BITS-1:0] slip_lane;
+  logic slip_insert;
+  logic slip_drop;
+  logic insert_hit;
+  logic drop_hit;
+  logic due;
+  logic [LANE_BITS-1:0] mark_lane;
+
+  assign slip_lane   = slip_i.lane[LANE_BITS-1:0];
+  assign slip_insert = slip_i.valid && !slip_i.drop;
+  assign slip_drop   = slip_i.valid && slip_i.drop;
+
+  always_comb begin
+    insert_hit = 1'b0;
+    drop_hit   = 1'b0;
+    if (!base_negative) begin
+      insert_hit = slip_insert && (base_beyond || (base_lane >= slip_lane));
+      drop_hit   = slip_drop && (base_beyond || (base_lane > slip_lane));
+    end
+  end
+
+  // Start in this beat after the correction, or already missed
+  assign due = base_negative
+            || (!base_beyond && !(base_last && insert_hit))
+            || (base_next_beat && drop_hit);
+
+  always_comb begin
+    mark_lane = base_lane;
+    if (insert_hit) begin
+      mark_lane = base_lane + LANE_BITS'(1);
+    end else if (drop_hit) begin
+      mark_lane = base_lane - LANE_BITS'(1);
+    end
+  end
+
+  // Next count: count + delta - N, and the length of the frame that started
+  // in the previous beat. This beat's slip becomes the next delta, because
+  // the next start always lies after it. Only registers reach the adder.
+  logic signed [TRACK_W-1:0] added_length;
+  logic signed [TRACK_W-1:0] sum;
+
+  assign added_length = after_start ? length_q : '0;
+  assign sum = count + added_length + BACK + TRACK_W'(delta);
+
+  always_comb begin
+    count_d = count_q;
+    delta_d = delta_q;
+    number_d = number_q;
+    after_start_d = after_start_q;
+    length_d = length_q;
+    if (beat_valid_i) begin
+      count_d = sum;
+      delta_d = slip_insert ? 2'sd1 : (slip_drop ? -2'sd1 : 2'sd0);
+      number_d = base_number + FRAME_NUM_W'(due);
+      after_start_d = due;
+      length_d = length_i;
+    end else if (anchor_i) begin
+      count_d = anchor_count_i;
+      delta_d = anchor_delta_i;
+      number_d = anchor_number_i;
+      after_start_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+      delta_q <= '0;
+      number_q <= '0;
+      after_start_q <= 1'b0;
+      length_q <= '0;
+    end else if (clear_i) begin
+      count_q <= '0;
+      delta_q <= '0;
+      number_q <= '0;
+      after_start_q <= 1'b0;
+      length_q <= '0;
+    end else begin
+      count_q <= count_d;
+      delta_q <= delta_d;
+      number_q <= number_d;
+      after_start_q <= after_start_d;
+      length_q <= length_d;
+    end
+  end
+
+  // Marks carry lane 0 when not set
+  assign mark_o.valid = beat_valid_i && enable_i && due && !base_negative;
+  assign mark_o.lane = mark_o.valid ? lane_t'(mark_lane) : '0;
+  assign start_number_o = base_number;
+  assign count_o = count_q;
+  assign delta_o = delta_q;
+  assign after_start_o = after_start_q;
+  assign number_o = number_q;
+
+  if (N < (1 << LANE_W)) begin : g_lane_check
+    `TDR_ASSERT(slip_lane_in_beat, slip_i.valid |-> (slip_i.lane < lane_t'(N)), clk_i, rst_ni)
+  end
+  `TDR_ASSERT(delta_is_one_slip, delta_q != -2'sd2, clk_i, rst_ni)
+
+  // The next start must lie beyond the beat that adds the length
+  `TDR_ASSERT(length_covers_beats, (beat_valid_i && due) |-> (length_i > TRACK_W'(3 * N)), clk_i,
+              rst_ni)
+
+endmodule
