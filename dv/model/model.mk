@@ -1,0 +1,115 @@
+# Reference model and the unit testbenches of tr and eq
+
+ifndef TDR_ROOT
+TDR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+endif
+export TDR_ROOT
+
+# The simulator command line comes from the tools include
+ifeq ($(origin sim_random_start),undefined)
+include $(TDR_ROOT)/tools/tools.mk
+endif
+
+MODEL_DIR := $(TDR_ROOT)/dv/model
+UNIT_DIR := $(TDR_ROOT)/dv/unit
+MODEL_BUILD := $(TDR_ROOT)/build/model
+
+MODEL_UNITS := common fe tr eq pal foe cpe det dif ctl chain
+MODEL_SOURCES := $(foreach unit,$(MODEL_UNITS),$(MODEL_DIR)/tdr_$(unit).c)
+MODEL_HEADERS := $(MODEL_DIR)/tdr_model.h $(MODEL_DIR)/tdr_model_int.h
+MODEL_CC ?= gcc
+MODEL_CFLAGS ?= -O2 -std=gnu11 -Wall -Wextra -fPIC
+MODEL_LIBS := -lm
+
+MODEL_LIB := $(MODEL_BUILD)/libtdr_model.a
+MODEL_LIB_DOUBLE := $(MODEL_BUILD)/libtdr_model_double.so
+MODEL_SELFTEST := $(MODEL_BUILD)/model_selftest
+
+# Unit runs: each test at every symbols-per-clock:seed pair, and one run
+# from a random start state
+UNIT_SIM_LIST := $(TDR_ROOT)/rtl/tdr_sim.f
+UNIT_TR_TESTS ?= steady late early events
+UNIT_EQ_TESTS ?= cma switch clear mixed singular
+UNIT_RUNS ?= 8:1 4:2 64:3
+UNIT_RANDOM_SEED ?= 5
+UNIT_OUT := $(TDR_ROOT)/build/model/unit
+
+.PHONY: model-lib model-lib-double model-selftest test-model test-model-selftest test-model-ber \
+  test-unit-tr test-unit-eq test-unit
+
+model-lib: $(MODEL_LIB)
+model-lib-double: $(MODEL_LIB_DOUBLE)
+
+$(MODEL_BUILD)/fixed/%.o: $(MODEL_DIR)/%.c $(MODEL_HEADERS)
+	@mkdir -p $(dir $@)
+	$(MODEL_CC) $(MODEL_CFLAGS) -c $< -o $@
+
+$(MODEL_BUILD)/double/%.o: $(MODEL_DIR)/%.c $(MODEL_HEADERS)
+	@mkdir -p $(dir $@)
+	$(MODEL_CC) $(MODEL_CFLAGS) -DTDR_MODEL_DOUBLE -c $< -o $@
+
+$(MODEL_LIB): $(patsubst $(MODEL_DIR)/%.c,$(MODEL_BUILD)/fixed/%.o,$(MODEL_SOURCES))
+	rm -f $@
+	ar rcs $@ $^
+
+$(MODEL_LIB_DOUBLE): $(patsubst $(MODEL_DIR)/%.c,$(MODEL_BUILD)/double/%.o,$(MODEL_SOURCES) \
+  $(MODEL_DIR)/tdr_ber.c)
+	$(MODEL_CC) -shared -o $@ $^ $(MODEL_LIBS)
+
+$(MODEL_SELFTEST): $(MODEL_DIR)/model_selftest.c $(MODEL_LIB) $(MODEL_HEADERS) $(TDR_ROOT)/sw/tdr_regs.h
+	$(MODEL_CC) $(MODEL_CFLAGS) -I$(MODEL_DIR) -I$(TDR_ROOT)/sw $< $(MODEL_LIB) $(MODEL_LIBS) -o $@
+
+model-selftest: $(MODEL_SELFTEST)
+
+test-model: test-model-selftest test-model-ber
+
+test-model-selftest: $(MODEL_SELFTEST)
+	$(MODEL_SELFTEST)
+
+test-model-ber: $(MODEL_LIB_DOUBLE)
+	python3 $(TDR_ROOT)/dv/tests/test_awgn_ber.py
+
+# One simulation per line of the run list; a run that cannot start fails
+# $(1) unit, $(2) tests
+define unit_runs
+	@mkdir -p $(UNIT_OUT)
+	@pass=0; fail=0; \
+	for run in $(UNIT_RUNS); do \
+	  size=$${run%%:*}; seed=$${run##*:}; \
+	  for test in $(2); do \
+	    log=$(UNIT_OUT)/$(1)_$${test}_n$${size}_s$${seed}.log; \
+	    if $(SIM) -f $(UNIT_SIM_LIST) $(UNIT_DIR)/tb_$(1).sv $(UNIT_C_$(1)) \
+	         -I$(MODEL_DIR) -I$(UNIT_DIR) --top tb --seed $$seed \
+	         -GSYM_PER_CLK=$$size +test=$$test +seed=$$seed > $$log 2>&1; then \
+	      pass=$$((pass + 1)); echo "pass $(1) $$test N=$$size seed $$seed"; \
+	    else \
+	      fail=$$((fail + 1)); echo "FAIL $(1) $$test N=$$size seed $$seed ($$log)"; \
+	      grep -m 5 -E 'expected|Error|error' $$log || tail -n 5 $$log; \
+	    fi; \
+	  done; \
+	done; \
+	log=$(UNIT_OUT)/$(1)_random_start.log; \
+	if $(SIM) -f $(UNIT_SIM_LIST) $(UNIT_DIR)/tb_$(1).sv $(UNIT_C_$(1)) \
+	     -I$(MODEL_DIR) -I$(UNIT_DIR) --top tb --seed $(UNIT_RANDOM_SEED) \
+	     $(call sim_random_start,$(UNIT_RANDOM_SEED),tdr_$(1)) \
+	     -GSYM_PER_CLK=8 +test=$(firstword $(2)) +seed=$(UNIT_RANDOM_SEED) > $$log 2>&1; then \
+	  pass=$$((pass + 1)); echo "pass $(1) random start"; \
+	else \
+	  fail=$$((fail + 1)); echo "FAIL $(1) random start ($$log)"; \
+	  grep -m 5 -E 'expected|Error|error' $$log || tail -n 5 $$log; \
+	fi; \
+	echo "unit $(1): $$pass passed, $$fail failed"; \
+	test $$fail -eq 0
+endef
+
+UNIT_STIM_C := $(UNIT_DIR)/unit_stim.c
+UNIT_C_tr := $(MODEL_SOURCES) $(UNIT_STIM_C) $(UNIT_DIR)/unit_tr.c
+UNIT_C_eq := $(MODEL_SOURCES) $(UNIT_STIM_C) $(UNIT_DIR)/unit_eq.c
+
+test-unit-tr:
+	$(call unit_runs,tr,$(UNIT_TR_TESTS))
+
+test-unit-eq:
+	$(call unit_runs,eq,$(UNIT_EQ_TESTS))
+
+test-unit: test-unit-tr test-unit-eq

@@ -1,0 +1,349 @@
+/* Worked examples of the formats, rotator and interpolator, and checks of the model itself */
+#include <stdio.h>
+
+#include "tdr_model_int.h"
+
+/* The register header spells the tap count its own way */
+#undef TDR_TAPS
+#include "tdr_regs.h"
+
+static int passed;
+static int failed;
+
+static void check(int condition, const char *what, long seen, long expected)
+{
+  if (condition) {
+    passed++;
+  } else {
+    failed++;
+    printf("FAIL %s: %ld, expected %ld\n", what, seen, expected);
+  }
+}
+
+static void check_rotate(void)
+{
+  tdr_cplx_t in = {256, 0};
+  tdr_cplx_t out = tdr_rotate(in, 0x2000);
+  check(out.re == 181, "rotate (256,0) by 0x2000, re", (long)out.re, 181);
+  check(out.im == -181, "rotate (256,0) by 0x2000, im", (long)out.im, -181);
+  tdr_cplx_t same = tdr_rotate(in, 0);
+  check(same.re == 256, "rotate by 0 keeps re (c(0) = 16383)", (long)same.re, 256);
+}
+
+static void check_weights(void)
+{
+  static const int half[4] = {-1024, 9216, 9216, -1024};
+  for (int i = 0; i < 4; i++) {
+    check(tdr_lagrange_weight(i, 32, 64) == half[i], "Lagrange weight at u = 32 of 64",
+          tdr_lagrange_weight(i, 32, 64), half[i]);
+    check(tdr_lagrange_weight(i, 0, 128) == (i == 1 ? 16384 : 0), "Lagrange weight at u = 0",
+          tdr_lagrange_weight(i, 0, 128), i == 1 ? 16384 : 0);
+  }
+  for (int u = 0; u < 128; u++) {
+    int sum = 0;
+    for (int i = 0; i < 4; i++) {
+      sum += tdr_lagrange_weight(i, u, 128);
+    }
+    check(sum >= 16382 && sum <= 16386, "Lagrange weights sum to one", sum, 16384);
+  }
+}
+
+static void check_fourth_power(void)
+{
+  tdr_cplx_t point = {256, 256};
+  tdr_cplx_t v = tdr_fourth_power(point);
+  check(v.re == -256 && v.im == 0, "fourth power of (256, 256)", (long)v.re, -256);
+  long angle = (long)tdr_cordic_angle(300000, 300000);
+  check(angle >= 8190 && angle <= 8194, "CORDIC angle of (300000, 300000)", angle, 8192);
+  angle = (long)tdr_cordic_angle(-500000, 0);
+  check(angle >= 32766 && angle <= 32770, "CORDIC angle of (-500000, 0)", angle, 32768);
+  angle = (long)tdr_cordic_angle(0, -500000);
+  check(angle >= 49150 && angle <= 49154, "CORDIC angle of (0, -500000)", angle, 49152);
+}
+
+/* det label of a point given by quadrant and magnitude bits */
+static uint8_t label_of(int qx, int qy, int mx_re, int mx_im, int my_re, int my_im)
+{
+  static const int sign_re[4] = {0, 1, 1, 0};
+  static const int sign_im[4] = {0, 0, 1, 1};
+  return (uint8_t)(sign_re[qx] | (sign_im[qx] << 1) | (mx_re << 2) | (mx_im << 3) |
+                   (sign_re[qy] << 4) | (sign_im[qy] << 5) | (my_re << 6) | (my_im << 7));
+}
+
+static void check_formats(void)
+{
+  /* PM-QPSK example from reset: bytes 0x6, 0xF, 0x0, 0x9 */
+  static const int qpsk_q[4][2] = {{3, 1}, {1, 3}, {1, 3}, {2, 2}};
+  static const int qpsk_byte[4] = {0x6, 0xF, 0x0, 0x9};
+  int rx = 0;
+  int ry = 0;
+  for (int i = 0; i < 4; i++) {
+    uint8_t label = label_of(qpsk_q[i][0], qpsk_q[i][1], 0, 0, 0, 0);
+    int byte = tdr_dif_demap(TDR_FMT_PM_QPSK, label, rx, ry);
+    check(byte == qpsk_byte[i], "PM-QPSK example byte", byte, qpsk_byte[i]);
+    rx = qpsk_q[i][0];
+    ry = qpsk_q[i][1];
+  }
+
+  /* PM-16-QAM example, points in units of b */
+  static const int qam_point[4][4] = {{1, 1, 1, 1}, {-3, 3, 1, -1}, {-1, 3, -3, -3}, {3, -1, 1, -1}};
+  static const int qam_byte[4] = {0x00, 0x2D, 0xE4, 0x1B};
+  tdr_det_t *det = tdr_det_new(4);
+  tdr_det_in_t in;
+  tdr_det_out_t out;
+  memset(&in, 0, sizeof(in));
+  in.pend.format = TDR_FMT_PM_16QAM;
+  in.pend.force = 1;
+  in.data.side.valid = 1;
+  for (int k = 0; k < 4; k++) {
+    in.data.x[k].re = (tdr_num_t)(qam_point[k][0] * 114);
+    in.data.x[k].im = (tdr_num_t)(qam_point[k][1] * 114);
+    in.data.y[k].re = (tdr_num_t)(qam_point[k][2] * 114);
+    in.data.y[k].im = (tdr_num_t)(qam_point[k][3] * 114);
+  }
+  for (int clock = 0; clock < tdr_det_latency(4); clock++) {
+    tdr_det_step(det, &in, &out);
+    in.pend.force = 0;
+    in.data.side.valid = 0;
+  }
+  rx = 0;
+  ry = 0;
+  for (int k = 0; k < 4; k++) {
+    uint8_t label = out.data.label[k];
+    int byte = tdr_dif_demap(TDR_FMT_PM_16QAM, label, rx, ry);
+    check(byte == qam_byte[k], "PM-16-QAM example byte", byte, qam_byte[k]);
+    rx = (((label >> 1) & 1) << 1) | ((label ^ (label >> 1)) & 1);
+    ry = (((label >> 5) & 1) << 1) | (((label >> 4) ^ (label >> 5)) & 1);
+  }
+  tdr_det_free(det);
+
+  /* dif example: label 0x2B after quadrants (1, 2) gives 0x19 */
+  int byte = tdr_dif_demap(TDR_FMT_PM_16QAM, 0x2B, 1, 2);
+  check(byte == 0x19, "dif example byte", byte, 0x19);
+
+  /* PS-QPSK example from reset: bytes 0x4, 0x3, 0x5, 0x0 */
+  static const int ps_q[4][2] = {{0, 2}, {2, 0}, {3, 3}, {3, 3}};
+  static const int ps_byte[4] = {0x4, 0x3, 0x5, 0x0};
+  rx = 0;
+  ry = 0;
+  for (int i = 0; i < 4; i++) {
+    uint8_t label = label_of(ps_q[i][0], ps_q[i][1], 0, 0, 0, 0);
+    byte = tdr_dif_demap(TDR_FMT_PS_QPSK, label, rx, ry);
+    check(byte == ps_byte[i], "PS-QPSK example byte", byte, ps_byte[i]);
+    rx = ps_q[i][0];
+    ry = ps_q[i][1];
+  }
+}
+
+/* CMA on a rotated PM-QPSK channel converges and keeps the constellation */
+static void check_eq_converges(void)
+{
+  int n = 8;
+  tdr_eq_t *eq = tdr_eq_new(n);
+  static tdr_eq_in_t in;
+  static tdr_eq_out_t out;
+  tdr_rng_t rng;
+  tdr_rng_seed(&rng, 3);
+  memset(&in, 0, sizeof(in));
+  tdr_gen_cfg_default(&in.pend.cfg);
+  in.pend.format = TDR_FMT_PM_QPSK;
+  in.pend.cfg.eq.mu_shift = 5;
+  double theta = 0.6;
+  int converged = 0;
+  for (int clock = 0; clock < 6000; clock++) {
+    in.pend.force = clock == 0;
+    in.side.valid = 1;
+    in.side.acq = clock < 10 ? TDR_ACQ_TIMING : TDR_ACQ_EQUALIZE;
+    for (int j = 0; j < 2 * n; j++) {
+      double x_re = (j & 1) ? 0 : ((tdr_rng_next(&rng) & 1) ? 128 : -128);
+      double x_im = (j & 1) ? 0 : ((tdr_rng_next(&rng) & 1) ? 128 : -128);
+      double y_re = (j & 1) ? 0 : ((tdr_rng_next(&rng) & 1) ? 128 : -128);
+      double y_im = (j & 1) ? 0 : ((tdr_rng_next(&rng) & 1) ? 128 : -128);
+      in.data.x[j].re = (tdr_num_t)lround(cos(theta) * x_re - sin(theta) * y_re);
+      in.data.x[j].im = (tdr_num_t)lround(cos(theta) * x_im - sin(theta) * y_im);
+      in.data.y[j].re = (tdr_num_t)lround(sin(theta) * x_re + cos(theta) * y_re);
+      in.data.y[j].im = (tdr_num_t)lround(sin(theta) * x_im + cos(theta) * y_im);
+    }
+    tdr_eq_step(eq, &in, &out);
+    converged |= out.converged;
+  }
+  check(converged, "eq CMA converges on a rotated channel", converged, 1);
+  long spread = 0;
+  for (int k = 0; k < n; k++) {
+    long magnitude = labs((long)out.data.x[k].re) + labs((long)out.data.x[k].im);
+    spread = magnitude > spread ? labs(magnitude - 512) : spread;
+  }
+  check(spread < 80, "eq output near |re| + |im| = 512", spread, 0);
+  tdr_eq_free(eq);
+}
+
+/* A silent input reaches loss of signal after los_hold beats */
+static void check_chain_idle(void)
+{
+  tdr_model_t *model = tdr_model_new(8, NULL);
+  static int8_t adc[TDR_ADC_LANES][TDR_MAX_SAMPLES];
+  tdr_model_out_t out;
+  int valid = 0;
+  for (int clock = 0; clock < 1300; clock++) {
+    tdr_model_step(model, (const int8_t(*)[TDR_MAX_SAMPLES])adc, &out);
+    valid |= out.axis.tvalid;
+  }
+  check(out.synth_word <= 0xffffff, "chain synthesizer word in range", (long)out.synth_word, 0);
+  check(out.acq == TDR_ACQ_RESET, "silent input holds ACQ_RESET after loss of signal", out.acq,
+        TDR_ACQ_RESET);
+  tdr_model_free(model);
+  (void)valid;
+}
+
+/*
+ * ctl on an ideal stream: acquisition to search, a report, the predicted
+ * frame marks, then an arm whose token lands on its frame with commit_y D
+ * symbols later.
+ */
+static void check_ctl_frames(void)
+{
+  int n = 8;
+  tdr_gen_cfg_t shadow;
+  tdr_gen_cfg_reset(&shadow, n);
+  shadow.frame_len = 2000;
+  tdr_ctl_t *ctl = tdr_ctl_new(n, &shadow);
+  tdr_ctl_in_t in;
+  memset(&in, 0, sizeof(in));
+  in.shadow = shadow;
+  tdr_link_cfg_default(&in.link);
+  in.link.pol_delay = 16;
+  in.tr_valid = 1;
+  in.tr_locked = 1;
+  in.eq_converged = 1;
+  in.foe_locked = 1;
+  in.cpe_locked = 1;
+
+  int out_latency = tdr_eq_latency(n) + tdr_pal_latency(n) + tdr_foe_latency(n) +
+                    tdr_cpe_latency(n) + tdr_det_latency(n) + tdr_dif_latency(n);
+  int64_t k_beats = in.link.report_delay + out_latency + 1;
+  int64_t report_clock = -1;
+  int64_t expected_start = -1;
+  int64_t arm_clock = -1;
+  int marks_right = 0;
+  int marks_wrong = 0;
+  int commit_x_index = -1;
+  int commit_y_index = -1;
+  int64_t index_of_clock[4000];
+  for (int clock = 0; clock < 4000; clock++) {
+    const tdr_ctl_out_t *out = tdr_ctl_output(ctl);
+    /* Indices of the beat on side_o in this clock */
+    index_of_clock[clock] = (int64_t)out->sym_count;
+    if (out->side.valid && out->side.frame_x.valid) {
+      int64_t index = (int64_t)out->sym_count + out->side.frame_x.lane;
+      if (expected_start >= 0 && (index - expected_start) % 2000 == 0 && index >= expected_start) {
+        marks_right++;
+      } else {
+        marks_wrong++;
+      }
+    }
+    if (out->side.valid && out->side.commit_x.valid) {
+      commit_x_index = (int)(out->sym_count + (uint64_t)out->side.commit_x.lane);
+    }
+    if (out->side.valid && out->side.commit_y.valid) {
+      commit_y_index = (int)(out->sym_count + (uint64_t)out->side.commit_y.lane);
+    }
+
+    memset(&in.cmd, 0, sizeof(in.cmd));
+    in.frame_valid = 0;
+    /* Frame 7 reported at lane 3 of the output beat of an earlier clock */
+    if (report_clock < 0 && out->acq == TDR_ACQ_SEARCH && clock > 200) {
+      report_clock = clock;
+      in.frame_valid = 1;
+      in.frame_number = 7;
+      in.frame_lane = 3;
+      /* ctl processes in this clock the beat shown on side_o in the next one */
+      int64_t processed = index_of_clock[clock] + n;
+      expected_start = processed - n * k_beats + 3 + 2000;
+    }
+    if (arm_clock < 0 && out->link_up && clock > report_clock + 10 && report_clock >= 0) {
+      arm_clock = clock;
+      in.cmd.arm = 1;
+      in.cmd.arm_frame = 12;
+    }
+    tdr_ctl_step(ctl, &in);
+  }
+  check(report_clock > 0, "ctl reaches ACQ_SEARCH", report_clock, 1);
+  check(marks_right >= 3 && marks_wrong == 0, "ctl frame marks on the reported grid", marks_wrong,
+        0);
+  long frame_12 = (long)(expected_start + 2000 * (12 - 8));
+  check(commit_x_index == frame_12, "commit_x on the first symbol of frame 12", commit_x_index,
+        frame_12);
+  check(commit_y_index == frame_12 + 16, "commit_y D symbols later", commit_y_index, frame_12 + 16);
+  tdr_ctl_free(ctl);
+}
+
+/* Reset values of the shadow and link registers as the register header gives them */
+static void check_register_resets(void)
+{
+  tdr_gen_cfg_t gen;
+  tdr_link_cfg_t link;
+  tdr_gen_cfg_reset(&gen, 8);
+  tdr_link_cfg_default(&link);
+  struct {
+    const char *name;
+    long model;
+  } fields[] = {
+      {"FORMAT", gen.format},
+      {"FRAME_LEN", (long)gen.frame_len},
+      {"FE_DC_SHIFT", gen.fe.dc_shift},
+      {"FE_SKEW_XI", gen.fe.skew_xi},
+      {"FE_AGC_TARGET", gen.fe.agc_target},
+      {"FE_AGC_SHIFT", gen.fe.agc_shift},
+      {"FE_LOS_THRESHOLD", gen.fe.los_threshold},
+      {"FE_LOS_HOLD", gen.fe.los_hold},
+      {"TR_KP_SHIFT", gen.tr.kp_shift},
+      {"TR_KI_SHIFT", gen.tr.ki_shift},
+      {"TR_KC_SHIFT", gen.tr.kc_shift},
+      {"TR_PRESET_ENABLE", gen.tr.preset_enable},
+      {"EQ_MU_SHIFT", gen.eq.mu_shift},
+      {"EQ_BLOCK_LOG2", gen.eq.block_log2},
+      {"EQ_RADIUS", gen.eq.radius},
+      {"EQ_CONVERGE_THRESHOLD", gen.eq.converge_threshold},
+      {"PAL_PPM_HOLD", gen.pal.ppm_hold},
+      {"FOE_BLOCK_LOG2", gen.foe.block_log2},
+      {"FOE_LO_ENABLE", gen.foe.lo_enable},
+      {"FOE_LO_SHIFT", gen.foe.lo_shift},
+      {"CPE_WINDOW", gen.cpe.window},
+      {"CPE_WINDOW_FINE", gen.cpe.window_fine},
+      {"CPE_SLIP_THRESHOLD", gen.cpe.slip_threshold},
+      {"LINK_POL_DELAY", link.pol_delay},
+      {"LINK_REPORT_DELAY", link.report_delay},
+      {"LINK_FLIP_TIMEOUT", (long)link.flip_timeout},
+  };
+#define REGISTER_RESET(name, address, access, reset, mask) {#name, (long)(reset)},
+  static const struct {
+    const char *name;
+    long reset;
+  } registers[] = {TDR_REG_LIST(REGISTER_RESET)};
+#undef REGISTER_RESET
+  for (size_t i = 0; i < sizeof(fields) / sizeof(fields[0]); i++) {
+    long reset = -1;
+    for (size_t j = 0; j < sizeof(registers) / sizeof(registers[0]); j++) {
+      if (strcmp(registers[j].name, fields[i].name) == 0) {
+        reset = registers[j].reset;
+      }
+    }
+    char what[64];
+    snprintf(what, sizeof(what), "reset value of %s", fields[i].name);
+    check(reset == fields[i].model, what, fields[i].model, reset);
+  }
+}
+
+int main(void)
+{
+  check_rotate();
+  check_weights();
+  check_fourth_power();
+  check_formats();
+  check_eq_converges();
+  check_chain_idle();
+  check_ctl_frames();
+  check_register_resets();
+  printf("model selftest: %d passed, %d failed\n", passed, failed);
+  return failed != 0;
+}

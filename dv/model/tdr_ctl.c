@@ -1,0 +1,446 @@
+/* Model of the control unit (tdr_ctl) */
+#include "tdr_model_int.h"
+
+#define CTL_INDEX_MASK ((UINT64_C(1) << 48) - 1)
+#define CTL_HALF_INDEX (UINT64_C(1) << 47)
+#define CTL_SLIPS 8
+#define CTL_REPORT_STAGES 4
+
+typedef struct {
+  int valid;
+  uint64_t index;
+  int drop;
+} ctl_slip_t;
+
+typedef struct {
+  int valid;
+  int64_t countdown;
+  unsigned number;
+  uint32_t length;
+} ctl_tracker_t;
+
+typedef struct {
+  int valid;
+  uint64_t start;
+  unsigned number;
+} ctl_report_t;
+
+struct tdr_ctl {
+  int n;
+  int out_latency;
+  int total_latency;
+
+  tdr_ctl_out_t out;
+  tdr_acq_t acq;
+  uint64_t count;
+  ctl_tracker_t x;
+  ctl_tracker_t y;
+  ctl_slip_t slips[CTL_SLIPS];
+  ctl_report_t report[CTL_REPORT_STAGES];
+  uint32_t flip_timer;
+  int anchored;
+
+  /* Generations */
+  tdr_gen_cfg_t pending;
+  tdr_gen_cfg_t active;
+  int arm_pending;
+  unsigned arm_frame;
+  int in_flight;
+  int flight_ending;
+  int y_pending;
+  unsigned y_frame;
+  int force_next;
+  int clear_next;
+  int acquire_next;
+};
+
+static void ctl_clear_stream(tdr_ctl_t *ctl)
+{
+  uint32_t length_x = ctl->x.length;
+  uint32_t length_y = ctl->y.length;
+  ctl->count = 0;
+  memset(&ctl->x, 0, sizeof(ctl->x));
+  memset(&ctl->y, 0, sizeof(ctl->y));
+  ctl->x.length = length_x;
+  ctl->y.length = length_y;
+  memset(ctl->slips, 0, sizeof(ctl->slips));
+  memset(ctl->report, 0, sizeof(ctl->report));
+  tdr_side_clear(&ctl->out.side);
+}
+
+void tdr_ctl_reset(tdr_ctl_t *ctl, const tdr_gen_cfg_t *shadow)
+{
+  memset(&ctl->out, 0, sizeof(ctl->out));
+  ctl->acq = TDR_ACQ_RESET;
+  ctl->x.length = shadow->frame_len;
+  ctl->y.length = shadow->frame_len;
+  ctl_clear_stream(ctl);
+  ctl->flip_timer = 0;
+  ctl->anchored = 0;
+  ctl->pending = *shadow;
+  ctl->active = *shadow;
+  ctl->arm_pending = 0;
+  ctl->arm_frame = 0;
+  ctl->in_flight = 0;
+  ctl->flight_ending = -1;
+  ctl->y_pending = 0;
+  ctl->force_next = 0;
+  ctl->clear_next = 0;
+  ctl->acquire_next = 0;
+  /* The reset set is forced in the first clock after reset */
+  ctl->out.cfg_pend = *shadow;
+  ctl->out.cfg_force = 1;
+}
+
+tdr_ctl_t *tdr_ctl_new(int sym_per_clk, const tdr_gen_cfg_t *shadow)
+{
+  tdr_ctl_t *ctl = calloc(1, sizeof(*ctl));
+  int n = sym_per_clk;
+  ctl->n = n;
+  ctl->out_latency = tdr_eq_latency(n) + tdr_pal_latency(n) + tdr_foe_latency(n) +
+                     tdr_cpe_latency(n) + tdr_det_latency(n) + tdr_dif_latency(n);
+  ctl->total_latency = tdr_total_latency(n);
+  tdr_ctl_reset(ctl, shadow);
+  return ctl;
+}
+
+void tdr_ctl_free(tdr_ctl_t *ctl) { free(ctl); }
+
+const tdr_ctl_out_t *tdr_ctl_output(const tdr_ctl_t *ctl) { return &ctl->out; }
+
+/* Steps 1 to 5 for one valid beat; returns the lane of a mark or -1 */
+static int ctl_track(ctl_tracker_t *tracker, const tdr_slip_t *slip, int n, int marks)
+{
+  int lane = -1;
+  if (!tracker->valid) {
+    return -1;
+  }
+  int64_t mark = tracker->countdown;
+  if (slip->valid) {
+    int64_t distance = tracker->countdown - slip->lane;
+    if (!slip->drop && distance >= 0) {
+      mark++;
+    } else if (slip->drop && distance > 0) {
+      mark--;
+    }
+  }
+  if (mark >= 0 && mark < n) {
+    if (marks) {
+      lane = (int)mark;
+    }
+    tracker->number = (tracker->number + 1) & 0xffff;
+    tracker->countdown += tracker->length;
+  } else if (tracker->countdown < 0) {
+    tracker->number = (tracker->number + 1) & 0xffff;
+    tracker->countdown += tracker->length;
+  }
+  if (slip->valid) {
+    tracker->countdown += slip->drop ? -1 : 1;
+  }
+  tracker->countdown -= n;
+  return lane;
+}
+
+static int ctl_after(uint64_t index, uint64_t start)
+{
+  uint64_t distance = (index - start) & CTL_INDEX_MASK;
+  return distance >= 1 && distance < CTL_HALF_INDEX;
+}
+
+void tdr_ctl_step(tdr_ctl_t *ctl, const tdr_ctl_in_t *in)
+{
+  int n = ctl->n;
+  tdr_ctl_out_t next;
+  memset(&next, 0, sizeof(next));
+  next.cfg_pend = ctl->out.cfg_pend;
+  next.pol_swap = ctl->out.pol_swap;
+
+  int valid = in->tr_valid && !ctl->out.clear;
+  uint64_t index = ctl->count;
+  tdr_slip_t slip = in->slip;
+  if (!valid) {
+    memset(&slip, 0, sizeof(slip));
+  }
+  tdr_acq_t state = ctl->acq;
+
+  /* Commands: only the first of restart, load-now, disarm and arm acts */
+  int restart = in->cmd.soft_restart;
+  int load_now = !restart && in->cmd.load_now;
+  int disarm = !restart && !load_now && in->cmd.disarm;
+  int arm = !restart && !load_now && !disarm && in->cmd.arm;
+
+  /* Flight of the token ends when it leaves dif */
+  if (in->det_side.commit_x.valid && ctl->in_flight) {
+    ctl->flight_ending = tdr_dif_latency(n);
+  }
+  if (ctl->flight_ending == 0) {
+    ctl->in_flight = 0;
+  }
+  if (ctl->flight_ending >= 0) {
+    ctl->flight_ending--;
+  }
+
+  /* Report compare stage: the report of clock t-4 against the prediction */
+  int reanchor = 0;
+  int report_seen = 0;
+  ctl_report_t *due = &ctl->report[CTL_REPORT_STAGES - 1];
+  int64_t report_countdown = 0;
+  unsigned report_number = 0;
+  if (due->valid && (state == TDR_ACQ_SEARCH || state == TDR_ACQ_UP)) {
+    report_seen = 1;
+    int64_t inserts = 0;
+    int64_t drops = 0;
+    for (int i = 0; i < CTL_SLIPS; i++) {
+      if (ctl->slips[i].valid && ctl_after(ctl->slips[i].index, due->start)) {
+        if (ctl->slips[i].drop) {
+          drops++;
+        } else {
+          inserts++;
+        }
+      }
+    }
+    uint64_t implied =
+        (due->start + ctl->x.length + (uint64_t)inserts - (uint64_t)drops) & CTL_INDEX_MASK;
+    report_countdown = (int64_t)((implied - index) & CTL_INDEX_MASK);
+    if (report_countdown >= (int64_t)CTL_HALF_INDEX) {
+      report_countdown -= (int64_t)(CTL_INDEX_MASK + 1);
+    }
+    report_number = (due->number + 1) & 0xffff;
+    int differs = !ctl->x.valid || ctl->x.countdown != report_countdown ||
+                  ctl->x.number != report_number;
+    reanchor = state == TDR_ACQ_UP && differs;
+  }
+
+  /* Acquisition sequencer: the first override that applies acts */
+  tdr_acq_t acq = state;
+  int flip = 0;
+  if (state == TDR_ACQ_SEARCH) {
+    ctl->flip_timer++;
+  }
+  if (restart) {
+    acq = TDR_ACQ_RESET;
+  } else if (in->fe_los && state != TDR_ACQ_RESET) {
+    acq = TDR_ACQ_RESET;
+  } else if (in->eq_singular &&
+             (state == TDR_ACQ_CARRIER || state == TDR_ACQ_SEARCH || state == TDR_ACQ_UP)) {
+    acq = TDR_ACQ_CARRIER;
+  } else if (state == TDR_ACQ_SEARCH && !report_seen && in->link.flip_timeout != 0 &&
+             ctl->flip_timer >= in->link.flip_timeout) {
+    acq = TDR_ACQ_CARRIER;
+    flip = 1;
+  } else if (in->pal_lead_swap && (state == TDR_ACQ_CARRIER || state == TDR_ACQ_SEARCH)) {
+    acq = TDR_ACQ_CARRIER;
+    flip = 1;
+  } else {
+    switch (state) {
+      case TDR_ACQ_RESET:
+        /*
+         * Taken as written (tr_valid_i, not a valid beat), so the clock that
+         * carries clear_o after a restart can already leave ACQ_RESET.
+         */
+        if (in->tr_valid && !in->fe_los) {
+          acq = TDR_ACQ_TIMING;
+          next.acquire = 1;
+        }
+        break;
+      case TDR_ACQ_TIMING:
+        acq = in->tr_locked ? TDR_ACQ_EQUALIZE : acq;
+        break;
+      case TDR_ACQ_EQUALIZE:
+        acq = in->eq_converged ? TDR_ACQ_CARRIER : acq;
+        break;
+      case TDR_ACQ_CARRIER:
+        acq = (in->foe_locked && in->cpe_locked) ? TDR_ACQ_SEARCH : acq;
+        break;
+      case TDR_ACQ_SEARCH:
+        acq = report_seen ? TDR_ACQ_UP : acq;
+        break;
+      default:
+        break;
+    }
+  }
+  if (flip) {
+    next.pol_swap ^= 1;
+    next.assign_flip = 1;
+  }
+  if (acq == TDR_ACQ_SEARCH && state != TDR_ACQ_SEARCH) {
+    ctl->flip_timer = 0;
+  }
+  int link_up = state == TDR_ACQ_UP && acq == TDR_ACQ_UP;
+  int leaves_up = state == TDR_ACQ_UP && acq != TDR_ACQ_UP;
+  int los_exit = in->fe_los && state != TDR_ACQ_RESET;
+
+  /*
+   * A report that anchors the trackers leaves this beat to the old
+   * prediction. The implied starts are moved on by this beat and its slip and
+   * taken at the start of the next clock, and arms are refused in both clocks.
+   */
+  int anchor = report_seen && (state == TDR_ACQ_SEARCH || reanchor);
+  ctl_tracker_t anchor_x = ctl->x;
+  ctl_tracker_t anchor_y = ctl->y;
+  if (anchor) {
+    anchor_x.valid = 1;
+    anchor_x.countdown = report_countdown;
+    anchor_x.number = report_number;
+    anchor_y = anchor_x;
+    anchor_y.length = ctl->y.length;
+    anchor_y.countdown = report_countdown + in->link.pol_delay;
+  }
+  int arm_blocked = anchor || ctl->anchored;
+  ctl->anchored = anchor;
+
+  /* Arm decision on the prediction held at the start of the clock */
+  int cancel_now = 0;
+  if (arm) {
+    int format_ok = in->shadow.format <= TDR_FMT_PPM_QPSK &&
+                    !(in->shadow.format == TDR_FMT_PS_QPSK && in->link.pol_delay == 0);
+    unsigned ahead = (in->cmd.arm_frame - ctl->x.number) & 0xffff;
+    if (!link_up || !format_ok || ctl->in_flight || arm_blocked) {
+      next.arm_refused = 1;
+    } else if (ahead >= 0x8000 ||
+               (ahead == 0 && ctl->x.countdown < (int64_t)n * ctl->total_latency)) {
+      next.arm_late = 1;
+    } else {
+      ctl->pending = in->shadow;
+      ctl->arm_frame = in->cmd.arm_frame & 0xffff;
+      ctl->arm_pending = 1;
+      next.cfg_pend = in->shadow;
+      next.arm_accepted = 1;
+    }
+  }
+  if (ctl->arm_pending && !next.arm_accepted &&
+      (disarm || restart || leaves_up || los_exit || reanchor)) {
+    cancel_now = 1;
+    ctl->arm_pending = 0;
+    next.arm_cancelled = 1;
+  }
+
+  /* Sideband of this beat */
+  tdr_side_t side;
+  tdr_side_clear(&side);
+  side.valid = valid;
+  side.acq = state;
+  if (valid) {
+    side.slip.valid = slip.valid;
+    side.slip.lane = slip.lane;
+    side.slip_drop = slip.drop;
+
+    /*
+     * The frame that follows a start takes its generation's length, so the
+     * token beat switches the length before the tracker adds it.
+     */
+    int marks = state == TDR_ACQ_UP;
+    int token = marks && ctl->arm_pending && !cancel_now && !next.arm_accepted && ctl->x.valid &&
+                ctl->x.number == ctl->arm_frame;
+    uint32_t length_x = ctl->x.length;
+    if (token) {
+      ctl->x.length = ctl->pending.frame_len;
+    }
+    int lane_x = ctl_track(&ctl->x, &slip, n, marks);
+    if (lane_x >= 0 && token) {
+      side.commit_x.valid = 1;
+      side.commit_x.lane = lane_x;
+      ctl->arm_pending = 0;
+      ctl->in_flight = 1;
+      ctl->y_pending = 1;
+      ctl->y_frame = ctl->arm_frame;
+      next.cfg_load = 1;
+      next.committed = 1;
+    } else if (token) {
+      ctl->x.length = length_x;
+    }
+    if (lane_x >= 0) {
+      side.frame_x.valid = 1;
+      side.frame_x.lane = lane_x;
+    }
+
+    int token_y = marks && ctl->y_pending && ctl->y.valid && ctl->y.number == ctl->y_frame;
+    uint32_t length_y = ctl->y.length;
+    if (token_y) {
+      ctl->y.length = ctl->pending.frame_len;
+    }
+    int lane_y = ctl_track(&ctl->y, &slip, n, marks);
+    if (lane_y >= 0) {
+      side.frame_y.valid = 1;
+      side.frame_y.lane = lane_y;
+      if (token_y) {
+        side.commit_y = side.frame_y;
+        ctl->y_pending = 0;
+      }
+    } else if (token_y) {
+      ctl->y.length = length_y;
+    }
+
+    if (anchor) {
+      ctl_track(&anchor_x, &slip, n, 0);
+      ctl_track(&anchor_y, &slip, n, 0);
+    }
+
+    /* Slip history */
+    if (slip.valid) {
+      memmove(&ctl->slips[1], &ctl->slips[0], sizeof(ctl_slip_t) * (CTL_SLIPS - 1));
+      ctl->slips[0].valid = 1;
+      ctl->slips[0].index = (index + (uint64_t)slip.lane) & CTL_INDEX_MASK;
+      ctl->slips[0].drop = slip.drop;
+    }
+    ctl->count = (ctl->count + (uint64_t)n) & CTL_INDEX_MASK;
+  }
+
+  if (anchor) {
+    anchor_x.length = ctl->x.length;
+    anchor_y.length = ctl->y.length;
+    ctl->x = anchor_x;
+    ctl->y = anchor_y;
+  }
+
+  /* The trackers hold no prediction outside link-up and search */
+  if (acq != TDR_ACQ_UP && acq != TDR_ACQ_SEARCH) {
+    ctl->x.valid = 0;
+    ctl->y.valid = 0;
+  }
+
+  /* Report stages: a report of this clock is compared four clocks on */
+  memmove(&ctl->report[1], &ctl->report[0], sizeof(ctl_report_t) * (CTL_REPORT_STAGES - 1));
+  memset(&ctl->report[0], 0, sizeof(ctl_report_t));
+  if (in->frame_valid) {
+    int64_t back = (int64_t)n * (in->link.report_delay + ctl->out_latency + 1);
+    ctl->report[0].valid = 1;
+    ctl->report[0].start = (index - (uint64_t)back + (uint64_t)in->frame_lane) & CTL_INDEX_MASK;
+    ctl->report[0].number = in->frame_number & 0xffff;
+  }
+
+  /* Forces */
+  if (load_now) {
+    if (state == TDR_ACQ_UP || ctl->in_flight) {
+      next.arm_refused = 1;
+    } else {
+      next.cfg_pend = in->shadow;
+      ctl->pending = in->shadow;
+      ctl->x.length = in->shadow.frame_len;
+      ctl->y.length = in->shadow.frame_len;
+      next.cfg_force = 1;
+      next.load_done = 1;
+    }
+  }
+  if ((restart || los_exit) && ctl->in_flight) {
+    ctl->in_flight = 0;
+    ctl->y_pending = 0;
+    next.cfg_pend = ctl->pending;
+    next.cfg_force = 1;
+    ctl->x.length = ctl->pending.frame_len;
+    ctl->y.length = ctl->pending.frame_len;
+  }
+
+  next.side = side;
+  next.sym_count = index;
+  if (restart) {
+    ctl_clear_stream(ctl);
+    next.clear = 1;
+  }
+  ctl->acq = acq;
+  next.acq = acq;
+  next.link_up = acq == TDR_ACQ_UP;
+  next.in_flight = ctl->in_flight;
+  next.arm_pending = ctl->arm_pending;
+  ctl->out = next;
+}

@@ -1,0 +1,566 @@
+/* Model of the adaptive equalizer (tdr_eq) */
+#include "tdr_model_int.h"
+
+#define EQ_MASTER_W 24
+#define EQ_MASTER_FRACTION 8
+#define EQ_FILTER_FRACTION 13
+#define EQ_ERROR_SHIFT 12
+#define EQ_COUNTER_MASK 0x7fff
+#define EQ_SINGULAR_LIMIT 4096
+#define EQ_SINGULAR_RUN 8
+#define EQ_FILTER_IDLE 65535
+#define EQ_TEST_DELAY 4
+#define EQ_GRADIENT_DELAY 18
+
+enum { RULE_NONE = 0, RULE_CMA = 1, RULE_RDE = 2, RULE_DD = 3 };
+enum { XX = 0, XY = 1, YX = 2, YY = 3 };
+
+typedef struct {
+  int rule[2];
+  tdr_num_t radius[2];
+  int flag;
+} lane_info_t;
+
+typedef struct {
+  int64_t beat;
+  tdr_cplx_t regressor[TDR_UPDATE_LANES_MAX][2][TDR_TAPS];
+  tdr_cplx_t output[TDR_UPDATE_LANES_MAX][2];
+  lane_info_t info[TDR_UPDATE_LANES_MAX];
+  /* Carrier phase of each output, registered when the row returns */
+  uint16_t phase[TDR_UPDATE_LANES_MAX][2];
+  int phase_valid;
+} eq_row_t;
+
+typedef struct {
+  tdr_cplx_t x[TDR_MAX_SYM_PER_CLK];
+  tdr_cplx_t y[TDR_MAX_SYM_PER_CLK];
+  uint64_t erase;
+  tdr_side_t side;
+} eq_out_beat_t;
+
+typedef tdr_acc_t tap_acc_t[TDR_FILTERS][TDR_TAPS][2];
+
+struct tdr_eq {
+  int n;
+  int lanes;
+  int lane_index[TDR_UPDATE_LANES_MAX];
+  int return_delay;
+
+  /* Input beats t-2, t-1 and t, zeroed by a clear */
+  tdr_cplx_t input[3][2][TDR_MAX_SAMPLES];
+  lane_info_t prev_info[TDR_UPDATE_LANES_MAX];
+  uint64_t prev_erase;
+  tdr_side_t prev_side;
+
+  tdr_gen_track_t track[2];
+  tap_acc_t master;
+
+  eq_row_t *rows;
+  int row_count;
+
+  int64_t cycle;
+  int64_t last_disrupt;
+
+  /* Block delayed LMS */
+  tap_acc_t accumulator;
+  unsigned counter;
+  int step1_valid;
+  int step1_shift;
+  tap_acc_t step1_sum;
+  int step2_valid;
+  tap_acc_t step2_sum;
+  int step2_shift;
+  int step3_valid;
+  tap_acc_t step3_delta;
+  int hold_q;
+
+  /* Singularity tests in flight, by the cycle they are counted in */
+  int test_valid[EQ_TEST_DELAY + 2];
+  int test_small[EQ_TEST_DELAY + 2];
+  int small_count;
+
+  tdr_acc_t filtered;
+  int snapshot_pending;
+  tdr_cplx_t taps_out[TDR_FILTERS][TDR_TAPS];
+  int converged;
+  int singular;
+  int snapshot_done;
+
+  tdr_pipe_t out_pipe;
+};
+
+static void eq_initial_taps(tap_acc_t master)
+{
+  memset(master, 0, sizeof(tap_acc_t));
+  master[XX][4][0] = (tdr_acc_t)4194304;
+  master[YY][4][0] = (tdr_acc_t)4194304;
+}
+
+static tdr_num_t eq_filter_tap(tdr_acc_t master)
+{
+  return (tdr_num_t)TDR_SHR(master, EQ_MASTER_FRACTION);
+}
+
+static tdr_acc_t eq_negate(tdr_acc_t value) { return (tdr_acc_t)TDR_SAT(-value, EQ_MASTER_W); }
+
+void tdr_eq_reset(tdr_eq_t *eq)
+{
+  memset(eq->input, 0, sizeof(eq->input));
+  memset(eq->prev_info, 0, sizeof(eq->prev_info));
+  eq->prev_erase = 0;
+  tdr_side_clear(&eq->prev_side);
+  tdr_gen_track_reset(&eq->track[0]);
+  tdr_gen_track_reset(&eq->track[1]);
+  eq_initial_taps(eq->master);
+  memset(eq->rows, 0, sizeof(eq_row_t) * (size_t)eq->row_count);
+  for (int i = 0; i < eq->row_count; i++) {
+    eq->rows[i].beat = -1;
+  }
+  eq->cycle = 0;
+  /* Rows from before reset never reach the accumulator */
+  eq->last_disrupt = -1;
+  memset(eq->accumulator, 0, sizeof(tap_acc_t));
+  eq->counter = 0;
+  eq->step1_valid = 0;
+  eq->step1_shift = 0;
+  eq->step2_valid = 0;
+  eq->step2_shift = 0;
+  eq->step3_valid = 0;
+  eq->hold_q = 0;
+  memset(eq->test_valid, 0, sizeof(eq->test_valid));
+  memset(eq->test_small, 0, sizeof(eq->test_small));
+  eq->small_count = 0;
+  eq->filtered = EQ_FILTER_IDLE;
+  eq->snapshot_pending = 0;
+  memset(eq->taps_out, 0, sizeof(eq->taps_out));
+  eq->converged = 0;
+  eq->singular = 0;
+  eq->snapshot_done = 0;
+  tdr_pipe_clear(&eq->out_pipe);
+}
+
+tdr_eq_t *tdr_eq_new(int sym_per_clk)
+{
+  tdr_eq_t *eq = calloc(1, sizeof(*eq));
+  eq->n = sym_per_clk;
+  eq->lanes = tdr_eq_update_lanes(sym_per_clk);
+  for (int u = 0; u < eq->lanes; u++) {
+    eq->lane_index[u] = u * sym_per_clk / eq->lanes;
+  }
+  eq->return_delay = tdr_return_delay(sym_per_clk);
+  eq->row_count = eq->return_delay + EQ_GRADIENT_DELAY + 4;
+  eq->rows = calloc((size_t)eq->row_count, sizeof(eq_row_t));
+  /* Beat c is filtered in the call for cycle c+1 and leaves in cycle c+7 */
+  tdr_pipe_init(&eq->out_pipe, sizeof(eq_out_beat_t), tdr_eq_latency(sym_per_clk) - 2);
+  tdr_eq_reset(eq);
+  return eq;
+}
+
+void tdr_eq_set_return_delay(tdr_eq_t *eq, int return_delay)
+{
+  free(eq->rows);
+  eq->return_delay = return_delay;
+  eq->row_count = return_delay + EQ_GRADIENT_DELAY + 4;
+  eq->rows = calloc((size_t)eq->row_count, sizeof(eq_row_t));
+  tdr_eq_reset(eq);
+}
+
+void tdr_eq_free(tdr_eq_t *eq)
+{
+  if (eq == NULL) {
+    return;
+  }
+  tdr_pipe_free(&eq->out_pipe);
+  free(eq->rows);
+  free(eq);
+}
+
+static int eq_rule(tdr_format_t format, tdr_acq_t acq)
+{
+  switch (format) {
+    case TDR_FMT_PM_QPSK:
+    case TDR_FMT_PS_QPSK:
+      return RULE_CMA;
+    case TDR_FMT_PM_16QAM:
+    case TDR_FMT_SP_128QAM:
+      if (acq == TDR_ACQ_CARRIER) {
+        return RULE_RDE;
+      }
+      return acq >= TDR_ACQ_SEARCH ? RULE_DD : RULE_CMA;
+    default:
+      return RULE_NONE;
+  }
+}
+
+/* Sample i of beat c = t-1, reaching into beats c-1 and c+1 */
+static tdr_cplx_t eq_sample(const tdr_eq_t *eq, int pol, int index)
+{
+  int samples = 2 * eq->n;
+  if (index < 0) {
+    return eq->input[0][pol][samples + index];
+  }
+  if (index >= samples) {
+    return eq->input[2][pol][index - samples];
+  }
+  return eq->input[1][pol][index];
+}
+
+static tdr_cplx_t eq_lane_output(const tdr_eq_t *eq, const tdr_num_t taps[TDR_FILTERS][TDR_TAPS][2],
+                                 int output, int lane)
+{
+  tdr_acc_t sum_re = 0;
+  tdr_acc_t sum_im = 0;
+  for (int pol = 0; pol < 2; pol++) {
+    int filter = output * 2 + pol;
+    for (int j = 0; j < TDR_TAPS; j++) {
+      tdr_cplx_t s = eq_sample(eq, pol, 2 * lane + 4 - j);
+      tdr_acc_t hr = taps[filter][j][0];
+      tdr_acc_t hi = taps[filter][j][1];
+      sum_re += hr * s.re - hi * s.im;
+      sum_im += hr * s.im + hi * s.re;
+    }
+  }
+  tdr_cplx_t y;
+#ifdef TDR_MODEL_DOUBLE
+  y.re = sum_re / 8192.0;
+  y.im = sum_im / 8192.0;
+#else
+  y.re = (tdr_num_t)tdr_sat(tdr_round_shift(sum_re, EQ_FILTER_FRACTION), TDR_SYM_W);
+  y.im = (tdr_num_t)tdr_sat(tdr_round_shift(sum_im, EQ_FILTER_FRACTION), TDR_SYM_W);
+#endif
+  return y;
+}
+
+/* Modulus error d and error e of one stored output */
+static tdr_acc_t eq_modulus_error(tdr_cplx_t y, int rule, tdr_num_t radius)
+{
+  tdr_acc_t m = TDR_SHR((tdr_acc_t)y.re * y.re + (tdr_acc_t)y.im * y.im, 2);
+  tdr_acc_t target = radius;
+  if (rule == RULE_RDE || rule == RULE_DD) {
+    target = m < 19661 ? 6554 : (m < 45875 ? 32768 : 58982);
+  }
+  return (tdr_acc_t)TDR_SAT(target - m, 16);
+}
+
+static tdr_acc_t eq_abs(tdr_acc_t value) { return value < 0 ? -value : value; }
+
+/* Nearest 16-QAM level of a component in the carrier frame */
+static tdr_acc_t eq_level(tdr_num_t v)
+{
+  if (v >= 229) {
+    return 343;
+  }
+  if (v >= 0) {
+    return 114;
+  }
+  return v > -229 ? -114 : -343;
+}
+
+/* Decision-directed error, formed in the carrier frame and rotated back */
+static void eq_dd_error(tdr_cplx_t y, uint16_t phase, tdr_acc_t error[2])
+{
+  tdr_cplx_t z = tdr_rotate(y, phase);
+  tdr_cplx_t q;
+  q.re = (tdr_num_t)TDR_SAT(eq_level(z.re) - (tdr_acc_t)z.re, TDR_SYM_W);
+  q.im = (tdr_num_t)TDR_SAT(eq_level(z.im) - (tdr_acc_t)z.im, TDR_SYM_W);
+  tdr_cplx_t back = tdr_rotate(q, (uint16_t)((65536 - phase) & 0xffff));
+  error[0] = 16 * (tdr_acc_t)back.re;
+  error[1] = 16 * (tdr_acc_t)back.im;
+}
+
+/* Gradient of one history row, and lane 0's modulus errors */
+static void eq_row_gradient(const tdr_eq_t *eq, const eq_row_t *row, tap_acc_t gradient,
+                            tdr_acc_t modulus[2])
+{
+  memset(gradient, 0, sizeof(tap_acc_t));
+  for (int u = 0; u < eq->lanes; u++) {
+    tdr_acc_t error[2][2];
+    for (int out = 0; out < 2; out++) {
+      tdr_cplx_t y = row->output[u][out];
+      int rule = row->info[u].rule[out];
+      tdr_acc_t d = eq_modulus_error(y, rule == RULE_NONE ? RULE_CMA : rule, row->info[u].radius[out]);
+      if (u == 0) {
+        modulus[out] = d;
+      }
+      if (!row->info[u].flag || rule == RULE_NONE || (rule == RULE_DD && !row->phase_valid)) {
+        error[out][0] = 0;
+        error[out][1] = 0;
+      } else if (rule == RULE_DD) {
+        eq_dd_error(y, row->phase[u][out], error[out]);
+      } else {
+        error[out][0] = TDR_SHR((tdr_acc_t)y.re * d, EQ_ERROR_SHIFT);
+        error[out][1] = TDR_SHR((tdr_acc_t)y.im * d, EQ_ERROR_SHIFT);
+      }
+    }
+    for (int filter = 0; filter < TDR_FILTERS; filter++) {
+      int out = filter / 2;
+      int pol = filter % 2;
+      for (int j = 0; j < TDR_TAPS; j++) {
+        tdr_cplx_t r = row->regressor[u][pol][j];
+        gradient[filter][j][0] += error[out][0] * r.re + error[out][1] * r.im;
+        gradient[filter][j][1] += error[out][1] * r.re - error[out][0] * r.im;
+      }
+    }
+  }
+}
+
+static int eq_singular_test(const tap_acc_t master)
+{
+  tdr_acc_t tap[TDR_FILTERS][2];
+  for (int f = 0; f < TDR_FILTERS; f++) {
+    tap[f][0] = eq_filter_tap(master[f][4][0]);
+    tap[f][1] = eq_filter_tap(master[f][4][1]);
+  }
+  tdr_acc_t re = tap[XX][0] * tap[YY][0] - tap[XX][1] * tap[YY][1] -
+                 (tap[XY][0] * tap[YX][0] - tap[XY][1] * tap[YX][1]);
+  tdr_acc_t im = tap[XX][0] * tap[YY][1] + tap[XX][1] * tap[YY][0] -
+                 (tap[XY][0] * tap[YX][1] + tap[XY][1] * tap[YX][0]);
+  re = TDR_SHR(re, EQ_FILTER_FRACTION);
+  im = TDR_SHR(im, EQ_FILTER_FRACTION);
+  return eq_abs(re) + eq_abs(im) < EQ_SINGULAR_LIMIT;
+}
+
+static void eq_rebuild(tap_acc_t master)
+{
+  tap_acc_t old;
+  memcpy(old, master, sizeof(tap_acc_t));
+  for (int k = 0; k < TDR_TAPS; k++) {
+    master[YY][k][0] = old[XX][TDR_TAPS - 1 - k][0];
+    master[YY][k][1] = eq_negate(old[XX][TDR_TAPS - 1 - k][1]);
+    master[YX][k][0] = eq_negate(old[XY][TDR_TAPS - 1 - k][0]);
+    master[YX][k][1] = old[XY][TDR_TAPS - 1 - k][1];
+  }
+}
+
+void tdr_eq_step(tdr_eq_t *eq, const tdr_eq_in_t *in, tdr_eq_out_t *out)
+{
+  int n = eq->n;
+  int64_t t = eq->cycle;
+
+  /* Generations of the two outputs */
+  tdr_mark_t mark_x = in->side.commit_x;
+  tdr_mark_t mark_y = in->side.commit_y;
+  tdr_gen_track_step(&eq->track[0], &in->pend, in->pol_swap ? mark_y : mark_x);
+  tdr_gen_track_step(&eq->track[1], &in->pend, in->pol_swap ? mark_x : mark_y);
+
+  /*
+   * Block size, step and threshold follow output 0's generation in force for
+   * the input beat. In the commit beat that is the pending one (new_o of the
+   * tracker), the literal reading of a per-beat setting.
+   */
+  const tdr_gen_cfg_t *cfg_now = &eq->track[0].cfg_new;
+  unsigned block_log2 = cfg_now->eq.block_log2;
+  unsigned mu_shift = cfg_now->eq.mu_shift;
+  unsigned threshold = cfg_now->eq.converge_threshold;
+
+  /* Rules of this beat's update lanes */
+  lane_info_t info[TDR_UPDATE_LANES_MAX];
+  for (int u = 0; u < eq->lanes; u++) {
+    int lane = eq->lane_index[u];
+    for (int o = 0; o < 2; o++) {
+      info[u].rule[o] = eq_rule(tdr_gen_format(&eq->track[o], lane), in->side.acq);
+      info[u].radius[o] = (tdr_num_t)tdr_gen_cfg(&eq->track[o], lane)->eq.radius;
+    }
+    info[u].flag = in->side.valid && !((in->erase >> lane) & 1);
+  }
+
+  /* Input registers, zeroed by a clear */
+  memmove(eq->input[0], eq->input[1], sizeof(eq->input[0]) * 2);
+  memcpy(eq->input[2][0], in->data.x, sizeof(eq->input[2][0]));
+  memcpy(eq->input[2][1], in->data.y, sizeof(eq->input[2][1]));
+  if (in->clear) {
+    memset(eq->input, 0, sizeof(eq->input));
+  }
+
+  /* Filter beat t-1 with the taps in force during cycle t */
+  tdr_num_t taps[TDR_FILTERS][TDR_TAPS][2];
+  for (int f = 0; f < TDR_FILTERS; f++) {
+    for (int j = 0; j < TDR_TAPS; j++) {
+      taps[f][j][0] = eq_filter_tap(eq->master[f][j][0]);
+      taps[f][j][1] = eq_filter_tap(eq->master[f][j][1]);
+    }
+  }
+  eq_out_beat_t beat;
+  memset(&beat, 0, sizeof(beat));
+  for (int k = 0; k < n; k++) {
+    beat.x[k] = eq_lane_output(eq, taps, 0, k);
+    beat.y[k] = eq_lane_output(eq, taps, 1, k);
+  }
+  beat.erase = eq->prev_erase;
+  beat.side = eq->prev_side;
+
+  eq_row_t *row = &eq->rows[(t - 1 + eq->row_count) % eq->row_count];
+  row->beat = t - 1;
+  for (int u = 0; u < eq->lanes; u++) {
+    int lane = eq->lane_index[u];
+    for (int pol = 0; pol < 2; pol++) {
+      for (int j = 0; j < TDR_TAPS; j++) {
+        row->regressor[u][pol][j] = eq_sample(eq, pol, 2 * lane + 4 - j);
+      }
+    }
+    row->output[u][0] = beat.x[lane];
+    row->output[u][1] = beat.y[lane];
+    row->info[u] = eq->prev_info[u];
+  }
+
+  memcpy(eq->prev_info, info, sizeof(info));
+  eq->prev_erase = in->erase;
+  eq->prev_side = in->side;
+
+  /* The row of beat t - 7 - RB returns now with the carrier phases of this cycle */
+  int64_t returning = t - tdr_eq_latency(eq->n) - eq->return_delay;
+  if (returning >= 0) {
+    eq_row_t *back = &eq->rows[returning % eq->row_count];
+    if (back->beat == returning) {
+      for (int u = 0; u < eq->lanes; u++) {
+        back->phase[u][0] = in->pol_swap ? in->phase_y[u] : in->phase_x[u];
+        back->phase[u][1] = in->pol_swap ? in->phase_x[u] : in->phase_y[u];
+      }
+      back->phase_valid = in->phase_valid;
+    }
+  }
+
+  /* Accumulator term of beat c = t - RB - 13 */
+  tap_acc_t gradient;
+  memset(gradient, 0, sizeof(gradient));
+  int lane0_counts = 0;
+  tdr_acc_t modulus[2] = {0, 0};
+  int64_t c = t - eq->return_delay - EQ_GRADIENT_DELAY;
+  const eq_row_t *old_row = c >= 0 ? &eq->rows[c % eq->row_count] : NULL;
+  int gate = old_row != NULL && old_row->beat == c && eq->last_disrupt < c;
+  if (gate) {
+    eq_row_gradient(eq, old_row, gradient, modulus);
+    int rule0 = old_row->info[0].rule[0];
+    lane0_counts = old_row->info[0].flag && rule0 != RULE_NONE &&
+                   !(rule0 == RULE_DD && !old_row->phase_valid);
+  }
+
+  /*
+   * The hold flag is registered, so a hold cycle restarts the adaptation at
+   * the edge that ends the next cycle. A rebuild is a restart edge as well.
+   */
+  int hold_now = in->clear || in->side.acq == TDR_ACQ_RESET || in->side.acq == TDR_ACQ_TIMING;
+  int hold = eq->hold_q;
+  eq->hold_q = hold_now;
+  int slot = (int)(t % (EQ_TEST_DELAY + 2));
+  int rebuild = 0;
+  if (eq->test_valid[slot]) {
+    int count = eq->test_small[slot] ? eq->small_count + 1 : 0;
+    eq->small_count = count;
+    rebuild = count >= EQ_SINGULAR_RUN;
+    eq->test_valid[slot] = 0;
+  }
+
+  int converged_next = eq->filtered < (tdr_acc_t)threshold;
+  int wrote = 0;
+  eq->snapshot_pending |= in->snapshot;
+
+  if (hold) {
+    eq_initial_taps(eq->master);
+    rebuild = 0;
+  } else if (rebuild) {
+    eq_rebuild(eq->master);
+  }
+
+  if (hold || rebuild) {
+    memset(eq->accumulator, 0, sizeof(tap_acc_t));
+    eq->counter = 0;
+    eq->small_count = 0;
+    memset(eq->test_valid, 0, sizeof(eq->test_valid));
+    eq->step1_valid = 0;
+    eq->step2_valid = 0;
+    eq->step3_valid = 0;
+    eq->last_disrupt = t;
+    wrote = 1;
+    if (hold) {
+      eq->filtered = EQ_FILTER_IDLE;
+    }
+  } else {
+    /* Step stage 3 writes the master taps */
+    if (eq->step3_valid) {
+      for (int f = 0; f < TDR_FILTERS; f++) {
+        for (int j = 0; j < TDR_TAPS; j++) {
+          for (int part = 0; part < 2; part++) {
+            eq->master[f][j][part] =
+                (tdr_acc_t)TDR_SAT(eq->master[f][j][part] + eq->step3_delta[f][j][part], EQ_MASTER_W);
+          }
+        }
+      }
+      wrote = 1;
+      int test_slot = (int)((t + 1 + EQ_TEST_DELAY) % (EQ_TEST_DELAY + 2));
+      eq->test_valid[test_slot] = 1;
+      eq->test_small[test_slot] = eq_singular_test(eq->master);
+    }
+
+    /* Stage 2 shifts, stage 1 adds the rounding half */
+    eq->step3_valid = eq->step2_valid;
+    if (eq->step2_valid) {
+      int s = eq->step2_shift;
+      for (int f = 0; f < TDR_FILTERS; f++) {
+        for (int j = 0; j < TDR_TAPS; j++) {
+          for (int part = 0; part < 2; part++) {
+            eq->step3_delta[f][j][part] =
+                s == 0 ? eq->step2_sum[f][j][part] : (tdr_acc_t)TDR_RSHR(eq->step2_sum[f][j][part], s);
+          }
+        }
+      }
+    }
+    eq->step2_valid = eq->step1_valid;
+    if (eq->step1_valid) {
+      memcpy(eq->step2_sum, eq->step1_sum, sizeof(tap_acc_t));
+      eq->step2_shift = eq->step1_shift;
+    }
+
+    /* Accumulate, and close the block */
+    unsigned mask = (1u << block_log2) - 1u;
+    int block_end = (eq->counter & mask) == mask;
+    for (int f = 0; f < TDR_FILTERS; f++) {
+      for (int j = 0; j < TDR_TAPS; j++) {
+        for (int part = 0; part < 2; part++) {
+          eq->accumulator[f][j][part] += gradient[f][j][part];
+        }
+      }
+    }
+    eq->step1_valid = block_end;
+    if (block_end) {
+      memcpy(eq->step1_sum, eq->accumulator, sizeof(tap_acc_t));
+      eq->step1_shift = (int)(mu_shift + block_log2);
+      memset(eq->accumulator, 0, sizeof(tap_acc_t));
+    }
+    eq->counter = (eq->counter + 1) & EQ_COUNTER_MASK;
+
+    if (lane0_counts) {
+      tdr_acc_t sample = TDR_SHR(eq_abs(modulus[0]) + eq_abs(modulus[1]), 1);
+      eq->filtered = eq->filtered + TDR_SHR(sample - eq->filtered, 6);
+    }
+  }
+
+  eq->snapshot_done = 0;
+  if (wrote && eq->snapshot_pending) {
+    for (int f = 0; f < TDR_FILTERS; f++) {
+      for (int j = 0; j < TDR_TAPS; j++) {
+        eq->taps_out[f][j].re = eq_filter_tap(eq->master[f][j][0]);
+        eq->taps_out[f][j].im = eq_filter_tap(eq->master[f][j][1]);
+      }
+    }
+    eq->snapshot_pending = 0;
+    eq->snapshot_done = 1;
+  }
+  eq->singular = rebuild;
+  eq->converged = converged_next;
+
+  /* Outputs after the edge */
+  eq_out_beat_t leaving;
+  tdr_pipe_step(&eq->out_pipe, &beat, &leaving);
+  memset(out, 0, sizeof(*out));
+  memcpy(out->data.x, leaving.x, sizeof(leaving.x));
+  memcpy(out->data.y, leaving.y, sizeof(leaving.y));
+  out->data.erase = leaving.erase;
+  out->data.side = leaving.side;
+  memcpy(out->taps, eq->taps_out, sizeof(eq->taps_out));
+  out->converged = eq->converged;
+  out->singular = eq->singular;
+  out->snapshot_done = eq->snapshot_done;
+
+  eq->cycle++;
+}

@@ -1,0 +1,479 @@
+/* Model of timing recovery (tdr_tr) */
+#include "tdr_model_int.h"
+
+#define TR_LATENCY 6
+#define TR_FIRST_VALID 17
+#define TR_TAU_ONE (1 << 18)
+#define TR_TAU_WRAP (1 << 19)
+#define TR_FARROW_STEPS 128
+#define TR_WORD_CENTER (1 << 23)
+#define TR_WORD_MAX ((1 << 24) - 1)
+#define TR_ACC_W 41
+#define TR_GARDNER_DELAY 12
+#define TR_PRESET_BEATS 32
+#define TR_PRESET_READY 48
+#define TR_PRESET_LAG 6
+#define TR_CORDIC_STEPS 14
+#define TR_LOCK_BEATS 32
+#define TR_HOLD_CYCLES 58
+#define TR_HISTORY 16
+
+enum { SLIP_NONE = 0, SLIP_INSERT = 1, SLIP_DROP = 2 };
+
+#ifndef TDR_MODEL_DOUBLE
+static const int tr_cordic_angle[TR_CORDIC_STEPS] = {8192, 4836, 2555, 1297, 651, 326, 163,
+                                                     81,   41,   20,   10,   5,   3,   1};
+#endif
+
+typedef struct {
+  unsigned kp_shift;
+  unsigned ki_shift;
+  unsigned kc_shift;
+  unsigned preset_enable;
+} tr_settings_t;
+
+struct tdr_tr {
+  int n;
+  int log2n;
+  tr_settings_t active;
+
+  /* Cycles since reset or clear */
+  int64_t cycle;
+
+  /* Input beats and Farrow phases by cycle */
+  tdr_smp_beat_t input[TR_HISTORY];
+  tdr_acc_t tau_hist[TR_HISTORY];
+  int flag_hist[TR_HISTORY];
+  tdr_acc_t gardner[TR_HISTORY];
+  tdr_acc_t preset_re[TR_HISTORY];
+  tdr_acc_t preset_im[TR_HISTORY];
+  tdr_smp_beat_t last_out;
+
+  /* Loop registers */
+  tdr_acc_t tau;
+  int flag;
+  tdr_acc_t pstep;
+  tdr_acc_t istep;
+  tdr_acc_t avg;
+  tdr_acc_t fsum;
+  tdr_acc_t centre;
+  tdr_acc_t acc;
+  int64_t word;
+  int lock_count;
+  int locked;
+  int hold;
+  int hold_count;
+
+  /* Preset */
+  int preset_active;
+  int64_t preset_start;
+  tdr_acc_t preset_acc_re;
+  tdr_acc_t preset_acc_im;
+  tdr_acc_t preset_tau;
+};
+
+static int64_t floor_div(int64_t a, int64_t b)
+{
+  int64_t q = a / b;
+  return (a % b != 0 && ((a < 0) != (b < 0))) ? q - 1 : q;
+}
+
+#ifdef TDR_MODEL_DOUBLE
+/* Cubic Lagrange weight i at u / steps */
+static double tr_weight(int i, double u, double steps)
+{
+  double numerator;
+  switch (i) {
+    case 0:
+      numerator = -u * (u - steps) * (u - 2 * steps);
+      break;
+    case 1:
+      numerator = 3 * (u + steps) * (u - steps) * (u - 2 * steps);
+      break;
+    case 2:
+      numerator = -3 * (u + steps) * u * (u - 2 * steps);
+      break;
+    default:
+      numerator = (u + steps) * u * (u - steps);
+      break;
+  }
+  return numerator / (6.0 * steps * steps * steps);
+}
+#endif
+
+/* Cubic Lagrange weight i at u / steps in Q14, the fe and tr table formula */
+int tdr_lagrange_weight(int i, int u, int steps)
+{
+  int64_t U = steps;
+  int64_t numerator;
+  switch (i) {
+    case 0:
+      numerator = -(int64_t)u * (u - U) * (u - 2 * U);
+      break;
+    case 1:
+      numerator = 3 * (u + U) * (u - U) * (u - 2 * U);
+      break;
+    case 2:
+      numerator = -3 * (u + U) * (int64_t)u * (u - 2 * U);
+      break;
+    default:
+      numerator = (u + U) * (int64_t)u * (u - U);
+      break;
+  }
+  return (int)floor_div(numerator * 16384 + 3 * U * U * U, 6 * U * U * U);
+}
+
+static void tr_default_settings(tdr_tr_t *tr)
+{
+  tr->active.kp_shift = 2;
+  tr->active.ki_shift = 4 + (unsigned)tr->log2n;
+  tr->active.kc_shift = 3 + (unsigned)tr->log2n;
+  tr->active.preset_enable = 1;
+}
+
+/* Every register except the active settings */
+static void tr_clear_state(tdr_tr_t *tr)
+{
+  tr->cycle = 0;
+  memset(tr->input, 0, sizeof(tr->input));
+  memset(tr->tau_hist, 0, sizeof(tr->tau_hist));
+  memset(tr->flag_hist, 0, sizeof(tr->flag_hist));
+  memset(tr->gardner, 0, sizeof(tr->gardner));
+  memset(tr->preset_re, 0, sizeof(tr->preset_re));
+  memset(tr->preset_im, 0, sizeof(tr->preset_im));
+  memset(&tr->last_out, 0, sizeof(tr->last_out));
+  tr->tau = 0;
+  tr->flag = SLIP_NONE;
+  tr->pstep = 0;
+  tr->istep = 0;
+  tr->avg = 0;
+  tr->fsum = 0;
+  tr->centre = 0;
+  tr->acc = 0;
+  tr->word = TR_WORD_CENTER;
+  tr->lock_count = 0;
+  tr->locked = 0;
+  tr->hold = 0;
+  tr->hold_count = 0;
+  tr->preset_active = 0;
+  tr->preset_start = 0;
+  tr->preset_acc_re = 0;
+  tr->preset_acc_im = 0;
+  tr->preset_tau = 0;
+}
+
+void tdr_tr_reset(tdr_tr_t *tr)
+{
+  tr_default_settings(tr);
+  tr_clear_state(tr);
+}
+
+tdr_tr_t *tdr_tr_new(int sym_per_clk)
+{
+  tdr_tr_t *tr = calloc(1, sizeof(*tr));
+  tr->n = sym_per_clk;
+  while ((1 << tr->log2n) < sym_per_clk) {
+    tr->log2n++;
+  }
+  tdr_tr_reset(tr);
+  return tr;
+}
+
+void tdr_tr_free(tdr_tr_t *tr) { free(tr); }
+
+static const tdr_smp_beat_t *tr_beat(const tdr_tr_t *tr, int64_t cycle)
+{
+  static const tdr_smp_beat_t zero;
+  if (cycle < 0 || cycle <= tr->cycle - TR_HISTORY) {
+    return &zero;
+  }
+  return &tr->input[cycle % TR_HISTORY];
+}
+
+/* Input sample at position index of beat b, reaching into b-1 and b+1 */
+static tdr_cplx_t tr_sample(const tdr_tr_t *tr, int64_t beat, int pol, int index)
+{
+  int samples = 2 * tr->n;
+  int64_t which = beat;
+  if (index < 0) {
+    which = beat - 1;
+    index += samples;
+  } else if (index >= samples) {
+    which = beat + 1;
+    index -= samples;
+  }
+  const tdr_smp_beat_t *source = tr_beat(tr, which);
+  return pol == 0 ? source->x[index] : source->y[index];
+}
+
+static void tr_farrow(const tdr_tr_t *tr, int64_t beat, tdr_acc_t tau, tdr_smp_beat_t *out)
+{
+  int samples = 2 * tr->n;
+  memset(out, 0, sizeof(*out));
+#ifdef TDR_MODEL_DOUBLE
+  double position = tau / (double)TR_TAU_ONE;
+  int f = (int)floor(position);
+  double mu = position - f;
+  double weight[4];
+  for (int i = 0; i < 4; i++) {
+    weight[i] = tr_weight(i, mu, 1.0);
+  }
+#else
+  int f = (int)(tau >> 18);
+  int u = (int)((tau >> 11) & (TR_FARROW_STEPS - 1));
+  int64_t weight[4];
+  for (int i = 0; i < 4; i++) {
+    weight[i] = tdr_lagrange_weight(i, u, TR_FARROW_STEPS);
+  }
+#endif
+  for (int pol = 0; pol < 2; pol++) {
+    tdr_cplx_t *dest = pol == 0 ? out->x : out->y;
+    for (int j = 0; j < samples; j++) {
+      tdr_acc_t sum_re = 0;
+      tdr_acc_t sum_im = 0;
+      for (int i = 0; i < 4; i++) {
+        tdr_cplx_t s = tr_sample(tr, beat, pol, j + f - 1 + i);
+        sum_re += (tdr_acc_t)s.re * weight[i];
+        sum_im += (tdr_acc_t)s.im * weight[i];
+      }
+#ifdef TDR_MODEL_DOUBLE
+      dest[j].re = sum_re;
+      dest[j].im = sum_im;
+#else
+      dest[j].re = (tdr_num_t)tdr_sat(tdr_round_shift(sum_re, 14), TDR_SMP_W);
+      dest[j].im = (tdr_num_t)tdr_sat(tdr_round_shift(sum_im, 14), TDR_SMP_W);
+#endif
+    }
+  }
+}
+
+/* Gardner sum of one output beat, lane 0 left out on a slip */
+static tdr_acc_t tr_gardner(const tdr_tr_t *tr, const tdr_smp_beat_t *o, int slip)
+{
+  int samples = 2 * tr->n;
+  tdr_acc_t sum = 0;
+  for (int pol = 0; pol < 2; pol++) {
+    const tdr_cplx_t *now = pol == 0 ? o->x : o->y;
+    const tdr_cplx_t *before = pol == 0 ? tr->last_out.x : tr->last_out.y;
+    for (int k = slip ? 1 : 0; k < tr->n; k++) {
+      tdr_cplx_t centre = now[2 * k];
+      tdr_cplx_t previous = k == 0 ? before[samples - 2] : now[2 * k - 2];
+      tdr_cplx_t middle = k == 0 ? before[samples - 1] : now[2 * k - 1];
+      sum += (tdr_acc_t)(centre.re - previous.re) * middle.re;
+      sum += (tdr_acc_t)(centre.im - previous.im) * middle.im;
+    }
+  }
+  return TDR_SHR(sum, tr->log2n);
+}
+
+/* Feed-forward timing estimate terms of one input beat */
+static void tr_preset_terms(const tdr_tr_t *tr, const tdr_smp_beat_t *beat, tdr_acc_t *xr, tdr_acc_t *xi)
+{
+  int count = tdr_min(2 * tr->n, 32);
+  *xr = 0;
+  *xi = 0;
+  for (int pol = 0; pol < 2; pol++) {
+    const tdr_cplx_t *s = pol == 0 ? beat->x : beat->y;
+    for (int j = 0; j < count; j++) {
+      tdr_acc_t power = (tdr_acc_t)s[j].re * s[j].re + (tdr_acc_t)s[j].im * s[j].im;
+      *xr += (j & 1) ? -power : power;
+      if (j > 0) {
+        tdr_acc_t cross = (tdr_acc_t)s[j].re * s[j - 1].re + (tdr_acc_t)s[j].im * s[j - 1].im;
+        *xi += (j & 1) ? -cross : cross;
+      }
+    }
+  }
+}
+
+/* Vectoring CORDIC, angle of (xr, xi) in 2^16 per turn */
+static tdr_acc_t tr_cordic(tdr_acc_t xr, tdr_acc_t xi)
+{
+#ifdef TDR_MODEL_DOUBLE
+  double angle = atan2(xi, xr) / TDR_TWO_PI * 65536.0;
+  return angle < 0 ? angle + 65536.0 : angle;
+#else
+  int64_t x = xr;
+  int64_t y = xi;
+  int64_t z = 0;
+  if (xr < 0) {
+    x = -xr;
+    y = -xi;
+    z = 32768;
+  }
+  for (int k = 0; k < TR_CORDIC_STEPS; k++) {
+    int64_t x_next;
+    int64_t y_next;
+    if (y < 0) {
+      x_next = x - (y >> k);
+      y_next = y + (x >> k);
+      z -= tr_cordic_angle[k];
+    } else {
+      x_next = x + (y >> k);
+      y_next = y - (x >> k);
+      z += tr_cordic_angle[k];
+    }
+    x = x_next;
+    y = y_next;
+  }
+  return z & 0xffff;
+#endif
+}
+
+static tdr_acc_t tr_clip(tdr_acc_t value, tdr_acc_t low, tdr_acc_t high)
+{
+  return value < low ? low : (value > high ? high : value);
+}
+
+void tdr_tr_step(tdr_tr_t *tr, const tdr_tr_in_t *in, tdr_tr_out_t *out)
+{
+  int64_t t = tr->cycle;
+  tr_settings_t cfg = tr->active;
+
+  /* Register this cycle's input, Farrow phase and preset terms */
+  tr->input[t % TR_HISTORY] = in->data;
+  tr->tau_hist[t % TR_HISTORY] = tr->tau;
+  tr->flag_hist[t % TR_HISTORY] = tr->flag;
+  tr_preset_terms(tr, &in->data, &tr->preset_re[t % TR_HISTORY], &tr->preset_im[t % TR_HISTORY]);
+
+  /* Output beat b = t-5, on the outputs in cycle t+1 with the phase of cycle b+2 */
+  int64_t b = t - (TR_LATENCY - 1);
+  int valid = t + 1 >= TR_FIRST_VALID;
+  tdr_acc_t tau_b = b + 2 >= 0 ? tr->tau_hist[(b + 2) % TR_HISTORY] : 0;
+  int flag_b = b + 2 >= 0 ? tr->flag_hist[(b + 2) % TR_HISTORY] : SLIP_NONE;
+  int slip = valid ? flag_b : SLIP_NONE;
+  tdr_smp_beat_t o;
+  tr_farrow(tr, b, tau_b, &o);
+  tr->gardner[(t + 1) % TR_HISTORY] = tr_gardner(tr, &o, slip != SLIP_NONE);
+  tr->last_out = o;
+
+  /* Loop registers written at the end of cycle t */
+  int64_t e_beat_cycle = t - TR_GARDNER_DELAY + 6;
+  tdr_acc_t error = e_beat_cycle >= 1 ? tr->gardner[e_beat_cycle % TR_HISTORY] : 0;
+  tdr_acc_t pstep = tr_clip(TDR_SHR(error, cfg.kp_shift), -65536, 65536);
+  tdr_acc_t istep = TDR_SHR(error * (tdr_acc_t)(1 << 24), cfg.ki_shift);
+  tdr_acc_t avg = tr->avg + TDR_SHR(error - tr->avg, 4);
+  if (tr->hold) {
+    pstep = 0;
+    istep = 0;
+  }
+
+  tdr_acc_t moved = tr->tau - tr->pstep;
+  int flag = SLIP_NONE;
+  tdr_acc_t tau = moved;
+  if (moved >= TR_TAU_ONE) {
+    tau = moved - TR_TAU_WRAP;
+    flag = SLIP_INSERT;
+  } else if (moved < -TR_TAU_ONE) {
+    tau = moved + TR_TAU_WRAP;
+    flag = SLIP_DROP;
+  }
+  /* The recentring term is registered from the phase of the cycle before */
+  tdr_acc_t fsum = tr->hold ? 0 : tr->istep - tr->centre;
+  tdr_acc_t centre = TDR_SHR(tr->tau * (tdr_acc_t)65536, cfg.kc_shift);
+  tdr_acc_t acc = (tdr_acc_t)TDR_SAT(tr->acc + tr->fsum, TR_ACC_W);
+  int64_t word = (int64_t)tr_clip(TR_WORD_CENTER + TDR_SHR(tr->acc, 16), 0, TR_WORD_MAX);
+
+  /* Lock from the average of beat t-13 */
+  tdr_acc_t magnitude = tr->avg < 0 ? -tr->avg : tr->avg;
+  int in_range = magnitude < 4096;
+  int lock_count = in->acquire ? 0 : (in_range ? tdr_min(tr->lock_count + 1, TR_LOCK_BEATS) : 0);
+  int locked = tr->locked;
+  if (in->acquire || magnitude >= 8192) {
+    locked = 0;
+  } else if (in_range && tr->lock_count == TR_LOCK_BEATS - 1) {
+    locked = 1;
+  }
+
+  /* The loop is held for 58 cycles after an acquire with the preset enabled */
+  int hold = tr->hold;
+  int hold_count = tr->hold_count;
+  if (tr->hold) {
+    hold = tr->hold_count != 1;
+    hold_count = tr->hold_count - 1;
+  }
+
+  /* Preset window, CORDIC and the tau write */
+  if (tr->preset_active) {
+    int64_t age = t - tr->preset_start;
+    if (age >= 1 && age <= TR_PRESET_BEATS) {
+      int64_t source = t - TR_PRESET_LAG;
+      if (source >= 0) {
+        tr->preset_acc_re += tr->preset_re[source % TR_HISTORY];
+        tr->preset_acc_im += tr->preset_im[source % TR_HISTORY];
+      }
+    } else if (age == TR_PRESET_BEATS + 1) {
+      tdr_acc_t xr = (tdr_acc_t)TDR_SAT(TDR_SHR(tr->preset_acc_re, 9), 22);
+      tdr_acc_t xi = (tdr_acc_t)TDR_SAT(TDR_SHR(tr->preset_acc_im, 9), 22);
+      tdr_acc_t z = tr_cordic(xr, xi);
+#ifdef TDR_MODEL_DOUBLE
+      double turn = -z;
+      if (turn < -32768.0) {
+        turn += 65536.0;
+      }
+      tr->preset_tau = turn * 8.0;
+#else
+      tr->preset_tau = (tdr_acc_t)((int16_t)(uint16_t)((-z) & 0xffff)) * 8;
+#endif
+    } else if (age == TR_PRESET_READY) {
+      if (cfg.preset_enable) {
+        tau = tr->preset_tau;
+        flag = SLIP_NONE;
+      }
+      tr->preset_active = 0;
+    }
+  }
+  if (in->acquire) {
+    if (cfg.preset_enable) {
+      hold = 1;
+      hold_count = TR_HOLD_CYCLES;
+    }
+    tr->preset_active = 1;
+    tr->preset_start = t;
+    tr->preset_acc_re = 0;
+    tr->preset_acc_im = 0;
+  }
+
+  tr->tau = tau;
+  tr->flag = flag;
+  tr->pstep = pstep;
+  tr->istep = istep;
+  tr->avg = avg;
+  tr->fsum = fsum;
+  tr->centre = centre;
+  tr->acc = acc;
+  tr->word = word;
+  tr->lock_count = lock_count;
+  tr->locked = locked;
+  tr->hold = hold;
+  tr->hold_count = hold_count;
+
+  if (in->cfg_load) {
+    tr->active.kp_shift = in->cfg_pend.kp_shift;
+    tr->active.ki_shift = in->cfg_pend.ki_shift;
+    tr->active.kc_shift = in->cfg_pend.kc_shift;
+    tr->active.preset_enable = in->cfg_pend.preset_enable;
+  }
+
+  /* Outputs in cycle t+1 */
+  memset(out, 0, sizeof(*out));
+  out->valid = valid;
+  out->data = o;
+  if (slip == SLIP_INSERT) {
+    out->erase = 1;
+  }
+  out->slip.valid = slip != SLIP_NONE;
+  out->slip.drop = slip == SLIP_DROP;
+  out->slip.lane = 0;
+  out->slip_drop = slip == SLIP_DROP;
+  out->slip_insert = slip == SLIP_INSERT;
+  out->synth_word = (uint32_t)tr->word;
+  out->locked = tr->locked;
+  out->timing_error = (int)tdr_sat((int64_t)tr->avg, 16);
+
+  tr->cycle++;
+  if (in->clear) {
+    tr_clear_state(tr);
+    memset(out, 0, sizeof(*out));
+    out->synth_word = TR_WORD_CENTER;
+  }
+}
