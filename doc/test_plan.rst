@@ -1,0 +1,516 @@
+Test plan
+=========
+
+We verify tdr against a bit-exact C model of the chain, written from the
+specification without reading the RTL. The top-level testbench drives the
+block from a C model of the link (transmitter, optical channel, ADC,
+synthesizer and LO) and checks every output beat against the chain model,
+which sees the same ADC samples, the same register commands and the same
+framer reports. A second, independent check compares the decided bits with
+what the transmitter sent, once a framer model has found the frames. Where
+the RTL and the model disagree, the specification decides which one is
+fixed.
+
+Testbench
+---------
+
+The testbench (``dv/tb/tb_top.sv``) is plain SystemVerilog with DPI-C calls
+and runs on the simulator and on Verilator. Bulk data is drawn in C. Each
+clock the testbench does the following at the falling edge:
+
+1. It hands the output beat presented in this clock to the framer model and
+   compares it, with ``synth_freq_o`` and ``lo_offset_o``, against the model's
+   beat for the same clock.
+2. It asks the framer model for a frame report due in this clock and drives
+   ``frame_valid_i``, ``frame_number_i`` and ``frame_lane_i``.
+3. It asks the link for the next ADC beat, sampled at the instants that the
+   synthesizer word read in this clock sets three clocks later, and steps the
+   chain model with that beat and the report.
+
+The chain model is held in reset while ``rst_ni`` is low and for the two
+clocks of the reset synchronizer after it rises. After reset every run writes
+the link registers (with ``LINK_FLIP_TIMEOUT`` cut to eight frames, so that a
+wrong first polarization assignment is corrected quickly) and a soft restart,
+then the format and frame length by load-now where they differ from the reset
+values.
+
+.. list-table:: Testbench parts
+   :header-rows: 1
+
+   * - part
+     - file
+     - job
+   * - link models
+     - ``dv/channel/tdr_channel.h``
+     - transmitters, channel, ADC, synthesizer, LO, framer, bit checker
+   * - DPI glue
+     - ``dv/tb/tb_link.c``
+     - link, framer and chain model per clock, statistics by name
+   * - register map
+     - ``dv/tb/tb_regs.c``
+     - map of ``doc/registers.rst``, expected reads and PSLVERR, and the
+       mirror that turns APB writes into the model's shadow, link and
+       command inputs
+   * - header table
+     - ``dv/tb/tb_regs_header.c``
+     - the map as ``sw/tdr_regs.h`` states it, compared with the one above
+   * - make fragment
+     - ``dv/dv.mk``
+     - CI tests, coverage build and acceptance runs
+
+Register writes reach the model in the second access clock of the transfer,
+which is when csr hands a command to ctl, and shadow values are visible from
+that clock on. The link registers reach the model through the copy that csr
+takes in every clock of ACQ_RESET.
+
+Link model
+----------
+
+The transmitter maps framed bits with the tables of the format
+specification, so differential references carry across a format switch, and
+delays y by D. A frame of ``frame_len`` symbols starts with a 64-bit header
+(alignment word 0x1ACFFC1D, frame number, and its complement, LSB first),
+followed by random bits. A format switch on the transmitter happens at the
+first symbol of a chosen frame. A PM-2-PPM-QPSK frame holds whole slot pairs.
+
+The channel shapes both polarizations with raised-cosine pulses (roll-off
+0.2), rotates them with a unitary Jones matrix, applies the carrier offset
+and Wiener phase noise common to both, and adds white Gaussian noise to every
+T/2 sample. The noise is white over the sample rate, so its variance per
+complex sample is twice the symbol energy over Es/N0, and a matched filter
+sees exactly the stated Es/N0. A receiver that takes only the symbol-centred
+sample sees 3 dB less. The ADC scales every lane to an RMS of 32 LSB and
+rounds and clips to 8 bits.
+
+All rates are normalized to the symbol rate. The transmit symbol clock runs
+at ``1 + rate_ppm * 1e-6`` with an optional triangle ramp between two limits.
+The receiver samples at ``2 * (1 + (word - 2^23) * 2^-32)`` samples per
+symbol, with the word read in clock c applied to the ADC beat of clock c + 3.
+The LO lowers the carrier offset by ``lo_offset_o / 65536`` cycles per symbol
+after four clocks.
+
+.. list-table:: Injections
+   :header-rows: 1
+
+   * - setting
+     - effect
+   * - ``rotate_y``
+     - quarter turns added to every later transmitted y symbol
+   * - ``slip``
+     - moves the transmit clock by one whole symbol over ``slip_length``
+       symbols (+1 sends one symbol more). The timing detector sees no error
+       after a whole symbol, so the loop may settle one symbol on without a
+       slip report, which makes this a timing jump rather than a slip
+   * - ``rate_ppm`` beyond +/-1953 ppm
+     - the synthesizer word saturates and the Farrow phase drifts until it
+       wraps. The tests force a slip this way (+2,300 ppm for a drop,
+       -2,300 ppm for an insert), keep the drift for half a slip period after
+       the slip counter moves so that the phase is back at mid-window, then
+       jump to the rate that the saturated synthesizer follows and slew back
+       at 0.02 ppm per symbol
+   * - ``los``
+     - removes the signal and its optical noise, leaving a receiver noise
+       floor of 1 LSB RMS per lane
+   * - ``carrier_offset``, ``rate_ppm``, ``rate_ramp_ppm``
+     - steps and ramps within range, taken at once
+   * - ``carrier_target``, ``carrier_slew``, ``rate_target_ppm``, ``rate_slew_ppm``
+     - a drift at a fixed rate per symbol that stops at the target
+
+The framer model looks only at beats with the search flag and forgets its
+history at every beat without it. It skips erased symbols, takes the format of
+each lane from TUSER and the commit mark, and accepts a header with at most
+three wrong bits in the alignment word and a consistent frame number. It
+reports each start ``LINK_REPORT_DELAY`` clocks after the output beat that
+carried it, or later by a programmable extra delay. A start found too late
+for its report clock is reported at once and counted as late.
+
+The bit checker maps each output symbol to a transmitted symbol from the last
+frame start that the framer found, moves one symbol on at a drop, and counts
+bit and symbol errors only in beats whose not-locked flag is low. It compares
+the whole 8-bit field, so unused bits must be zero.
+
+The link models have their own test (``make -f dv/dv.mk test-channel``): an
+ideal receiver decodes every format after transmission through the channel
+and ADC, the points of the format specification's examples are checked, all
+20 ordered format switches decode without error on D = 0 and D = 9 links,
+the PM-QPSK BER of a one-sample receiver at 10 dB matches the closed form at
+7 dB within 10%, the synthesizer and LO words cancel a 50 ppm and 0.05 Rs
+offset, a pi/2 step in y costs one or two symbols, a one-symbol timing jump
+moves the received frames by exactly one symbol, and a lost signal leaves the
+1 LSB floor.
+
+Checks in every run
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - kind
+     - rule
+   * - chain model
+     - procedural
+     - TVALID, TUSER, every lane of TDATA, the synthesizer word and the LO
+       word equal the model's in every clock out of reset
+   * - AxisValidKnown, AxisKnown
+     - assertion
+     - no unknown bit on the stream while valid
+   * - AxisSteady
+     - assertion
+     - once valid, TVALID stays high in every clock except after a reset or
+       soft restart, so N symbols leave every clock
+   * - CommitOnFrame
+     - assertion
+     - a commit mark only on a symbol that also carries a frame mark
+   * - ReliabilityZero
+     - assertion
+     - reliability is 0 while not locked
+   * - OverrunMarked
+     - assertion
+     - a beat with the overrun flag has a slip mark
+   * - UnusedBitsZero
+     - assertion
+     - decided bits above the format's count are 0
+   * - SideOutputsKnown, ApbReadyKnown, ApbErrorWithReady, ApbStable
+     - assertion
+     - side outputs and the APB handshake are known and consistent
+   * - framer agreement
+     - procedural
+     - every frame that the framer finds in a locked beat carries the frame
+       mark, in the transmitter's format
+   * - watchdog
+     - procedural
+     - a run that passes ``+max_cycles`` fails, and so does an APB transfer
+       that waits more than 64 clocks for PREADY
+
+Tags are never reordered against the data because the model places every
+mark on the same symbol and beat, and the beat-for-beat comparison fails on
+any difference.
+
+Tests
+-----
+
+Every test prints ``NAME: N passed, M failed`` and exits non-zero on a
+failure. CI runs them at N = 8 with seed 1 unless noted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 50 26 10
+
+   * - test
+     - stimulus
+     - pass
+     - runs
+   * - traffic
+     - PM-QPSK with random Jones matrix, +/-0.078 Rs carrier offset,
+       +/-50 ppm, linewidth-symbol-time product 1e-5, Es/N0 12 dB, random
+       sampling phase
+     - link up, BER <= 3.8e-3 over 200,000 symbols, no slip, model match
+     - CI, and N = 64 smoke
+   * - offset_edge
+     - lock at +/-0.09 Rs, then a drift of 1e-6 Rs per symbol through the
+       Rs/8 edge to +/-0.139 Rs, Es/N0 14 dB
+     - BER after the drift, FREQ within 10% of 0.139 * 65536, frames, model
+       match
+     - CI
+   * - rotation
+     - pi/2 step in y at Es/N0 18 dB
+     - at most 4 symbol errors, no cycle slip counted (the step is invisible
+       to the fourth-power estimator in PM-QPSK), model match
+     - CI
+   * - slips
+     - D = 16 link at Es/N0 18 dB, a drop and then an insert forced by a
+       rate offset beyond the synthesizer range
+     - slips counted both ways, one overrun beat per drop, an erased symbol
+       per insert, at most 8 symbol errors per slip, frame marks on every
+       found frame, model match
+     - CI
+   * - registers
+     - every register of the map, read in reset, after reset and after
+       writes, with strobes, holes, reserved regions and the interrupt
+     - reset values, access types, PSTRB, PSLVERR, header agrees with the
+       map, PREADY low in reset, access in the first clock after reset
+     - CI
+   * - restart
+     - reset in mid-traffic, access in the first clock after it, then a
+       soft restart in mid-traffic
+     - link back up each time, frames and model match
+     - CI, and from a random start state
+   * - los
+     - signal removed for 3,000 clocks and restored
+     - STATUS.LOS, LINK_DOWN and LOS causes, reacquisition, BER within the
+       target after it
+     - CI
+   * - inflight
+     - D = 16 link, a switch to PM-16-QAM, and a soft restart
+       (``+cause=restart``) or a loss of signal (``+cause=los``, with a
+       4-beat hold in the new set) while STATUS.IN_FLIGHT is set
+     - COMMITTED and no ARM_CANCELLED, link back up in the new format with
+       the BER within the target, model match
+     - CI (restart)
+   * - late_report
+     - report delay of 200 clocks, four slips forced right after a frame
+       start has left the output, so each lies between a start and its report
+     - no report mismatch, frame marks on every found frame, model match
+     - CI
+   * - rearm
+     - arm, re-arm before insertion with another format, arm during the
+       flight, arm after the token has left
+     - the replacement commits, the arm in flight is refused, the later arm
+       commits, model match
+     - CI
+   * - switch
+     - 20 ordered format switches, armed two frames ahead, on D = 8, 32 and
+       9 links, optionally a slip between arm and commit. The frame length is
+       2 mod N, so the start lane moves by two lanes every frame
+     - commit on the first symbol of the armed frame, BER of the window,
+       model match
+     - accept-switch
+   * - ber_point
+     - one format at one Es/N0 with every use-case impairment
+     - prints the BER, model match
+     - accept-ber
+   * - timing_lock
+     - N = 64, random phase, ramp across +/-50 ppm, 10^6 symbols
+     - TR_LOCKED within 16,384 symbols, no slip, model match
+     - accept-timing
+
+BER acceptance
+--------------
+
+Sweeping the RTL itself in 0.1 dB steps over millions of symbols per point
+would take days in simulation, so we sweep the chain model instead.
+``dv/channel/ber_sweep.c`` runs the chain over the link model with every
+impairment of the traffic use case, walking up from 6 dB in 0.1 dB steps
+until the BER falls below 3.8e-3, and interpolates the crossing in log BER.
+It is built once against the fixed-point model and once against the double
+model. A format passes when the two crossings lie within 0.3 dB and an RTL
+``ber_point`` run at the fixed-point crossing matches the fixed-point model
+beat for beat. The RTL therefore has exactly the fixed-point model's BER
+curve wherever the two have been compared.
+
+Cover points
+------------
+
+The testbench covers the link coming up, a drop on the output and a commit
+mark on the output as SVA cover properties. The coverage build reports line
+and branch coverage of the RTL from the same runs. The plan's cover points
+are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - reached by
+   * - each acquisition state, and every exit of each
+     - traffic, restart, los
+   * - slip drop and insert, in each format, on D = 0, 8, 16 and 32
+     - slips (D = 16 only so far)
+   * - commit in each of the 20 ordered format pairs, at every start lane
+     - switch at N = 64
+   * - x and y commit marks in the same beat and in consecutive beats
+     - switch with D = 8 and D = 32 at N = 64
+   * - arm accepted, refused, late, replaced, cancelled
+     - rearm (accepted, replaced, refused), registers (refused before link
+       up), late and cancelled to come
+   * - report match, mismatch, and a slip between a start and its report
+     - traffic (match), late_report, mismatch to come
+   * - each interrupt cause set, cleared and raised again in its clear clock
+     - registers (ARM_REFUSED), to come (the others)
+   * - every register read and written, with each strobe pattern
+     - registers
+
+Use cases and corner cases
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - requirement
+     - test
+     - status
+   * - traffic in every format with all impairments, BER within 0.3 dB of
+       the double model
+     - traffic (PM-QPSK, CI), accept-ber (all formats)
+     - exists outside CI
+   * - live format switch, 20 pairs, 64 lanes, equal latency
+     - accept-switch
+     - exists, latency equality follows from the model match
+   * - timing lock through Doppler at N = 64
+     - accept-timing
+     - lock and no-slip exist, the RMS timing error of 0.02 symbol needs a
+       calibrated readout and is to come
+   * - PM-16-QAM phase accuracy against the double model
+     - model unit tests
+     - to come
+   * - pi/2 slip costs at most four symbol errors and is counted
+     - rotation (PM-QPSK), other formats to come
+     - exists for PM-QPSK
+   * - start at the CMA singularity
+     - to come (Jones matrix at 45 degrees with equal phases)
+     - to come
+   * - offset near the Rs/8 edge
+     - offset_edge
+     - exists
+   * - wrong PPM pair phase after a timing slip
+     - to come (slips in PPM)
+     - to come
+   * - loss of signal and reacquisition
+     - los
+     - exists
+   * - switch armed during a slip
+     - switch with ``+slips=1``
+     - exists outside CI
+   * - reset alone, in mid-traffic, access in the first clock after
+     - registers, restart
+     - exists
+   * - random initial state
+     - restart from a random start state of tdr_top
+     - exists
+
+Design review cases
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - test
+     - status
+   * - DR-01 switch armed during a slip, slip before, at and after the
+       boundary beat and inside D
+     - switch ``+slips=1``
+     - slip placement sweep to come
+   * - DR-02 re-arm before insertion, in flight and after exit
+     - rearm
+     - exists
+   * - DR-03 slips on D = 8 and 32 in PS-QPSK and 128-SP-QAM, error count
+     - slips (D = 16, PM-QPSK)
+     - other links and formats to come
+   * - DR-04 switch into PPM from each format, slip in PPM
+     - switch, slips in PPM to come
+     - partly
+   * - DR-05 acquisition near a polarization swap on D = 0 and 16
+     - to come (``jones_theta`` near pi/2)
+     - to come
+   * - DR-06 outage with a far-end format change, restart mid-traffic
+     - restart, los, far-end change to come
+     - partly
+   * - DR-07 acquisition and switch into 128-SP-QAM, pi/2 in one polarization
+     - switch, rotation in 128-SP-QAM to come
+     - partly
+   * - DR-08 PPM acquisition from a 45 degree rotation and random rotations
+     - ber_point format 4, fixed 45 degree case to come
+     - partly
+   * - DR-09 decision-directed tracking at 2 GHz on a D = 32 link
+     - ber_point formats 1 and 3 at 0.078 Rs, D = 32 to come
+     - partly
+   * - DR-10 switch into PS-QPSK after an offset step
+     - to come
+     - to come
+   * - DR-11 timing lock and no slip at N = 64
+     - timing_lock
+     - exists outside CI
+   * - DR-15 pi/2 in one polarization in all five formats
+     - rotation
+     - PM-QPSK only so far
+   * - R-1 Doppler ramp at N = 64
+     - timing_lock
+     - exists outside CI
+   * - R-2 acquisition with a framer that ignores beats without the search
+       flag
+     - every test (the framer model never looks at such beats)
+     - exists
+   * - R-3 late framer report after a slip
+     - late_report
+     - exists
+   * - R-4 soft restart and loss of signal with the token in flight
+     - inflight with ``+cause=restart`` and ``+cause=los``
+     - exists, the loss-of-signal run outside CI
+   * - R-5 PPM on an odd D link (D = 9)
+     - switch at N = 8 with D = 9
+     - exists outside CI
+   * - R-6 switch acceptance at N = 64, all pairs, every start lane, y
+       boundary in the same and the next beat, slips between
+     - switch at N = 64 with D = 8 and 32, ``+slips=1``
+     - exists outside CI, the start lanes of one parity per seed
+
+DR-12, DR-13 and DR-14 are covered by synthesis, layout and the capture,
+which is not built.
+
+Latest results
+--------------
+
+The last run of the CI set at N = 8 with seed 1, with the RTL and the chain
+model as they stood, gave the following. A failing test stays in the suite.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - result
+     - note
+   * - test-channel
+     - 34 passed
+     -
+   * - traffic
+     - pass
+     - BER 1.3e-3 at 12 dB, bit exact with the model
+   * - offset_edge
+     - pass
+     - FREQ -9112 at -0.139 Rs, BER 8e-5 at 14 dB, bit exact
+   * - rotation
+     - pass
+     - one symbol error at the pi/2 step, no slip counted
+   * - registers
+     - pass
+     - header, map and design agree
+   * - slips, late_report
+     - fail
+     - a forced wrap is followed by insert and drop pairs on consecutive
+       beats, frames lose their marks and errors persist
+   * - restart, random start
+     - fail
+     - the model and the RTL differ after a reset in mid-traffic
+   * - los
+     - fail
+     - decided bits differ from the model after reacquisition
+   * - inflight, rearm
+     - fail
+     - the link does not stay up after a commit to PM-16-QAM
+   * - smoke (N = 64)
+     - fail
+     - the timing loop differs from the model from the first beats, and
+       slips occur at 50 ppm
+
+The switch, ber_point and timing_lock runs and the coverage run were not part
+of this run. A coverage build of the registers and traffic tests gave 75% of
+lines and 75% of branches.
+
+Running
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - what it runs
+   * - ``make test``
+     - link model test, model tests, unit tests, the top-level tests at
+       N = 8, the random-start run and the N = 64 smoke run
+   * - ``make coverage``
+     - the top-level tests in the Verilator build, with the merged line and
+       branch summary in ``build/dv/coverage/summary.txt``
+   * - ``make -f dv/dv.mk accept-ber``
+     - BER crossing per format, fixed-point against double chain, and an RTL
+       run at the crossing
+   * - ``make -f dv/dv.mk accept-timing``
+     - timing lock at N = 64 on three seeds
+   * - ``make -f dv/dv.mk accept-switch``
+     - format-switch acceptance
+
+A single run is started with the simulator on ``rtl/tdr_sim.f``,
+``dv/tb/tb_top.sv`` and the C files of ``dv/dv.mk``, with ``+test=NAME``,
+``+seed=N`` and ``-GSYM_PER_CLK=N``. Further plusargs are ``+format``,
+``+pol_delay``, ``+frame_len``, ``+esn0_db``, ``+measure_symbols``,
+``+link_timeout`` and ``+max_cycles``.

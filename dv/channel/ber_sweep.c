@@ -1,0 +1,145 @@
+/*
+ * BER crossing of the chain model over the link model. Built once against
+ * the fixed-point model and once against the double model, so the two
+ * crossings can be compared; the RTL matches the fixed-point build beat for
+ * beat in the top-level runs.
+ */
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "tdr_channel.h"
+#include "tdr_model.h"
+
+#define TARGET_BER 3.8e-3
+#define LINK_TIMEOUT_SYMBOLS 4000000L
+
+typedef struct {
+  int sym_per_clk;
+  int format;
+  uint32_t frame_len;
+  int pol_delay;
+  long symbols;
+  uint64_t seed;
+} sweep_t;
+
+/* BER of one point, or a negative value if the link never came up */
+static double run_point(const sweep_t *sweep, double esn0_db, double *bits_out) {
+  chan_tx_t *tx = calloc(1, sizeof(*tx));
+  chan_line_t *line = calloc(1, sizeof(*line));
+  chan_framer_t *framer = calloc(1, sizeof(*framer));
+  if (!tx || !line || !framer) exit(2);
+  if (chan_tx_init(tx, sweep->seed, sweep->format, sweep->frame_len, sweep->pol_delay) != 0) exit(2);
+
+  /* Impairments of the live-traffic use case */
+  chan_line_init(line, tx, sweep->seed);
+  chan_rng_t draw;
+  chan_rng_seed(&draw, sweep->seed * 7 + 3);
+  line->esn0_db = esn0_db;
+  line->carrier_offset = (chan_rng_uniform(&draw) < 0.5 ? -1.0 : 1.0) * 0.078;
+  line->rate_ppm = (chan_rng_uniform(&draw) < 0.5 ? -1.0 : 1.0) * 50.0;
+  line->linewidth = 1e-5;
+  line->start_phase = chan_rng_uniform(&draw);
+  chan_line_random_jones(line);
+  chan_line_update(line);
+
+  tdr_model_cfg_t cfg;
+  tdr_gen_cfg_default(&cfg.gen);
+  tdr_link_cfg_default(&cfg.link);
+  cfg.gen.format = (tdr_format_t)sweep->format;
+  cfg.gen.frame_len = sweep->frame_len;
+  cfg.link.pol_delay = (unsigned)sweep->pol_delay;
+  chan_framer_init(framer, sweep->sym_per_clk, (int)cfg.link.report_delay, tx);
+
+  tdr_model_t *model = tdr_model_new(sweep->sym_per_clk, &cfg);
+  if (!model) exit(2);
+  tdr_model_ctl_t ctl;
+  memset(&ctl, 0, sizeof(ctl));
+  ctl.shadow = cfg.gen;
+  ctl.link = cfg.link;
+
+  tdr_model_out_t out;
+  memset(&out, 0, sizeof(out));
+  out.synth_word = 1u << 23;
+  int8_t adc[4][CHAN_MAX_SAMPLES];
+  long n = sweep->sym_per_clk;
+  long up_at = -1;
+  long settle = 4L * (long)sweep->frame_len / n;
+  long measure_beats = (sweep->symbols + n - 1) / n;
+  double ber = -1.0;
+
+  for (long cycle = 0;; cycle++) {
+    chan_framer_beat(framer, (uint64_t)cycle, out.axis.tvalid, out.axis.tdata, out.axis.tuser);
+    if (up_at < 0 && out.axis.tvalid && !(out.axis.tuser & CHAN_USER_NOT_LOCKED)) up_at = cycle;
+    if (up_at < 0 && cycle * n > LINK_TIMEOUT_SYMBOLS) break;
+    if (up_at >= 0 && cycle == up_at + settle) chan_framer_reset_counts(framer);
+    if (up_at >= 0 && cycle == up_at + settle + measure_beats) {
+      ber = framer->bits ? (double)framer->bit_errors / (double)framer->bits : 1.0;
+      *bits_out = (double)framer->bits;
+      break;
+    }
+
+    uint16_t number = 0;
+    int lane = 0;
+    ctl.frame_valid = chan_framer_report(framer, (uint64_t)cycle, &number, &lane);
+    ctl.frame_number = number;
+    ctl.frame_lane = lane;
+    chan_line_beat(line, (int)n, out.synth_word, out.lo_offset, adc);
+    tdr_model_set_ctl(model, &ctl);
+    tdr_model_step(model, (const int8_t(*)[TDR_MAX_SAMPLES])adc, &out);
+  }
+
+  tdr_model_free(model);
+  chan_tx_free(tx);
+  free(tx);
+  free(line);
+  free(framer);
+  return ber;
+}
+
+int main(int argc, char **argv) {
+  if (argc < 4) {
+    fprintf(stderr, "usage: %s FORMAT START_DB STOP_DB [SYMBOLS [SYM_PER_CLK [SEED]]]\n", argv[0]);
+    return 2;
+  }
+  sweep_t sweep = {8, atoi(argv[1]), 0, 0, 1000000L, 1};
+  double start = atof(argv[2]);
+  double stop = atof(argv[3]);
+  if (argc > 4) sweep.symbols = atol(argv[4]);
+  if (argc > 5) sweep.sym_per_clk = atoi(argv[5]);
+  if (argc > 6) sweep.seed = (uint64_t)atoll(argv[6]);
+  sweep.frame_len = sweep.sym_per_clk <= 8 ? 2048 : 8192;
+  sweep.pol_delay = sweep.format == CHAN_PS_QPSK ? 16 : 0;
+
+  /* Walk up in 0.1 dB steps and interpolate log BER at the target */
+  double previous_db = 0.0;
+  double previous_ber = -1.0;
+  int steps = (int)lround((stop - start) * 10.0);
+  for (int step = 0; step <= steps; step++) {
+    double esn0 = start + 0.1 * step;
+    double bits = 0.0;
+    double ber = run_point(&sweep, esn0, &bits);
+    printf("format %d esn0 %.1f ber %.4e bits %.0f\n", sweep.format, esn0, ber, bits);
+    fflush(stdout);
+    if (ber < 0.0) {
+      printf("format %d crossing none: the link did not come up\n", sweep.format);
+      return 1;
+    }
+    if (ber <= TARGET_BER && step == 0) {
+      printf("format %d crossing none: BER is already below the target at %.1f dB\n", sweep.format, esn0);
+      return 1;
+    }
+    if (ber <= TARGET_BER && previous_ber > TARGET_BER) {
+      double low = log10(previous_ber);
+      double high = log10(ber > 0.0 ? ber : 1e-9);
+      double crossing = previous_db + 0.1 * (low - log10(TARGET_BER)) / (low - high);
+      printf("format %d crossing %.2f\n", sweep.format, crossing);
+      return 0;
+    }
+    previous_db = esn0;
+    previous_ber = ber;
+  }
+  printf("format %d crossing none: BER stays above the target up to %.1f dB\n", sweep.format, stop);
+  return 1;
+}

@@ -1,0 +1,346 @@
+/* Self-test of the link models against an ideal receiver */
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "tdr_channel.h"
+
+#define N 8
+#define FRAME_LEN 512
+
+static int passed;
+static int failed;
+
+static void check(int ok, const char *name, const char *detail) {
+  if (ok) {
+    passed++;
+  } else {
+    failed++;
+    printf("FAIL %s: %s\n", name, detail);
+  }
+}
+
+typedef struct {
+  chan_tx_t tx;
+  chan_line_t line;
+  chan_framer_t framer;
+  chan_rx_ref_t rx;
+  double complex x_hold[N + CHAN_MAX_POL_DELAY];
+  double complex y_hold[N + CHAN_MAX_POL_DELAY];
+  uint64_t cycle;
+  uint64_t line_symbols;
+  int format;
+  uint32_t synth_word;
+  int lo_word;
+  unsigned tuser;
+} bench_t;
+
+static bench_t *bench_new(uint64_t seed, int pol_delay) {
+  bench_t *bench = calloc(1, sizeof(*bench));
+  if (!bench) exit(2);
+  if (chan_tx_init(&bench->tx, seed, CHAN_PM_QPSK, FRAME_LEN, pol_delay) != 0) exit(2);
+  chan_line_init(&bench->line, &bench->tx, seed);
+  bench->line.noise_enable = 0;
+  chan_line_update(&bench->line);
+  chan_framer_init(&bench->framer, N, 20, &bench->tx);
+  bench->synth_word = bench->line.synth_center;
+  bench->tuser = CHAN_USER_SEARCH | (CHAN_PM_QPSK << CHAN_USER_FORMAT_SHIFT);
+  return bench;
+}
+
+static void bench_free(bench_t *bench) {
+  chan_tx_free(&bench->tx);
+  free(bench);
+}
+
+/*
+ * The ideal receiver takes the symbol-centred samples at a fixed rate and
+ * undoes the y delay itself, so it only works on links without timing drift.
+ */
+static void bench_run(bench_t *bench, int beats, int pol_delay) {
+  double complex *x_hold = bench->x_hold;
+  double complex *y_hold = bench->y_hold;
+  size_t hold = N + CHAN_MAX_POL_DELAY;
+  int8_t adc[4][CHAN_MAX_SAMPLES];
+  uint16_t tdata[N];
+  uint16_t frame;
+  int lane;
+
+  for (int beat = 0; beat < beats; beat++) {
+    chan_line_beat(&bench->line, N, bench->synth_word, bench->lo_word, adc);
+    for (int k = 0; k < N; k++) {
+      double complex x = (adc[0][2 * k] + I * adc[1][2 * k]) / bench->line.adc_gain;
+      double complex y = (adc[2][2 * k] + I * adc[3][2 * k]) / bench->line.adc_gain;
+      memmove(&x_hold[0], &x_hold[1], (hold - 1) * sizeof(x_hold[0]));
+      memmove(&y_hold[0], &y_hold[1], (hold - 1) * sizeof(y_hold[0]));
+      x_hold[hold - 1] = x;
+      y_hold[hold - 1] = y;
+      double complex x_aligned = x_hold[hold - 1 - pol_delay];
+
+      /* The ideal receiver reads the format from the transmitter */
+      uint64_t slot = bench->line_symbols++;
+      uint8_t sent = 0;
+      int format = bench->format;
+      if (slot >= (uint64_t)pol_delay) chan_tx_bits(&bench->tx, slot - (uint64_t)pol_delay, &sent, &format);
+      tdata[k] = chan_rx_ref_decide(&bench->rx, format, x_aligned, y);
+      if (format != bench->format) {
+        tdata[k] |= CHAN_SYM_COMMIT;
+        bench->format = format;
+      }
+    }
+    bench->tuser = (bench->tuser & 7u) | ((unsigned)bench->format << CHAN_USER_FORMAT_SHIFT);
+    chan_framer_beat(&bench->framer, bench->cycle, 1, tdata, bench->tuser);
+    while (chan_framer_report(&bench->framer, bench->cycle, &frame, &lane)) {
+    }
+    bench->cycle++;
+  }
+}
+
+/* Points of the specification's examples, in units of the symbol scale */
+static int near_point(double complex value, double re, double im) {
+  double scale = 256.0 * sqrt(2.0);
+  return cabs(value * scale - (re + I * im)) < 0.01;
+}
+
+static void test_examples(void) {
+  static const struct {
+    int format;
+    unsigned byte;
+    double x_re, x_im, y_re, y_im;
+  } rows[] = {
+      {CHAN_PM_QPSK, 0x6, 256, -256, -256, 256},
+      {CHAN_PM_QPSK, 0xf, -256, 256, 256, -256},
+      {CHAN_PM_QPSK, 0x0, -256, 256, 256, -256},
+      {CHAN_PM_QPSK, 0x9, -256, -256, -256, -256},
+      {CHAN_PM_16QAM, 0x00, 1, 1, 1, 1},
+      {CHAN_PM_16QAM, 0x2d, -3, 3, 1, -1},
+      {CHAN_PM_16QAM, 0xe4, -1, 3, -3, -3},
+      {CHAN_PM_16QAM, 0x1b, 3, -1, 1, -1},
+      {CHAN_SP_128QAM, 0x00, 1, 1, 1, 1},
+      {CHAN_SP_128QAM, 0x2d, -3, 3, 1, -1},
+      {CHAN_SP_128QAM, 0x64, -1, 3, -3, -3},
+      {CHAN_SP_128QAM, 0x1b, 3, -1, 3, -1},
+      {CHAN_PS_QPSK, 0x4, 256, 256, -256, -256},
+      {CHAN_PS_QPSK, 0x3, -256, -256, 256, 256},
+      {CHAN_PS_QPSK, 0x5, 256, -256, 256, -256},
+      {CHAN_PS_QPSK, 0x0, 256, -256, 256, -256},
+  };
+  double b = 256.0 / sqrt(5.0);
+  int count = (int)(sizeof(rows) / sizeof(rows[0]));
+  char detail[160];
+  chan_tx_t tx;
+  chan_rx_ref_t rx;
+  memset(&tx, 0, sizeof(tx));
+  for (int i = 0; i < count; i++) {
+    if (i == 0 || rows[i].format != rows[i - 1].format) {
+      memset(&tx.quadrant, 0, sizeof(tx.quadrant));
+      memset(&rx, 0, sizeof(rx));
+    }
+    double unit = (rows[i].format == CHAN_PM_16QAM || rows[i].format == CHAN_SP_128QAM) ? b : 1.0;
+    double complex x;
+    double complex y;
+    chan_tx_map(&tx, rows[i].format, rows[i].byte, &x, &y);
+    uint8_t back = chan_rx_ref_decide(&rx, rows[i].format, x, y);
+    snprintf(detail, sizeof(detail), "format %d byte 0x%02x: x (%.1f, %.1f) y (%.1f, %.1f), decoded 0x%02x",
+             rows[i].format, rows[i].byte, creal(x) * 362.0387, cimag(x) * 362.0387, creal(y) * 362.0387,
+             cimag(y) * 362.0387, back);
+    check(near_point(x, rows[i].x_re * unit, rows[i].x_im * unit) &&
+              near_point(y, rows[i].y_re * unit, rows[i].y_im * unit) && back == rows[i].byte,
+          "spec_example", detail);
+  }
+
+  /* PM-2-PPM-QPSK pairs */
+  static const struct {
+    unsigned byte;
+    double x[2][2], y[2][2];
+  } pairs[] = {
+      {0x24, {{0, 0}, {362.0387, 362.0387}}, {{0, 0}, {362.0387, 362.0387}}},
+      {0x0b, {{-362.0387, -362.0387}, {0, 0}}, {{-362.0387, 362.0387}, {0, 0}}},
+  };
+  memset(&tx.quadrant, 0, sizeof(tx.quadrant));
+  memset(&rx, 0, sizeof(rx));
+  for (int i = 0; i < 2; i++) {
+    double complex slot_x[2];
+    double complex slot_y[2];
+    chan_tx_map_pair(&tx, pairs[i].byte, slot_x, slot_y);
+    int ok = 1;
+    for (int s = 0; s < 2; s++) {
+      ok &= near_point(slot_x[s], pairs[i].x[s][0], pairs[i].x[s][1]);
+      ok &= near_point(slot_y[s], pairs[i].y[s][0], pairs[i].y[s][1]);
+    }
+    uint8_t first = chan_rx_ref_decide(&rx, CHAN_PPM_QPSK, slot_x[0], slot_y[0]);
+    uint8_t second = chan_rx_ref_decide(&rx, CHAN_PPM_QPSK, slot_x[1], slot_y[1]);
+    snprintf(detail, sizeof(detail), "pair 0x%02x decoded 0x%02x then 0x%02x", pairs[i].byte, first, second);
+    check(ok && first == 0 && second == pairs[i].byte, "spec_example_ppm", detail);
+  }
+}
+
+/* Every ordered pair of formats once, as a circuit through all five */
+static void test_format_switches(void) {
+  static const int order[] = {0, 1, 0, 2, 0, 3, 0, 4, 1, 2, 1, 3, 1, 4, 2, 3, 2, 4, 3, 4, 0};
+  int steps = (int)(sizeof(order) / sizeof(order[0]));
+  char detail[200];
+  for (int delay = 0; delay <= 9; delay += 9) {
+    bench_t *bench = bench_new(21 + delay, delay);
+    bench_run(bench, 200, delay);
+    for (int i = 1; i < steps; i++) {
+      uint16_t frame = (uint16_t)(bench->tx.frame_number + 1);
+      chan_tx_arm(&bench->tx, frame, order[i], FRAME_LEN);
+      bench_run(bench, 2 * FRAME_LEN / N + 4, delay);
+    }
+    bench_run(bench, 200, delay);
+    snprintf(detail, sizeof(detail),
+             "D=%d frames %llu, %llu bit errors in %llu, %llu format mismatches, %llu untagged", delay,
+             (unsigned long long)bench->framer.frames_found, (unsigned long long)bench->framer.bit_errors,
+             (unsigned long long)bench->framer.bits, (unsigned long long)bench->framer.format_mismatches,
+             (unsigned long long)bench->framer.frames_untagged);
+    check(bench->framer.bit_errors == 0 && bench->framer.format_mismatches == 0 &&
+              bench->framer.frames_found >= (uint64_t)(2 * steps),
+          "format_switches", detail);
+    bench_free(bench);
+  }
+}
+
+static void test_loopback(void) {
+  char detail[160];
+  for (int delay = 0; delay <= 16; delay += 16) {
+    bench_t *bench = bench_new(11 + delay, delay);
+    bench_run(bench, 4000, delay);
+    uint64_t expected = (uint64_t)(4000 * N) / FRAME_LEN;
+    snprintf(detail, sizeof(detail), "D=%d frames %llu of about %llu, %llu bit errors in %llu", delay,
+             (unsigned long long)bench->framer.frames_found, (unsigned long long)expected,
+             (unsigned long long)bench->framer.bit_errors, (unsigned long long)bench->framer.bits);
+    check(bench->framer.frames_found + 2 >= expected, "loopback_frames", detail);
+    check(bench->framer.bit_errors == 0 && bench->framer.bits > 100000, "loopback_bits", detail);
+    check(bench->framer.reports == bench->framer.frames_found - bench->framer.queue_count &&
+              bench->framer.reports_late == 0,
+          "loopback_reports", detail);
+    bench_free(bench);
+  }
+}
+
+static double q_function(double x) { return 0.5 * erfc(x / sqrt(2.0)); }
+
+static void test_awgn(void) {
+  char detail[160];
+  bench_t *bench = bench_new(5, 0);
+  bench->line.noise_enable = 1;
+  bench->line.esn0_db = 10.0;
+  chan_line_update(&bench->line);
+  bench_run(bench, 40000, 0);
+  /* The ideal receiver takes one sample per symbol, so it sees half of Es/N0 */
+  double p = q_function(sqrt(0.5 * pow(10.0, 1.0)));
+  double expected = 2.0 * p * (1.0 - p);
+  double ber = (double)bench->framer.bit_errors / (double)bench->framer.bits;
+  snprintf(detail, sizeof(detail), "BER %.3e, expected %.3e over %llu bits", ber, expected,
+           (unsigned long long)bench->framer.bits);
+  check(fabs(ber / expected - 1.0) < 0.1, "awgn_ber", detail);
+  bench_free(bench);
+}
+
+static void test_search_flag(void) {
+  char detail[160];
+  bench_t *bench = bench_new(7, 0);
+  bench->tuser &= ~CHAN_USER_SEARCH;
+  bench_run(bench, 2000, 0);
+  snprintf(detail, sizeof(detail), "%llu frames found, %llu beats ignored",
+           (unsigned long long)bench->framer.frames_found, (unsigned long long)bench->framer.beats_ignored);
+  check(bench->framer.frames_found == 0 && bench->framer.beats_ignored == 2000, "search_flag_off", detail);
+  bench->tuser |= CHAN_USER_SEARCH;
+  bench_run(bench, 2000, 0);
+  snprintf(detail, sizeof(detail), "%llu frames found after the flag rose",
+           (unsigned long long)bench->framer.frames_found);
+  check(bench->framer.frames_found >= 28, "search_flag_on", detail);
+  bench_free(bench);
+}
+
+static void test_synth_and_lo(void) {
+  char detail[160];
+  bench_t *bench = bench_new(9, 0);
+  bench->line.rate_ppm = 50.0;
+  bench->line.carrier_offset = 3277.0 / 65536.0;
+  chan_line_update(&bench->line);
+  bench->synth_word = bench->line.synth_center + (uint32_t)lround(50e-6 / bench->line.synth_step);
+  bench->lo_word = 3277;
+  bench_run(bench, 40000, 0);
+  snprintf(detail, sizeof(detail), "%llu bit errors in %llu bits, %llu frames",
+           (unsigned long long)bench->framer.bit_errors, (unsigned long long)bench->framer.bits,
+           (unsigned long long)bench->framer.frames_found);
+  check(bench->framer.bit_errors == 0 && bench->framer.frames_found > 600, "synth_lo_tracking", detail);
+  bench_free(bench);
+
+  /* Without the synthesizer the same drift walks off the symbol centre */
+  bench = bench_new(9, 0);
+  bench->line.rate_ppm = 50.0;
+  chan_line_update(&bench->line);
+  bench_run(bench, 40000, 0);
+  double drift = bench->line.next_slot_time - (double)bench->line.slots;
+  snprintf(detail, sizeof(detail), "slot clock drift %.3f symbols", drift);
+  check(drift < -10.0, "synth_drift", detail);
+  bench_free(bench);
+}
+
+static void test_rotation_and_slip(void) {
+  char detail[160];
+  bench_t *bench = bench_new(13, 0);
+  bench_run(bench, 1000, 0);
+  bench->line.rotate_quarters_y = 1;
+  bench_run(bench, 1000, 0);
+  snprintf(detail, sizeof(detail), "%llu symbol errors at a pi/2 step in y",
+           (unsigned long long)bench->framer.symbol_errors);
+  check(bench->framer.symbol_errors >= 1 && bench->framer.symbol_errors <= 2, "rotation_y", detail);
+  bench_free(bench);
+
+  bench = bench_new(17, 0);
+  bench_run(bench, 1000, 0);
+  uint64_t before = bench->framer.pushed;
+  chan_line_slip(&bench->line, 1, 200);
+  bench_run(bench, 1000, 0);
+  int frame = bench->framer.last_frame;
+  uint64_t start = bench->tx.frame_start[frame];
+  uint64_t seen = (uint64_t)bench->framer.last_frame_cycle * N + (uint64_t)bench->framer.last_frame_lane;
+  snprintf(detail, sizeof(detail), "frame %d sent at %llu, received at %llu (%llu before the slip)", frame,
+           (unsigned long long)start, (unsigned long long)seen, (unsigned long long)before);
+  check(seen + 1 == start, "slip_drop_shift", detail);
+  bench_free(bench);
+}
+
+/* Mean power per real component in ADC LSB^2 over some beats */
+static double adc_power(bench_t *bench, int beats) {
+  int8_t adc[4][CHAN_MAX_SAMPLES];
+  double sum = 0.0;
+  for (int beat = 0; beat < beats; beat++) {
+    chan_line_beat(&bench->line, N, bench->synth_word, bench->lo_word, adc);
+    for (int lane = 0; lane < 4; lane++)
+      for (int k = 0; k < 2 * N; k++) sum += (double)adc[lane][k] * adc[lane][k];
+  }
+  return sum / (beats * 4.0 * 2 * N);
+}
+
+static void test_los(void) {
+  char detail[160];
+  bench_t *bench = bench_new(19, 0);
+  bench->line.noise_enable = 1;
+  bench->line.esn0_db = 10.0;
+  chan_line_update(&bench->line);
+  double live = adc_power(bench, 500);
+  bench->line.los = 1;
+  double lost = adc_power(bench, 500);
+  snprintf(detail, sizeof(detail), "power %.1f LSB^2 live, %.2f lost", live, lost);
+  check(fabs(live / (32.0 * 32.0) - 1.0) < 0.1 && lost > 0.5 && lost < 2.0, "los_power", detail);
+  bench_free(bench);
+}
+
+int main(void) {
+  test_examples();
+  test_loopback();
+  test_format_switches();
+  test_awgn();
+  test_search_flag();
+  test_synth_and_lo();
+  test_rotation_and_slip();
+  test_los();
+  printf("channel_test: %d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}

@@ -1,0 +1,204 @@
+# Verification targets: link models, top-level testbench, coverage and acceptance runs
+
+ifndef TDR_ROOT
+TDR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+endif
+export TDR_ROOT
+
+include $(TDR_ROOT)/dv/model/model.mk
+
+empty :=
+space := $(empty) $(empty)
+comma := ,
+
+DV_BUILD := $(TDR_ROOT)/build/dv
+CC ?= gcc
+DV_CFLAGS := -O2 -std=gnu11 -Wall -Wextra
+
+CHANNEL_DIR := $(TDR_ROOT)/dv/channel
+CHANNEL_SOURCES := $(CHANNEL_DIR)/tdr_tx.c $(CHANNEL_DIR)/tdr_channel.c $(CHANNEL_DIR)/tdr_framer.c
+CHANNEL_TEST := $(DV_BUILD)/channel_test
+
+TB_DIR := $(TDR_ROOT)/dv/tb
+TB_TOP := $(TB_DIR)/tb_top.sv
+TB_C := $(TB_DIR)/tb_link.c $(TB_DIR)/tb_regs.c $(TB_DIR)/tb_regs_header.c \
+  $(CHANNEL_SOURCES) $(MODEL_SOURCES)
+TB_INCLUDES := -I$(TDR_ROOT)/rtl -I$(CHANNEL_DIR) -I$(MODEL_DIR) -I$(TDR_ROOT)/sw
+TB_LIST := $(TDR_ROOT)/rtl/tdr_sim.f
+
+# CI runs at N = 8, a random start state and a short N = 64 smoke run
+TOP_TESTS ?= traffic offset_edge rotation slips registers restart los inflight late_report rearm
+TOP_SEEDS ?= 1
+TOP_SIZE ?= 8
+RANDOM_START_TEST ?= restart
+RANDOM_START_SEED ?= 7
+SMOKE_SIZE := 64
+SMOKE_ARGS := +measure_symbols=100000 +link_timeout=8000 +max_cycles=60000
+
+# Runs each line of a list, counts passes and failures, and fails if any run did
+# $(1) name, $(2) list of "test:size:seed:options" entries
+define run_list
+	@mkdir -p $(DV_BUILD)/logs
+	@pass=0; fail=0; \
+	for entry in $(2); do \
+	  test=$${entry%%:*}; rest=$${entry#*:}; size=$${rest%%:*}; rest=$${rest#*:}; \
+	  seed=$${rest%%:*}; options=$$(echo "$${rest#*:}" | tr ',' ' '); \
+	  log=$(DV_BUILD)/logs/$${test}_n$${size}_s$${seed}$$(echo "$$options" | tr -dc 'a-z0-9_').log; \
+	  start=$$(date +%s); \
+	  if $(SIM) -f $(TB_LIST) $(TB_INCLUDES) $(TB_TOP) $(TB_C) --top tb --seed $$seed \
+	       -GSYM_PER_CLK=$$size +test=$$test +seed=$$seed $$options > $$log 2>&1 \
+	     && grep -q "^$$test: [0-9]* passed, 0 failed" $$log; then \
+	    pass=$$((pass + 1)); echo "pass $$test N=$$size seed $$seed ($$(( $$(date +%s) - start )) s)"; \
+	  else \
+	    fail=$$((fail + 1)); echo "FAIL $$test N=$$size seed $$seed ($$log)"; \
+	    grep -m 8 -E 'check failed|mismatch|ERROR|error' $$log || tail -n 8 $$log; \
+	  fi; \
+	done; \
+	echo "$(1): $$pass passed, $$fail failed"; \
+	test $$fail -eq 0
+endef
+
+TOP_RUNS := $(foreach test,$(TOP_TESTS),$(foreach seed,$(TOP_SEEDS),$(test):$(TOP_SIZE):$(seed):))
+RANDOM_START_RUN := $(RANDOM_START_TEST):$(TOP_SIZE):$(RANDOM_START_SEED):$(subst $(space),$(comma),$(call \
+  sim_random_start,$(RANDOM_START_SEED),tdr_top))
+SMOKE_RUN := traffic:$(SMOKE_SIZE):1:$(subst $(space),$(comma),$(SMOKE_ARGS))
+
+.PHONY: test test-channel test-top test-random-start test-smoke coverage accept accept-ber \
+  accept-timing accept-switch
+
+# Every CI check of dv/, each run even when an earlier one fails
+DV_CI_TARGETS := test-channel test-model test-unit test-top test-random-start test-smoke
+
+test:
+	@pass=0; fail=0; \
+	for target in $(DV_CI_TARGETS); do \
+	  if $(MAKE) --no-print-directory -f $(TDR_ROOT)/dv/dv.mk $$target; then \
+	    pass=$$((pass + 1)); \
+	  else \
+	    fail=$$((fail + 1)); echo "FAIL $$target"; \
+	  fi; \
+	done; \
+	echo "dv: $$pass passed, $$fail failed"; \
+	test $$fail -eq 0
+
+$(CHANNEL_TEST): $(CHANNEL_DIR)/channel_test.c $(CHANNEL_SOURCES) $(CHANNEL_DIR)/tdr_channel.h
+	@mkdir -p $(dir $@)
+	$(CC) $(DV_CFLAGS) -I$(CHANNEL_DIR) $(CHANNEL_DIR)/channel_test.c $(CHANNEL_SOURCES) -lm -o $@
+
+test-channel: $(CHANNEL_TEST)
+	$(CHANNEL_TEST)
+
+test-top:
+	$(call run_list,top,$(TOP_RUNS))
+
+test-random-start:
+	$(call run_list,random-start,$(RANDOM_START_RUN))
+
+test-smoke:
+	$(call run_list,smoke,$(SMOKE_RUN))
+
+# Line and branch coverage of the same testbench, built by Verilator. Its C++
+# compiler cannot take the C99 complex code, so the C side is built as a library.
+COVERAGE_DIR := $(DV_BUILD)/coverage
+COVERAGE_BIN := $(COVERAGE_DIR)/obj/Vtb
+COVERAGE_LIB := $(COVERAGE_DIR)/libtb.a
+COVERAGE_TESTS ?= $(TOP_TESTS)
+VERILATOR_INCLUDE = $(shell verilator --getenv VERILATOR_ROOT)/include/vltstd
+COVERAGE_RUN_ARGS := +no_fatal +verilator+error+limit+1000000
+
+$(COVERAGE_LIB): $(TB_C) $(CHANNEL_DIR)/tdr_channel.h $(MODEL_HEADERS)
+	@mkdir -p $(COVERAGE_DIR)/c
+	for source in $(TB_C); do \
+	  $(CC) $(DV_CFLAGS) -I$(CHANNEL_DIR) -I$(MODEL_DIR) -I$(TDR_ROOT)/sw -I$(VERILATOR_INCLUDE) \
+	    -c $$source -o $(COVERAGE_DIR)/c/$$(basename $$source .c).o || exit 1; \
+	done
+	rm -f $@
+	ar rcs $@ $(COVERAGE_DIR)/c/*.o
+
+$(COVERAGE_BIN): $(TB_TOP) $(COVERAGE_LIB) $(wildcard $(TDR_ROOT)/rtl/*.sv)
+	verilator --binary --timing --coverage-line --coverage-user --assert -j 2 \
+	  -Wno-fatal -Wno-lint -Wno-style -O2 --Mdir $(COVERAGE_DIR)/obj \
+	  -f $(TB_LIST) $(TB_TOP) $(COVERAGE_LIB) -LDFLAGS -lm \
+	  --top-module tb -GSYM_PER_CLK=$(TOP_SIZE) +incdir+$(TDR_ROOT)/rtl \
+	  > $(COVERAGE_DIR)/build.log 2>&1 || { tail -n 30 $(COVERAGE_DIR)/build.log; exit 1; }
+
+coverage: $(COVERAGE_BIN)
+	@rm -f $(COVERAGE_DIR)/*.dat
+	@pass=0; fail=0; \
+	for test in $(COVERAGE_TESTS); do \
+	  (cd $(COVERAGE_DIR) && ./obj/Vtb +test=$$test +seed=1 $(COVERAGE_RUN_ARGS) \
+	    +verilator+coverage+file+$$test.dat > $$test.log 2>&1); \
+	  if grep -q "^$$test: [0-9]* passed, 0 failed" $(COVERAGE_DIR)/$$test.log; then \
+	    pass=$$((pass + 1)); \
+	  else \
+	    fail=$$((fail + 1)); echo "FAIL $$test under coverage ($(COVERAGE_DIR)/$$test.log)"; \
+	  fi; \
+	done; \
+	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/*.dat && \
+	verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 \
+	  $(COVERAGE_DIR)/merged.dat | tee $(COVERAGE_DIR)/summary.txt; \
+	echo "coverage: $$pass passed, $$fail failed"; \
+	test $$fail -eq 0
+
+# Acceptance runs outside CI
+ACCEPT_FORMATS ?= 0 1 2 3 4
+ACCEPT_START_DB ?= 6.0
+ACCEPT_STOP_DB ?= 20.0
+ACCEPT_SYMBOLS ?= 1000000
+ACCEPT_DIR := $(DV_BUILD)/accept
+BER_SWEEP_FIXED := $(DV_BUILD)/ber_sweep_fixed
+BER_SWEEP_DOUBLE := $(DV_BUILD)/ber_sweep_double
+BER_SWEEP_DEPS := $(CHANNEL_DIR)/ber_sweep.c $(CHANNEL_SOURCES) $(CHANNEL_DIR)/tdr_channel.h $(MODEL_HEADERS)
+
+$(BER_SWEEP_FIXED): $(BER_SWEEP_DEPS) $(MODEL_LIB)
+	@mkdir -p $(dir $@)
+	$(CC) $(DV_CFLAGS) -I$(CHANNEL_DIR) -I$(MODEL_DIR) $(CHANNEL_DIR)/ber_sweep.c $(CHANNEL_SOURCES) \
+	  $(MODEL_LIB) -lm -o $@
+
+$(BER_SWEEP_DOUBLE): $(BER_SWEEP_DEPS) $(MODEL_LIB_DOUBLE)
+	@mkdir -p $(dir $@)
+	$(CC) $(DV_CFLAGS) -DTDR_MODEL_DOUBLE -I$(CHANNEL_DIR) -I$(MODEL_DIR) $(CHANNEL_DIR)/ber_sweep.c \
+	  $(CHANNEL_SOURCES) $(MODEL_LIB_DOUBLE) -Wl,-rpath,$(dir $(MODEL_LIB_DOUBLE)) -lm -o $@
+
+# Crossing of 3.8e-3 for the fixed-point and the double chain over the same
+# link, within 0.3 dB of each other, then one RTL run at the fixed crossing
+# to show that the RTL follows the fixed-point chain there.
+accept-ber: $(BER_SWEEP_FIXED) $(BER_SWEEP_DOUBLE)
+	@mkdir -p $(ACCEPT_DIR)
+	@pass=0; fail=0; \
+	for format in $(ACCEPT_FORMATS); do \
+	  $(BER_SWEEP_FIXED) $$format $(ACCEPT_START_DB) $(ACCEPT_STOP_DB) $(ACCEPT_SYMBOLS) \
+	    > $(ACCEPT_DIR)/fixed_$$format.txt; \
+	  $(BER_SWEEP_DOUBLE) $$format $(ACCEPT_START_DB) $(ACCEPT_STOP_DB) $(ACCEPT_SYMBOLS) \
+	    > $(ACCEPT_DIR)/double_$$format.txt; \
+	  fixed=$$(awk '/crossing [0-9]/ {print $$4}' $(ACCEPT_DIR)/fixed_$$format.txt); \
+	  double=$$(awk '/crossing [0-9]/ {print $$4}' $(ACCEPT_DIR)/double_$$format.txt); \
+	  if [ -n "$$fixed" ] && [ -n "$$double" ] && \
+	     awk -v a=$$fixed -v b=$$double 'BEGIN {exit !(a - b <= 0.3 && b - a <= 0.3)}'; then \
+	    point=$$(awk -v a=$$fixed 'BEGIN {printf "%.1f", a}'); \
+	    log=$(ACCEPT_DIR)/rtl_$$format.log; \
+	    if $(SIM) -f $(TB_LIST) $(TB_INCLUDES) $(TB_TOP) $(TB_C) --top tb --seed 1 \
+	         -GSYM_PER_CLK=$(TOP_SIZE) +test=ber_point +seed=1 +format=$$format +esn0_db=$$point \
+	         +measure_symbols=$(ACCEPT_SYMBOLS) +max_cycles=4000000 > $$log 2>&1 \
+	       && grep -q "^ber_point: [0-9]* passed, 0 failed" $$log; then \
+	      pass=$$((pass + 1)); echo "pass format $$format: fixed $$fixed dB, double $$double dB"; \
+	    else \
+	      fail=$$((fail + 1)); echo "FAIL format $$format: RTL run at $$point dB ($$log)"; \
+	    fi; \
+	  else \
+	    fail=$$((fail + 1)); echo "FAIL format $$format: fixed '$$fixed' dB, double '$$double' dB"; \
+	  fi; \
+	done; \
+	echo "accept-ber: $$pass passed, $$fail failed"; \
+	test $$fail -eq 0
+
+# Timing lock at N = 64 from a random phase through a +/-50 ppm ramp, 10^6 symbols
+accept-timing:
+	$(call run_list,accept-timing,timing_lock:64:1: timing_lock:64:2: timing_lock:64:3:)
+
+# Format switches on a live link, mostly at N = 64, and a loss of signal in flight
+accept-switch:
+	$(call run_list,accept-switch,switch:64:1:+pol_delay=8 switch:64:2:+pol_delay=32 \
+	  switch:64:3:+pol_delay=8,+slips=1 switch:8:4:+pol_delay=9 inflight:8:1:+cause=los)
+
+accept: accept-ber accept-timing accept-switch

@@ -1,0 +1,340 @@
+/* DPI side of the top-level testbench: link models, framer and the chain model */
+#include <math.h>
+#include <stddef.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "svdpi.h"
+#include "tdr_channel.h"
+#include "tdr_model.h"
+
+#define MISMATCH_PRINTS 8
+
+typedef struct {
+  int sym_per_clk;
+  uint64_t seed;
+  int started;
+
+  /* Link settings taken at start */
+  int format;
+  uint32_t frame_len;
+  int pol_delay;
+  int report_delay;
+  int random_jones;
+  double jones_theta;
+  double jones_phi;
+  int slip_length;
+
+  chan_tx_t tx;
+  chan_line_t line;
+  chan_framer_t framer;
+
+  /* Chain model, stepped with the same ADC beats */
+  tdr_model_t *model;
+  tdr_model_ctl_t ctl;
+  tdr_link_cfg_t link_reg;
+  tdr_model_out_t expect;
+  int expect_valid;
+  int in_reset;
+  uint64_t model_beats;
+  uint64_t steps_since_reset;
+  uint64_t model_mismatches;
+  uint64_t side_mismatches;
+  int8_t adc[4][TDR_MAX_SAMPLES];
+} tb_link_t;
+
+static tb_link_t tb;
+
+/* Register reset values, as the model states them */
+static void ctl_defaults(void) {
+  memset(&tb.ctl, 0, sizeof(tb.ctl));
+  tdr_gen_cfg_default(&tb.ctl.shadow);
+  tdr_link_cfg_default(&tb.ctl.link);
+  tb.link_reg = tb.ctl.link;
+}
+
+/* The link starts as the reset registers expect it */
+static void defaults(void) {
+  ctl_defaults();
+  tb.format = (int)tb.ctl.shadow.format;
+  tb.frame_len = tb.ctl.shadow.frame_len;
+  tb.pol_delay = (int)tb.ctl.link.pol_delay;
+  tb.report_delay = (int)tb.ctl.link.report_delay;
+  tb.slip_length = 64;
+  tb.random_jones = 1;
+}
+
+int tb_link_open(int sym_per_clk, long long seed) {
+  if (tb.started) {
+    chan_tx_free(&tb.tx);
+    if (tb.model) tdr_model_free(tb.model);
+  }
+  memset(&tb, 0, sizeof(tb));
+  if (sym_per_clk < 1 || sym_per_clk > CHAN_MAX_SYM_PER_CLK) return -1;
+  tb.sym_per_clk = sym_per_clk;
+  tb.seed = (uint64_t)seed;
+  defaults();
+
+  /* Settings made before start collect in this line */
+  chan_line_init(&tb.line, &tb.tx, tb.seed);
+  return 0;
+}
+
+/* Settings by name; the link ones take effect at start, the line ones at once */
+int tb_link_set(const char *name, double value) {
+  chan_line_t *line = &tb.line;
+  if (!strcmp(name, "format")) tb.format = (int)value;
+  else if (!strcmp(name, "frame_len")) tb.frame_len = (uint32_t)value;
+  else if (!strcmp(name, "pol_delay")) tb.pol_delay = (int)value;
+  else if (!strcmp(name, "report_delay")) tb.report_delay = (int)value;
+  else if (!strcmp(name, "random_jones")) tb.random_jones = (int)value;
+  else if (!strcmp(name, "jones_theta")) tb.jones_theta = value, tb.random_jones = 0;
+  else if (!strcmp(name, "jones_phi")) tb.jones_phi = value, tb.random_jones = 0;
+  else if (!strcmp(name, "slip_length")) tb.slip_length = (int)value;
+  else if (!strcmp(name, "framer_extra_delay")) tb.framer.extra_delay = (int)value;
+  else if (!strcmp(name, "esn0_db")) line->esn0_db = value;
+  else if (!strcmp(name, "noise")) line->noise_enable = (int)value;
+  else if (!strcmp(name, "rolloff")) line->rolloff = value;
+  else if (!strcmp(name, "carrier_offset")) line->carrier_offset = value;
+  else if (!strcmp(name, "carrier_target")) line->carrier_target = value;
+  else if (!strcmp(name, "carrier_slew")) line->carrier_slew = value;
+  else if (!strcmp(name, "linewidth")) line->linewidth = value;
+  else if (!strcmp(name, "rate_ppm")) line->rate_ppm = value;
+  else if (!strcmp(name, "rate_ramp_ppm")) line->rate_ramp_ppm = value;
+  else if (!strcmp(name, "rate_min_ppm")) line->rate_min_ppm = value;
+  else if (!strcmp(name, "rate_max_ppm")) line->rate_max_ppm = value;
+  else if (!strcmp(name, "rate_target_ppm")) line->rate_target_ppm = value;
+  else if (!strcmp(name, "rate_slew_ppm")) line->rate_slew_ppm = value;
+  else if (!strcmp(name, "adc_rms")) line->adc_rms = value;
+  else if (!strcmp(name, "start_phase")) line->start_phase = value;
+  else if (!strcmp(name, "synth_step")) line->synth_step = value;
+  else if (!strcmp(name, "synth_center")) line->synth_center = (uint32_t)value;
+  else if (!strcmp(name, "synth_latency")) line->synth_latency = (int)value;
+  else if (!strcmp(name, "lo_step")) line->lo_step = value;
+  else if (!strcmp(name, "lo_latency")) line->lo_latency = (int)value;
+  else if (!strcmp(name, "los")) line->los = (int)value;
+  else if (!strcmp(name, "los_floor_rms")) line->los_floor_rms = value;
+  else if (!strcmp(name, "rotate_y")) line->rotate_quarters_y += (int)value;
+  else if (!strcmp(name, "slip")) chan_line_slip(line, (int)value, tb.slip_length);
+  else {
+    fprintf(stderr, "tb_link_set: unknown setting %s\n", name);
+    return -1;
+  }
+  chan_line_update(line);
+  return 0;
+}
+
+int tb_link_start(void) {
+  chan_line_t settings = tb.line;
+  if (chan_tx_init(&tb.tx, tb.seed, tb.format, tb.frame_len, tb.pol_delay) != 0) {
+    fprintf(stderr, "tb_link_start: transmitter refused format %d, frame length %u, D %d\n", tb.format,
+            tb.frame_len, tb.pol_delay);
+    return -1;
+  }
+  /* A fresh line keeps the settings, which are the fields ahead of rng */
+  chan_line_init(&tb.line, &tb.tx, tb.seed);
+  memcpy(&tb.line, &settings, offsetof(chan_line_t, rng));
+  tb.line.tx = &tb.tx;
+  if (tb.random_jones)
+    chan_line_random_jones(&tb.line);
+  else
+    chan_line_set_jones(&tb.line, tb.jones_theta, tb.jones_phi);
+  chan_line_update(&tb.line);
+
+  int extra = tb.framer.extra_delay;
+  chan_framer_init(&tb.framer, tb.sym_per_clk, tb.report_delay, &tb.tx);
+  tb.framer.extra_delay = extra;
+
+  tb.model = tdr_model_new(tb.sym_per_clk, NULL);
+  if (!tb.model) return -1;
+  tb.in_reset = 1;
+  tb.started = 1;
+  return 0;
+}
+
+int tb_link_arm(int frame, int format, int frame_len) {
+  return chan_tx_arm(&tb.tx, (uint16_t)frame, format, (uint32_t)frame_len);
+}
+
+/* Shadow and link registers as csr presents them to ctl */
+int tb_model_shadow(const char *name, long long value) {
+  tdr_gen_cfg_t *gen = &tb.ctl.shadow;
+  unsigned field = (unsigned)value;
+  if (!strcmp(name, "format")) gen->format = (tdr_format_t)value;
+  else if (!strcmp(name, "frame_len")) gen->frame_len = (uint32_t)value;
+  else if (!strcmp(name, "fe.dc_shift")) gen->fe.dc_shift = field;
+  else if (!strcmp(name, "fe.skew_xi")) gen->fe.skew_xi = (int)value;
+  else if (!strcmp(name, "fe.skew_xq")) gen->fe.skew_xq = (int)value;
+  else if (!strcmp(name, "fe.skew_yi")) gen->fe.skew_yi = (int)value;
+  else if (!strcmp(name, "fe.skew_yq")) gen->fe.skew_yq = (int)value;
+  else if (!strcmp(name, "fe.agc_target")) gen->fe.agc_target = field;
+  else if (!strcmp(name, "fe.agc_shift")) gen->fe.agc_shift = field;
+  else if (!strcmp(name, "fe.los_threshold")) gen->fe.los_threshold = field;
+  else if (!strcmp(name, "fe.los_hold")) gen->fe.los_hold = field;
+  else if (!strcmp(name, "tr.kp_shift")) gen->tr.kp_shift = field;
+  else if (!strcmp(name, "tr.ki_shift")) gen->tr.ki_shift = field;
+  else if (!strcmp(name, "tr.kc_shift")) gen->tr.kc_shift = field;
+  else if (!strcmp(name, "tr.preset_enable")) gen->tr.preset_enable = field;
+  else if (!strcmp(name, "eq.mu_shift")) gen->eq.mu_shift = field;
+  else if (!strcmp(name, "eq.block_log2")) gen->eq.block_log2 = field;
+  else if (!strcmp(name, "eq.radius")) gen->eq.radius = field;
+  else if (!strcmp(name, "eq.converge_threshold")) gen->eq.converge_threshold = field;
+  else if (!strcmp(name, "pal.ppm_hold")) gen->pal.ppm_hold = field;
+  else if (!strcmp(name, "foe.block_log2")) gen->foe.block_log2 = field;
+  else if (!strcmp(name, "foe.lo_enable")) gen->foe.lo_enable = field;
+  else if (!strcmp(name, "foe.lo_shift")) gen->foe.lo_shift = field;
+  else if (!strcmp(name, "cpe.window")) gen->cpe.window = field;
+  else if (!strcmp(name, "cpe.window_fine")) gen->cpe.window_fine = field;
+  else if (!strcmp(name, "cpe.slip_threshold")) gen->cpe.slip_threshold = field;
+  else if (!strcmp(name, "pol_delay")) tb.link_reg.pol_delay = field;
+  else if (!strcmp(name, "report_delay")) tb.link_reg.report_delay = field;
+  else if (!strcmp(name, "flip_timeout")) tb.link_reg.flip_timeout = (uint32_t)value;
+  else {
+    fprintf(stderr, "tb_model_shadow: unknown field %s\n", name);
+    return -1;
+  }
+  return 0;
+}
+
+void tb_model_command(int arm, int arm_frame, int disarm, int load_now, int soft_restart) {
+  tb.ctl.cmd.arm = arm;
+  tb.ctl.cmd.arm_frame = (unsigned)arm_frame;
+  tb.ctl.cmd.disarm = disarm;
+  tb.ctl.cmd.load_now = load_now;
+  tb.ctl.cmd.soft_restart = soft_restart;
+}
+
+void tb_regs_reset(int symbols_per_clock);
+
+/* Reset of the whole block: the model and the register mirror restart */
+void tb_model_reset(int active) {
+  if (active) {
+    if (tb.model) tdr_model_reset(tb.model);
+    ctl_defaults();
+    tb_regs_reset(tb.sym_per_clk);
+    tb.expect_valid = 0;
+    tb.steps_since_reset = 0;
+  }
+  tb.in_reset = active;
+}
+
+static void pack_lane(const int8_t *lane, svBitVecVal *packed, int samples) {
+  for (int i = 0; i < (2 * CHAN_MAX_SYM_PER_CLK * 8) / 32; i++) packed[i] = 0;
+  for (int i = 0; i < samples; i++) packed[(i * 8) / 32] |= ((uint32_t)(uint8_t)lane[i]) << ((i * 8) % 32);
+}
+
+/*
+ * One clock of input. The ADC beat goes to the DUT and to the model, which
+ * also gets the framer report and commands of the same clock.
+ */
+void tb_link_adc(long long cycle, int synth_word, int lo_word, int frame_valid, int frame_number,
+                 int frame_lane, svBitVecVal *xi, svBitVecVal *xq, svBitVecVal *yi, svBitVecVal *yq) {
+  int samples = 2 * tb.sym_per_clk;
+  (void)cycle;
+  chan_line_beat(&tb.line, tb.sym_per_clk, (uint32_t)synth_word, lo_word, tb.adc);
+  pack_lane(tb.adc[0], xi, samples);
+  pack_lane(tb.adc[1], xq, samples);
+  pack_lane(tb.adc[2], yi, samples);
+  pack_lane(tb.adc[3], yq, samples);
+
+  if (tb.in_reset || !tb.model) return;
+
+  /* Units see the link registers through a copy taken while in ACQ_RESET */
+  if (!tb.expect_valid || tb.expect.acq == TDR_ACQ_RESET) tb.ctl.link = tb.link_reg;
+  tb.ctl.frame_valid = frame_valid;
+  tb.ctl.frame_number = (unsigned)frame_number;
+  tb.ctl.frame_lane = frame_lane;
+  tdr_model_set_ctl(tb.model, &tb.ctl);
+  tdr_model_step(tb.model, (const int8_t(*)[TDR_MAX_SAMPLES])tb.adc, &tb.expect);
+  tb.steps_since_reset++;
+  tb.expect_valid = 1;
+  memset(&tb.ctl.cmd, 0, sizeof(tb.ctl.cmd));
+}
+
+/*
+ * One clock of output: the beat goes to the framer and bit checker, and is
+ * compared with the model's beat of the same clock. Returns the number of
+ * differing fields.
+ */
+int tb_link_output(long long cycle, int tvalid, const svBitVecVal *tdata, int tuser, int synth_word,
+                   int lo_word) {
+  uint16_t lanes[CHAN_MAX_SYM_PER_CLK];
+  int n = tb.sym_per_clk;
+  for (int lane = 0; lane < n; lane++) lanes[lane] = (uint16_t)((tdata[lane / 2] >> (16 * (lane % 2))) & 0xffffu);
+  chan_framer_beat(&tb.framer, (uint64_t)cycle, tvalid, lanes, (unsigned)tuser);
+
+  if (!tb.expect_valid) return 0;
+  const tdr_model_out_t *e = &tb.expect;
+  int diffs = 0;
+  if (e->axis.tvalid != tvalid) diffs++;
+  if (tvalid) {
+    if (e->axis.tuser != (uint8_t)tuser) diffs++;
+    for (int lane = 0; lane < n; lane++)
+      if (e->axis.tdata[lane] != lanes[lane]) diffs++;
+  }
+  if ((e->synth_word & 0xffffffu) != ((uint32_t)synth_word & 0xffffffu)) diffs++;
+  if ((int16_t)e->lo_offset != (int16_t)lo_word) diffs++;
+
+  tb.model_beats++;
+  if (diffs) {
+    if (tb.model_mismatches < MISMATCH_PRINTS) {
+      printf("model mismatch at cycle %lld (clock %llu out of reset), DUT/model: tvalid %d/%d tuser %02x/%02x "
+             "synth %06x/%06x lo %d/%d\n",
+             cycle, (unsigned long long)tb.steps_since_reset, tvalid, e->axis.tvalid, tuser, e->axis.tuser,
+             synth_word & 0xffffff, e->synth_word & 0xffffffu, (int16_t)lo_word, (int16_t)e->lo_offset);
+      for (int lane = 0; lane < n; lane++)
+        if (e->axis.tdata[lane] != lanes[lane])
+          printf("  lane %d: tdata %04x, model %04x\n", lane, lanes[lane], e->axis.tdata[lane]);
+    }
+    tb.model_mismatches++;
+  }
+  return diffs;
+}
+
+int tb_link_report(long long cycle, int *frame, int *lane) {
+  uint16_t number = 0;
+  int where = 0;
+  if (!chan_framer_report(&tb.framer, (uint64_t)cycle, &number, &where)) return 0;
+  *frame = number;
+  *lane = where;
+  return 1;
+}
+
+void tb_link_reset_counts(void) { chan_framer_reset_counts(&tb.framer); }
+
+double tb_link_stat(const char *name) {
+  const chan_framer_t *f = &tb.framer;
+  if (!strcmp(name, "bits")) return (double)f->bits;
+  if (!strcmp(name, "bit_errors")) return (double)f->bit_errors;
+  if (!strcmp(name, "ber")) return f->bits ? (double)f->bit_errors / (double)f->bits : 1.0;
+  if (!strcmp(name, "symbols")) return (double)f->symbols;
+  if (!strcmp(name, "symbol_errors")) return (double)f->symbol_errors;
+  if (!strcmp(name, "format_mismatches")) return (double)f->format_mismatches;
+  if (!strcmp(name, "frames_found")) return (double)f->frames_found;
+  if (!strcmp(name, "frames_tagged")) return (double)f->frames_tagged;
+  if (!strcmp(name, "frames_untagged")) return (double)f->frames_untagged;
+  if (!strcmp(name, "last_frame")) return (double)f->last_frame;
+  if (!strcmp(name, "last_frame_cycle")) return (double)f->last_frame_cycle;
+  if (!strcmp(name, "last_frame_lane")) return (double)f->last_frame_lane;
+  if (!strcmp(name, "last_frame_commit")) return (double)f->last_frame_commit;
+  if (!strcmp(name, "last_commit_frame")) return (double)f->last_commit_frame;
+  if (!strcmp(name, "commit_frames")) return (double)f->commit_frames;
+  if (!strcmp(name, "reports")) return (double)f->reports;
+  if (!strcmp(name, "reports_late")) return (double)f->reports_late;
+  if (!strcmp(name, "beats_ignored")) return (double)f->beats_ignored;
+  if (!strcmp(name, "synced")) return (double)f->synced;
+  if (!strcmp(name, "model_beats")) return (double)tb.model_beats;
+  if (!strcmp(name, "model_mismatches")) return (double)tb.model_mismatches;
+  if (!strcmp(name, "tx_frame")) return (double)tb.tx.frame_number;
+  if (!strcmp(name, "tx_index")) return (double)tb.tx.index;
+  if (!strcmp(name, "frame_len")) return (double)tb.frame_len;
+  if (!strcmp(name, "pol_delay")) return (double)tb.pol_delay;
+  if (!strcmp(name, "report_delay")) return (double)tb.report_delay;
+  if (!strcmp(name, "format")) return (double)tb.format;
+  if (!strcmp(name, "sample_period")) return tb.line.last_sample_period;
+  if (!strcmp(name, "rate_ppm")) return tb.line.rate_ppm;
+  if (!strcmp(name, "carrier_offset")) return tb.line.carrier_offset;
+  fprintf(stderr, "tb_link_stat: unknown statistic %s\n", name);
+  return -1.0;
+}

@@ -1,0 +1,269 @@
+/* Register map of the testbench, mirrored into the model's control inputs */
+#include <stdio.h>
+#include <string.h>
+
+#include "svdpi.h"
+#include "tdr_model.h"
+
+enum { ACCESS_RO, ACCESS_RW, ACCESS_W1C, ACCESS_W1P };
+
+/* How a reset value is found */
+enum { RESET_FIXED, RESET_SYM_PER_CLK, RESET_LATENCY, RESET_PLUS_LOG2_N, RESET_VOLATILE };
+
+typedef struct {
+  const char *name;
+  unsigned addr;
+  int access;
+  int reset_kind;
+  uint32_t reset;
+  uint32_t mask;
+} tb_reg_t;
+
+static const tb_reg_t regs[] = {
+    {"ID", 0x000, ACCESS_RO, RESET_FIXED, 0x54445201u, 0xffffffffu},
+    {"PARAM", 0x004, ACCESS_RO, RESET_SYM_PER_CLK, 0, 0xffu},
+    {"LATENCY", 0x008, ACCESS_RO, RESET_LATENCY, 0, 0xffffu},
+    {"CTRL", 0x010, ACCESS_W1P, RESET_FIXED, 0, 0xfu},
+    {"ARM_FRAME", 0x014, ACCESS_RW, RESET_FIXED, 0, 0xffffu},
+    {"STATUS", 0x018, ACCESS_RO, RESET_VOLATILE, 0, 0xffu},
+    {"FRAME", 0x01c, ACCESS_RO, RESET_VOLATILE, 0, 0xffffffffu},
+    {"COMMIT_INDEX_LO", 0x020, ACCESS_RO, RESET_FIXED, 0, 0xffffffffu},
+    {"COMMIT_INDEX_HI", 0x024, ACCESS_RO, RESET_FIXED, 0, 0xffffu},
+    {"COMMIT_LANE", 0x028, ACCESS_RO, RESET_FIXED, 0, 0x3fu},
+    {"IRQ_STATUS", 0x040, ACCESS_W1C, RESET_VOLATILE, 0, 0xfffu},
+    {"IRQ_ENABLE", 0x044, ACCESS_RW, RESET_FIXED, 0, 0xfffu},
+    {"FORMAT", 0x100, ACCESS_RW, RESET_FIXED, 0, 0x7u},
+    {"FRAME_LEN", 0x104, ACCESS_RW, RESET_FIXED, 16384, 0xffffffu},
+    {"FE_DC_SHIFT", 0x140, ACCESS_RW, RESET_FIXED, 8, 0xfu},
+    {"FE_SKEW_XI", 0x144, ACCESS_RW, RESET_FIXED, 0, 0xffu},
+    {"FE_SKEW_XQ", 0x148, ACCESS_RW, RESET_FIXED, 0, 0xffu},
+    {"FE_SKEW_YI", 0x14c, ACCESS_RW, RESET_FIXED, 0, 0xffu},
+    {"FE_SKEW_YQ", 0x150, ACCESS_RW, RESET_FIXED, 0, 0xffu},
+    {"FE_AGC_TARGET", 0x154, ACCESS_RW, RESET_FIXED, 16384, 0xffffu},
+    {"FE_AGC_SHIFT", 0x158, ACCESS_RW, RESET_FIXED, 9, 0xfu},
+    {"FE_LOS_THRESHOLD", 0x15c, ACCESS_RW, RESET_FIXED, 16, 0xffffu},
+    {"FE_LOS_HOLD", 0x160, ACCESS_RW, RESET_FIXED, 256, 0xffffu},
+    {"TR_KP_SHIFT", 0x180, ACCESS_RW, RESET_FIXED, 2, 0x1fu},
+    {"TR_KI_SHIFT", 0x184, ACCESS_RW, RESET_PLUS_LOG2_N, 4, 0x1fu},
+    {"TR_KC_SHIFT", 0x188, ACCESS_RW, RESET_PLUS_LOG2_N, 3, 0x1fu},
+    {"TR_PRESET_ENABLE", 0x18c, ACCESS_RW, RESET_FIXED, 1, 0x1u},
+    {"EQ_MU_SHIFT", 0x1c0, ACCESS_RW, RESET_FIXED, 7, 0xfu},
+    {"EQ_BLOCK_LOG2", 0x1c4, ACCESS_RW, RESET_FIXED, 2, 0xfu},
+    {"EQ_RADIUS", 0x1c8, ACCESS_RW, RESET_FIXED, 32768, 0xffffu},
+    {"EQ_CONVERGE_THRESHOLD", 0x1cc, ACCESS_RW, RESET_FIXED, 14336, 0xffffu},
+    {"PAL_PPM_HOLD", 0x200, ACCESS_RW, RESET_FIXED, 256, 0xffffu},
+    {"FOE_BLOCK_LOG2", 0x240, ACCESS_RW, RESET_FIXED, 8, 0xfu},
+    {"FOE_LO_ENABLE", 0x244, ACCESS_RW, RESET_FIXED, 0, 0x1u},
+    {"FOE_LO_SHIFT", 0x248, ACCESS_RW, RESET_FIXED, 8, 0xfu},
+    {"CPE_WINDOW", 0x280, ACCESS_RW, RESET_FIXED, 32, 0x1ffu},
+    {"CPE_WINDOW_FINE", 0x284, ACCESS_RW, RESET_FIXED, 20, 0x1ffu},
+    {"CPE_SLIP_THRESHOLD", 0x288, ACCESS_RW, RESET_FIXED, 6144, 0xffffu},
+    {"LINK_POL_DELAY", 0x2c0, ACCESS_RW, RESET_FIXED, 0, 0x3fu},
+    {"LINK_REPORT_DELAY", 0x2c4, ACCESS_RW, RESET_FIXED, 16, 0xffffu},
+    {"LINK_FLIP_TIMEOUT", 0x2c8, ACCESS_RW, RESET_FIXED, 65536, 0xffffffu},
+    {"CNT_SLIP_DROP", 0x400, ACCESS_RO, RESET_FIXED, 0, 0xffffffffu},
+    {"CNT_SLIP_INSERT", 0x404, ACCESS_RO, RESET_FIXED, 0, 0xffffffffu},
+    {"CNT_CPE_SLIP_X", 0x408, ACCESS_RO, RESET_FIXED, 0, 0xffffffffu},
+    {"CNT_CPE_SLIP_Y", 0x40c, ACCESS_RO, RESET_FIXED, 0, 0xffffffffu},
+    {"CNT_EQ_SINGULAR", 0x410, ACCESS_RO, RESET_FIXED, 0, 0xffffffffu},
+    {"CNT_PPM_FIX", 0x414, ACCESS_RO, RESET_FIXED, 0, 0xffffffffu},
+    {"CNT_LEAD_SWAP", 0x418, ACCESS_RO, RESET_FIXED, 0, 0xffffffffu},
+    {"CNT_OVERRUN", 0x41c, ACCESS_RO, RESET_FIXED, 0, 0xffffffffu},
+    {"CNT_ERASED", 0x420, ACCESS_RO, RESET_FIXED, 0, 0xffffffffu},
+    {"CNT_REPORT", 0x424, ACCESS_RO, RESET_FIXED, 0, 0xffffffffu},
+    {"CNT_REPORT_MISMATCH", 0x428, ACCESS_RO, RESET_FIXED, 0, 0xffffffffu},
+    {"CNT_ASSIGN_FLIP", 0x42c, ACCESS_RO, RESET_FIXED, 0, 0xffffffffu},
+    {"CNT_ARM_REFUSED", 0x430, ACCESS_RO, RESET_FIXED, 0, 0xffffffffu},
+    {"CNT_ARM_LATE", 0x434, ACCESS_RO, RESET_FIXED, 0, 0xffffffffu},
+    {"CNT_ARM_CANCELLED", 0x438, ACCESS_RO, RESET_FIXED, 0, 0xffffffffu},
+    {"CNT_COMMIT", 0x43c, ACCESS_RO, RESET_FIXED, 0, 0xffffffffu},
+    {"CNT_CLEAR", 0x4fc, ACCESS_W1P, RESET_FIXED, 0, 0x1u},
+    {"EVM_CTRL", 0x500, ACCESS_RW, RESET_FIXED, 0, 0x1u},
+    {"EVM_BEATS", 0x504, ACCESS_RW, RESET_FIXED, 1024, 0xffffu},
+    {"EVM_SEQ", 0x508, ACCESS_RO, RESET_VOLATILE, 0, 0xffffffffu},
+    {"EVM_ERROR_X_LO", 0x510, ACCESS_RO, RESET_VOLATILE, 0, 0xffffffffu},
+    {"EVM_ERROR_X_HI", 0x514, ACCESS_RO, RESET_VOLATILE, 0, 0xffffu},
+    {"EVM_REF_X_LO", 0x518, ACCESS_RO, RESET_VOLATILE, 0, 0xffffffffu},
+    {"EVM_REF_X_HI", 0x51c, ACCESS_RO, RESET_VOLATILE, 0, 0xffffu},
+    {"EVM_ERROR_Y_LO", 0x520, ACCESS_RO, RESET_VOLATILE, 0, 0xffffffffu},
+    {"EVM_ERROR_Y_HI", 0x524, ACCESS_RO, RESET_VOLATILE, 0, 0xffffu},
+    {"EVM_REF_Y_LO", 0x528, ACCESS_RO, RESET_VOLATILE, 0, 0xffffffffu},
+    {"EVM_REF_Y_HI", 0x52c, ACCESS_RO, RESET_VOLATILE, 0, 0xffffu},
+    {"FREQ", 0x540, ACCESS_RO, RESET_VOLATILE, 0, 0xffffffffu},
+    {"SYNTH_WORD", 0x544, ACCESS_RO, RESET_VOLATILE, 0, 0xffffffu},
+    {"TIMING_ERROR", 0x548, ACCESS_RO, RESET_VOLATILE, 0, 0xffffffffu},
+    {"FE_POWER", 0x54c, ACCESS_RO, RESET_VOLATILE, 0, 0xffffu},
+    {"FE_GAIN_X", 0x550, ACCESS_RO, RESET_VOLATILE, 0, 0xffffu},
+    {"FE_GAIN_Y", 0x554, ACCESS_RO, RESET_VOLATILE, 0, 0xffffu},
+    {"UNIT_STATUS", 0x558, ACCESS_RO, RESET_VOLATILE, 0, 0x1fu},
+    {"SYM_COUNT_LO", 0x560, ACCESS_RO, RESET_VOLATILE, 0, 0xffffffffu},
+    {"SYM_COUNT_HI", 0x564, ACCESS_RO, RESET_VOLATILE, 0, 0xffffu},
+    {"TAP_CTRL", 0x6f0, ACCESS_W1P, RESET_FIXED, 0, 0x1u},
+    {"TAP_STATUS", 0x6f4, ACCESS_RO, RESET_VOLATILE, 0, 0x3u},
+};
+
+#define REG_COUNT ((int)(sizeof(regs) / sizeof(regs[0])))
+#define TAP_BASE 0x600u
+#define TAP_WORDS (TDR_FILTERS * TDR_TAPS)
+
+/* Values the testbench last wrote, by table row */
+static uint32_t value[REG_COUNT];
+static int sym_per_clk = 8;
+
+/* Reaches the model's shadow, link and command inputs (tb_link.c) */
+int tb_model_shadow(const char *name, long long field);
+void tb_model_command(int arm, int arm_frame, int disarm, int load_now, int soft_restart);
+
+static int find_addr(unsigned addr) {
+  for (int i = 0; i < REG_COUNT; i++)
+    if (regs[i].addr == (addr & 0xfffcu)) return i;
+  return -1;
+}
+
+static uint32_t reset_of(int row) {
+  switch (regs[row].reset_kind) {
+    case RESET_SYM_PER_CLK: return (uint32_t)sym_per_clk;
+    case RESET_LATENCY: return (uint32_t)tdr_total_latency(sym_per_clk);
+    case RESET_PLUS_LOG2_N: return regs[row].reset + (uint32_t)__builtin_ctz((unsigned)sym_per_clk);
+    default: return regs[row].reset;
+  }
+}
+
+void tb_regs_reset(int symbols_per_clock) {
+  sym_per_clk = symbols_per_clock;
+  for (int i = 0; i < REG_COUNT; i++) value[i] = reset_of(i);
+}
+
+int tb_reg_count(void) { return REG_COUNT; }
+
+/* Row of a register by name, or -1 */
+int tb_reg_find(const char *name) {
+  for (int i = 0; i < REG_COUNT; i++)
+    if (!strcmp(regs[i].name, name)) return i;
+  return -1;
+}
+
+/* Address of a register by name, or -1 */
+int tb_reg_addr(const char *name) {
+  for (int i = 0; i < REG_COUNT; i++)
+    if (!strcmp(regs[i].name, name)) return (int)regs[i].addr;
+  fprintf(stderr, "tb_reg_addr: no register %s\n", name);
+  return -1;
+}
+
+/* Row of the table for the register test: name, address, access, reset, mask, volatile */
+void tb_reg_row(int row, const char **name, int *addr, int *access, int *reset, int *mask, int *is_volatile) {
+  *name = regs[row].name;
+  *addr = (int)regs[row].addr;
+  *access = regs[row].access;
+  *reset = (int)reset_of(row);
+  *mask = (int)regs[row].mask;
+  *is_volatile = regs[row].reset_kind == RESET_VOLATILE;
+}
+
+/* PSLVERR that the map predicts for an access */
+int tb_reg_error(int write, int addr) {
+  unsigned a = (unsigned)addr & 0xfffcu;
+  if (a >= TAP_BASE && a < TAP_BASE + 4u * TAP_WORDS) return write;
+  int row = find_addr(a);
+  if (row < 0) return 1;
+  return write && regs[row].access == ACCESS_RO;
+}
+
+/*
+ * Read value that the map predicts, or -1 when only the design knows it
+ * (status, counters after traffic, readouts).
+ */
+long long tb_reg_expect(int addr) {
+  int row = find_addr((unsigned)addr);
+  if (row < 0) return -1;
+  switch (regs[row].access) {
+    case ACCESS_RW: return value[row];
+    case ACCESS_W1P: return 0;
+    default: break;
+  }
+  if (regs[row].reset_kind == RESET_VOLATILE) return -1;
+  if (!strncmp(regs[row].name, "CNT_", 4) || !strncmp(regs[row].name, "COMMIT_", 7)) return -1;
+  return reset_of(row);
+}
+
+static uint32_t byte_mask(int strobe) {
+  uint32_t mask = 0;
+  for (int i = 0; i < 4; i++)
+    if (strobe & (1 << i)) mask |= 0xffu << (8 * i);
+  return mask;
+}
+
+/* Fields of the shadow and link sets, by register name */
+static void mirror_field(const char *name, uint32_t field) {
+  static const struct {
+    const char *reg;
+    const char *field;
+  } map[] = {
+      {"FORMAT", "format"},
+      {"FRAME_LEN", "frame_len"},
+      {"FE_DC_SHIFT", "fe.dc_shift"},
+      {"FE_SKEW_XI", "fe.skew_xi"},
+      {"FE_SKEW_XQ", "fe.skew_xq"},
+      {"FE_SKEW_YI", "fe.skew_yi"},
+      {"FE_SKEW_YQ", "fe.skew_yq"},
+      {"FE_AGC_TARGET", "fe.agc_target"},
+      {"FE_AGC_SHIFT", "fe.agc_shift"},
+      {"FE_LOS_THRESHOLD", "fe.los_threshold"},
+      {"FE_LOS_HOLD", "fe.los_hold"},
+      {"TR_KP_SHIFT", "tr.kp_shift"},
+      {"TR_KI_SHIFT", "tr.ki_shift"},
+      {"TR_KC_SHIFT", "tr.kc_shift"},
+      {"TR_PRESET_ENABLE", "tr.preset_enable"},
+      {"EQ_MU_SHIFT", "eq.mu_shift"},
+      {"EQ_BLOCK_LOG2", "eq.block_log2"},
+      {"EQ_RADIUS", "eq.radius"},
+      {"EQ_CONVERGE_THRESHOLD", "eq.converge_threshold"},
+      {"PAL_PPM_HOLD", "pal.ppm_hold"},
+      {"FOE_BLOCK_LOG2", "foe.block_log2"},
+      {"FOE_LO_ENABLE", "foe.lo_enable"},
+      {"FOE_LO_SHIFT", "foe.lo_shift"},
+      {"CPE_WINDOW", "cpe.window"},
+      {"CPE_WINDOW_FINE", "cpe.window_fine"},
+      {"CPE_SLIP_THRESHOLD", "cpe.slip_threshold"},
+      {"LINK_POL_DELAY", "pol_delay"},
+      {"LINK_REPORT_DELAY", "report_delay"},
+      {"LINK_FLIP_TIMEOUT", "flip_timeout"},
+  };
+  for (size_t i = 0; i < sizeof(map) / sizeof(map[0]); i++) {
+    if (strcmp(map[i].reg, name)) continue;
+    long long signed_field = (long long)field;
+    if (!strncmp(name, "FE_SKEW_", 8)) signed_field = (int8_t)(uint8_t)field;
+    tb_model_shadow(map[i].field, signed_field);
+    return;
+  }
+}
+
+/*
+ * A completed write, in the clock that it reaches ctl (the second access
+ * clock). Returns the PSLVERR the map predicts.
+ */
+int tb_reg_write(int addr, int data, int strobe) {
+  if (tb_reg_error(1, addr)) return 1;
+  int row = find_addr((unsigned)addr);
+  if (row < 0) return 0;
+  uint32_t lanes = byte_mask(strobe) & regs[row].mask;
+  uint32_t written = (uint32_t)data & lanes;
+
+  switch (regs[row].access) {
+    case ACCESS_RW:
+      value[row] = (value[row] & ~lanes) | written;
+      mirror_field(regs[row].name, value[row]);
+      break;
+    case ACCESS_W1P:
+      if (!strcmp(regs[row].name, "CTRL") && written) {
+        int arm_row = find_addr(0x014);
+        tb_model_command((written >> 0) & 1, (int)value[arm_row], (written >> 1) & 1, (written >> 2) & 1,
+                         (written >> 3) & 1);
+      }
+      break;
+    default:
+      break;
+  }
+  return 0;
+}

@@ -1,0 +1,1152 @@
+// Top-level testbench of tdr_top over the C link models and chain model
+
+`include "tdr_assert.svh"
+
+module tb;
+  import tdr_pkg::*;
+
+  parameter int SYM_PER_CLK = 8;
+
+  localparam int N = SYM_PER_CLK;
+  localparam int SAMPLES = 2 * SYM_PER_CLK;
+  localparam int LANE_BITS = 2 * MAX_SYM_PER_CLK * ADC_W;
+  localparam int DATA_BITS = MAX_SYM_PER_CLK * AXIS_SYM_W;
+
+  // User word fields
+  localparam int USER_OVERRUN = 0;
+  localparam int USER_NOT_LOCKED = 1;
+
+  // Symbol word fields
+  localparam int SYM_FRAME = 12;
+  localparam int SYM_ERASED = 13;
+  localparam int SYM_COMMIT = 14;
+  localparam int SYM_SLIP = 15;
+
+  // APB access codes of the register table
+  localparam int ACCESS_RO = 0;
+  localparam int ACCESS_RW = 1;
+
+  // Clocks from rst_ni rising to the first clock out of the internal reset
+  localparam int RESET_RELEASE = 2;
+
+  // Forced slips: rate offset beyond the synthesizer range, and the longest wait
+  localparam real SLIP_RATE_PPM = 2300.0;
+  localparam real SLIP_SLEW_PPM = 0.02;
+  localparam int SLIP_TIMEOUT = 40000;
+
+  // Longest wait for a soft restart to reach the output
+  localparam int RESTART_WAIT = 2 * total_latency(SYM_PER_CLK) + 64;
+
+  // Longest APB transfer outside reset, in clocks
+  localparam int APB_TIMEOUT = 64;
+
+  // Bit-error target of the specification
+  localparam real BER_TARGET = 3.8e-3;
+
+  typedef bit [LANE_BITS-1:0] lane_bits_t;
+  typedef bit [DATA_BITS-1:0] data_bits_t;
+
+  // Link, framer and chain model
+  import "DPI-C" function int tb_link_open(
+    input int     sym_per_clk,
+    input longint seed
+  );
+  import "DPI-C" function int tb_link_set(
+    input string name,
+    input real   value
+  );
+  import "DPI-C" function int tb_link_start();
+  import "DPI-C" function int tb_link_arm(
+    input int frame,
+    input int format,
+    input int frame_len
+  );
+  import "DPI-C" function void tb_model_reset(input int active);
+  import "DPI-C" function void tb_link_adc(
+    input  longint     cycle,
+    input  int         synth_word,
+    input  int         lo_word,
+    input  int         frame_valid,
+    input  int         frame_number,
+    input  int         frame_lane,
+    output lane_bits_t xi,
+    output lane_bits_t xq,
+    output lane_bits_t yi,
+    output lane_bits_t yq
+  );
+  import "DPI-C" function int tb_link_output(
+    input longint     cycle,
+    input int         tvalid,
+    input data_bits_t tdata,
+    input int         tuser,
+    input int         synth_word,
+    input int         lo_word
+  );
+  import "DPI-C" function int tb_link_report(
+    input  longint cycle,
+    output int     frame,
+    output int     lane
+  );
+  import "DPI-C" function void tb_link_reset_counts();
+  import "DPI-C" function real tb_link_stat(input string name);
+
+  // Register map
+  import "DPI-C" function int tb_reg_count();
+  import "DPI-C" function int tb_reg_addr(input string name);
+  import "DPI-C" function int tb_reg_find(input string name);
+  import "DPI-C" function int tb_header_count();
+  import "DPI-C" function void tb_header_row(
+    input  int    row,
+    output string name,
+    output int    addr,
+    output int    access,
+    output int    reset,
+    output int    mask
+  );
+  import "DPI-C" function void tb_reg_row(
+    input  int    row,
+    output string name,
+    output int    addr,
+    output int    access,
+    output int    reset,
+    output int    mask,
+    output int    is_volatile
+  );
+  import "DPI-C" function int tb_reg_error(
+    input int write,
+    input int addr
+  );
+  import "DPI-C" function longint tb_reg_expect(input int addr);
+  import "DPI-C" function int tb_reg_write(
+    input int addr,
+    input int data,
+    input int strobe
+  );
+
+  // DUT ports
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  adc_t [SAMPLES-1:0] adc_xi;
+  adc_t [SAMPLES-1:0] adc_xq;
+  adc_t [SAMPLES-1:0] adc_yi;
+  adc_t [SAMPLES-1:0] adc_yq;
+  logic m_axis_tvalid;
+  logic [N*AXIS_SYM_W-1:0] m_axis_tdata;
+  logic [AXIS_USER_W-1:0] m_axis_tuser;
+  logic frame_valid = 1'b0;
+  logic [FRAME_NUM_W-1:0] frame_number = '0;
+  lane_t frame_lane = '0;
+  logic [SYNTH_W-1:0] synth_freq;
+  logic signed [LO_W-1:0] lo_offset;
+  logic psel = 1'b0;
+  logic penable = 1'b0;
+  logic pwrite = 1'b0;
+  logic [APB_ADDR_W-1:0] paddr = '0;
+  logic [APB_DATA_W-1:0] pwdata = '0;
+  logic [APB_DATA_W/8-1:0] pstrb = '0;
+  logic [2:0] pprot = '0;
+  logic [APB_DATA_W-1:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic irq;
+
+  tdr_top #(
+      .SYM_PER_CLK(SYM_PER_CLK)
+  ) dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .adc_xi_i(adc_xi),
+      .adc_xq_i(adc_xq),
+      .adc_yi_i(adc_yi),
+      .adc_yq_i(adc_yq),
+      .m_axis_tvalid_o(m_axis_tvalid),
+      .m_axis_tdata_o(m_axis_tdata),
+      .m_axis_tuser_o(m_axis_tuser),
+      .frame_valid_i(frame_valid),
+      .frame_number_i(frame_number),
+      .frame_lane_i(frame_lane),
+      .synth_freq_o(synth_freq),
+      .lo_offset_o(lo_offset),
+      .psel_i(psel),
+      .penable_i(penable),
+      .pwrite_i(pwrite),
+      .paddr_i(paddr),
+      .pwdata_i(pwdata),
+      .pstrb_i(pstrb),
+      .pprot_i(pprot),
+      .prdata_o(prdata),
+      .pready_o(pready),
+      .pslverr_o(pslverr),
+      .irq_o(irq)
+  );
+
+  // Units are whatever the simulator defaults to, since only clock order matters
+  always #2 clk = ~clk;
+
+  // Raised when the clock-by-clock link has handled this falling edge
+  event clock_done;
+
+  // Run state
+  string test_name;
+  longint seed;
+  longint cycle;
+  longint max_cycles;
+  bit link_running;
+  int passed;
+  int failed;
+  int restart_quiet;
+  int reset_hold;
+  longint link_timeout;
+  longint measure_symbols;
+  int frame_len;
+  int link_format;
+  int pol_delay;
+  int report_delay;
+  real esn0_db;
+
+  // Output stream statistics
+  longint beats_valid;
+  longint beats_locked;
+  longint slip_marks;
+  longint drop_beats;
+  longint erased_symbols;
+  longint commit_marks;
+  longint frame_marks;
+  longint ready_in_reset;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("%s: check failed: %s", test_name, what);
+    end
+  endtask
+
+  task automatic finish_test();
+    $display("%s: %0d valid and %0d locked output beats in %0d cycles, %0d slip marks", test_name,
+             beats_valid, beats_locked, cycle, slip_marks);
+    $display("%s: %0d frame marks, %0d commit marks, %0d erased symbols", test_name, frame_marks,
+             commit_marks, erased_symbols);
+    $display("%s: %0d passed, %0d failed", test_name, passed, failed);
+
+    // The coverage build keeps a failing run alive so that its data is written
+    if (failed != 0 && !$test$plusargs("no_fatal")) $fatal(1, "%s failed", test_name);
+    $finish;
+  endtask
+
+  // Clock-by-clock link: outputs of this clock, then the inputs for it
+  always @(negedge clk) begin
+    data_bits_t tdata_wide;
+    lane_bits_t xi, xq, yi, yq;
+    int report_frame;
+    int report_lane;
+    int report;
+
+    cycle = cycle + 1;
+    if (!rst_n && psel && pready) ready_in_reset++;
+
+    if (link_running) begin
+      tdata_wide = '0;
+      tdata_wide[N*AXIS_SYM_W-1:0] = m_axis_tdata;
+      if (rst_n) begin
+        void'(tb_link_output(
+            cycle,
+            int'(m_axis_tvalid),
+            tdata_wide,
+            int'(m_axis_tuser),
+            int'(synth_freq),
+            int'(lo_offset)
+        ));
+        count_beat();
+      end
+
+      report = tb_link_report(cycle, report_frame, report_lane);
+      frame_valid  <= report != 0 && rst_n;
+      frame_number <= FRAME_NUM_W'(report_frame);
+      frame_lane   <= lane_t'(report_lane);
+
+      if (!rst_n) reset_hold = RESET_RELEASE - 1;
+      tb_model_reset(int'(!rst_n || reset_hold > 0));
+      if (rst_n && reset_hold > 0) reset_hold--;
+      tb_link_adc(cycle, int'(synth_freq), int'(lo_offset), int'(report != 0 && rst_n),
+                  report_frame, report_lane, xi, xq, yi, yq);
+      for (int i = 0; i < SAMPLES; i++) begin
+        adc_xi[i] <= xi[ADC_W*i+:ADC_W];
+        adc_xq[i] <= xq[ADC_W*i+:ADC_W];
+        adc_yi[i] <= yi[ADC_W*i+:ADC_W];
+        adc_yq[i] <= yq[ADC_W*i+:ADC_W];
+      end
+    end
+
+    if (restart_quiet > 0) restart_quiet--;
+    if (max_cycles > 0 && cycle >= max_cycles) begin
+      $error("%s: watchdog, no end after %0d cycles", test_name, cycle);
+      failed++;
+      finish_test();
+    end
+    ->clock_done;
+  end
+
+  task automatic count_beat();
+    if (!m_axis_tvalid) return;
+    beats_valid++;
+    if (!m_axis_tuser[USER_NOT_LOCKED]) beats_locked++;
+    if (m_axis_tuser[USER_OVERRUN]) drop_beats++;
+    for (int lane = 0; lane < N; lane++) begin
+      if (m_axis_tdata[AXIS_SYM_W*lane+SYM_SLIP]) begin
+        slip_marks++;
+        $display("%s: slip mark at cycle %0d lane %0d%s", test_name, cycle, lane,
+                 m_axis_tuser[USER_OVERRUN] ? ", drop" : "");
+      end
+      if (m_axis_tdata[AXIS_SYM_W*lane+SYM_ERASED]) erased_symbols++;
+      if (m_axis_tdata[AXIS_SYM_W*lane+SYM_COMMIT]) commit_marks++;
+      if (m_axis_tdata[AXIS_SYM_W*lane+SYM_FRAME]) frame_marks++;
+    end
+  endtask
+
+  // Output stream invariants. The beat is passed in, so that assertions see
+  // the sampled values and not the ones already updated at the edge.
+  typedef logic [N*AXIS_SYM_W-1:0] beat_t;
+
+  function automatic bit lane_flag(input beat_t beat, input int bit_index);
+    for (int lane = 0; lane < N; lane++) begin
+      if (beat[AXIS_SYM_W*lane+bit_index]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit commit_without_frame(input beat_t beat);
+    for (int lane = 0; lane < N; lane++) begin
+      if (beat[AXIS_SYM_W*lane+SYM_COMMIT] && !beat[AXIS_SYM_W*lane+SYM_FRAME]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit reliability_set(input beat_t beat);
+    for (int lane = 0; lane < N; lane++) begin
+      if (beat[AXIS_SYM_W*lane+8+:RELIABILITY_W] != '0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Bits above the format's count must be zero when no commit splits the beat
+  function automatic bit unused_bits_set(input beat_t beat, input logic [AXIS_USER_W-1:0] user);
+    int count;
+    case (user[5:3])
+      3'd0: count = 4;
+      3'd1: count = 8;
+      3'd2: count = 3;
+      3'd3: count = 7;
+      3'd4: count = 6;
+      default: return 1'b1;
+    endcase
+    if (lane_flag(beat, SYM_COMMIT) || count == 8) return 1'b0;
+    for (int lane = 0; lane < N; lane++) begin
+      if ((beat[AXIS_SYM_W*lane+:BITS_W] >> count) != '0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  `TDR_ASSERT_KNOWN(AxisValidKnown, m_axis_tvalid, clk, rst_n)
+  `TDR_ASSERT(AxisKnown, m_axis_tvalid |-> !$isunknown({m_axis_tdata, m_axis_tuser}), clk, rst_n)
+  `TDR_ASSERT(AxisSteady, $past(m_axis_tvalid) && restart_quiet == 0 |-> m_axis_tvalid, clk, rst_n)
+  `TDR_ASSERT(AxisFormatKnown, m_axis_tvalid |-> m_axis_tuser[5:3] <= 3'd4, clk, rst_n)
+  `TDR_ASSERT(CommitOnFrame, m_axis_tvalid |-> !commit_without_frame(m_axis_tdata), clk, rst_n)
+  `TDR_ASSERT(ReliabilityZero, m_axis_tvalid && m_axis_tuser[USER_NOT_LOCKED] |-> !reliability_set(
+                               m_axis_tdata), clk, rst_n)
+  `TDR_ASSERT(OverrunMarked, m_axis_tvalid && m_axis_tuser[USER_OVERRUN] |-> lane_flag(
+                             m_axis_tdata, SYM_SLIP), clk, rst_n)
+  `TDR_ASSERT(UnusedBitsZero, m_axis_tvalid |-> !unused_bits_set(m_axis_tdata, m_axis_tuser), clk,
+              rst_n)
+  `TDR_ASSERT(SideOutputsKnown, !$isunknown({synth_freq, lo_offset, irq}), clk, rst_n)
+  `TDR_ASSERT(ApbReadyKnown, psel |-> !$isunknown({pready, pslverr}), clk, rst_n)
+  `TDR_ASSERT(ApbErrorWithReady, pslverr |-> pready, clk, rst_n)
+  `TDR_ASSERT(ApbStable, psel && !pready && penable |=> $stable({paddr, pwrite, pwdata}), clk,
+              rst_n)
+  `TDR_COVER(LinkUpSeen, m_axis_tvalid && !m_axis_tuser[USER_NOT_LOCKED], clk, rst_n)
+  `TDR_COVER(DropSeen, m_axis_tvalid && m_axis_tuser[USER_OVERRUN], clk, rst_n)
+  `TDR_COVER(CommitSeen, m_axis_tvalid && lane_flag(m_axis_tdata, SYM_COMMIT), clk, rst_n)
+
+  // APB master. A write reaches the register mirror in the clock that csr
+  // hands it to ctl, before the model steps that clock.
+  task automatic apb_access(input bit write, input int addr, input int wdata, input int strobe,
+                            output int rdata, output bit error);
+    int waited;
+    @(clock_done);
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= write;
+    paddr <= APB_ADDR_W'(addr);
+    pwdata <= wdata;
+    pstrb <= write ? 4'(strobe) : 4'h0;
+    @(clock_done);
+    penable <= 1'b1;
+    waited = 0;
+    forever begin
+      @(posedge clk);
+      if (pready || waited == APB_TIMEOUT) break;
+      waited++;
+    end
+    check(pready, $sformatf("PREADY within %0d clocks for 0x%04x", APB_TIMEOUT, addr));
+    rdata = prdata;
+    error = pslverr;
+    @(clock_done);
+    psel <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
+  task automatic reg_write(input string name, input int data, input int strobe = 'hf);
+    int addr;
+    bit error;
+    addr = tb_reg_addr(name);
+    check(addr >= 0, $sformatf("register %s is in the map", name));
+    apb_write_mirrored(addr, data, strobe, error);
+    check(!error, $sformatf("write of %s ends without PSLVERR", name));
+  endtask
+
+  // The mirror takes the write in the second access clock, as csr does
+  task automatic apb_write_mirrored(input int addr, input int data, input int strobe,
+                                    output bit error);
+    int rdata;
+    bit expected;
+    fork
+      apb_access(1'b1, addr, data, strobe, rdata, error);
+      begin
+        @(clock_done);
+        @(clock_done);
+        expected = bit'(tb_reg_write(addr, data, strobe));
+      end
+    join
+    check(error == expected, $sformatf(
+          "PSLVERR %0d on write of 0x%03x, expected %0d", error, addr, expected));
+  endtask
+
+  task automatic reg_read(input string name, output int data);
+    int addr;
+    bit error;
+    addr = tb_reg_addr(name);
+    check(addr >= 0, $sformatf("register %s is in the map", name));
+    apb_access(1'b0, addr, 0, 0, data, error);
+    check(!error, $sformatf("read of %s ends without PSLVERR", name));
+  endtask
+
+  task automatic wait_cycles(input longint count);
+    repeat (count) @(clock_done);
+  endtask
+
+  // Reset with the link running, released between clock edges
+  task automatic apply_reset(input int clocks);
+    @(clock_done);
+    rst_n = 1'b0;
+    restart_quiet = clocks + total_latency(N) + 64;
+    wait_cycles(clocks);
+    @(clock_done);
+    rst_n = 1'b1;
+  endtask
+
+  // Bring-up on a link that differs from the reset values: link settings and
+  // a soft restart first, then the far end's format by load-now.
+  task automatic start_link();
+    set("frame_len", frame_len);
+    set("format", link_format);
+    set("pol_delay", pol_delay);
+    set("report_delay", report_delay);
+    check(tb_link_start() == 0, "link models start");
+    link_running = 1'b1;
+    apply_reset(8);
+    program_link();
+  endtask
+
+  // The flip timeout is cut to eight frames, so that a wrong first assignment
+  // costs little. Link settings take effect at the soft restart.
+  task automatic program_link();
+    reg_write("LINK_POL_DELAY", pol_delay);
+    reg_write("LINK_REPORT_DELAY", report_delay);
+    reg_write("LINK_FLIP_TIMEOUT", 8 * frame_len / N);
+    soft_restart();
+    if (frame_len != 16384 || link_format != 0) begin
+      reg_write("FORMAT", link_format);
+      reg_write("FRAME_LEN", frame_len);
+      reg_write("CTRL", 32'h4);
+    end
+  endtask
+
+  // Returns once a not-locked beat shows that the restart has reached the
+  // output, so that a following wait for the link does not see older beats
+  task automatic soft_restart();
+    longint start;
+    reg_write("CTRL", 32'h8);
+    restart_quiet = total_latency(N) + 64;
+    start = cycle;
+    while (!(m_axis_tvalid && m_axis_tuser[USER_NOT_LOCKED]) && cycle - start < RESTART_WAIT) begin
+      @(clock_done);
+    end
+  endtask
+
+  // Cycles until the output says the link is up, or -1
+  task automatic wait_link_up(input longint timeout, output longint cycles);
+    longint start;
+    start  = cycle;
+    cycles = -1;
+    while (cycle - start < timeout) begin
+      @(clock_done);
+      if (rst_n && m_axis_tvalid && !m_axis_tuser[USER_NOT_LOCKED]) begin
+        cycles = cycle - start;
+        return;
+      end
+    end
+  endtask
+
+  // A test whose link never comes up has failed and ends there
+  task automatic bring_up(input longint timeout);
+    longint cycles;
+    wait_link_up(timeout, cycles);
+    check(cycles >= 0, $sformatf("link up within %0d cycles", timeout));
+    if (cycles < 0) begin
+      check_model();
+      finish_test();
+    end
+    $display("%s: link up after %0d cycles", test_name, cycles);
+  endtask
+
+  // Bit errors against the transmitter over a window after frame sync
+  task automatic measure(input longint symbols, output real ber, output real bits);
+    tb_link_reset_counts();
+    wait_cycles((symbols + N - 1) / N);
+    ber  = tb_link_stat("ber");
+    bits = tb_link_stat("bits");
+  endtask
+
+  task automatic check_model();
+    real mismatches;
+    mismatches = tb_link_stat("model_mismatches");
+    check(tb_link_stat("model_beats") > 0, "the chain model ran");
+    check(mismatches == 0, $sformatf("%0.0f beats differ from the chain model", mismatches));
+  endtask
+
+  task automatic check_frames();
+    check(tb_link_stat("frames_found") > 0, "the framer found frames");
+    check(tb_link_stat("frames_untagged") == 0, $sformatf(
+          "%0.0f found frames carry no frame mark", tb_link_stat("frames_untagged")));
+    check(tb_link_stat("format_mismatches") == 0, "output format matches the transmitter");
+  endtask
+
+  task automatic set(input string name, input real value);
+    check(tb_link_set(name, value) == 0, $sformatf("link setting %s", name));
+  endtask
+
+  // Impairments of the live-traffic use case
+  task automatic use_case_impairments(input real target_esn0_db);
+    real sign_offset;
+    real sign_rate;
+    sign_offset = ($urandom_range(1) != 0) ? 1.0 : -1.0;
+    sign_rate   = ($urandom_range(1) != 0) ? 1.0 : -1.0;
+    set("random_jones", 1);
+    set("carrier_offset", sign_offset * 0.078);
+    set("rate_ppm", sign_rate * 50.0);
+    set("linewidth", 1e-5);
+    set("esn0_db", target_esn0_db);
+    set("start_phase", real'($urandom_range(999)) / 1000.0);
+  endtask
+
+  // A symbol-rate offset beyond the synthesizer's +/-1953 ppm makes the Farrow
+  // phase drift until it wraps. After the counted slip the drift goes on for
+  // half a slip period, which brings the phase back to mid-window. Stopping
+  // at once would leave it on the window edge, where noise makes it wrap to
+  // and fro. The rate then jumps to what the saturated synthesizer follows
+  // and slews back to where it was.
+  task automatic force_slip(input int direction, output bit seen);
+    longint start;
+    real rate;
+    real synth_ppm;
+    real drift_ppm;
+    int drops;
+    int inserts;
+    int count;
+    int word;
+    start = cycle;
+    rate  = tb_link_stat("rate_ppm");
+    reg_read("CNT_SLIP_DROP", drops);
+    reg_read("CNT_SLIP_INSERT", inserts);
+    set("rate_ppm", direction * SLIP_RATE_PPM);
+    seen = 1'b0;
+    while (!seen && cycle - start < SLIP_TIMEOUT) begin
+      reg_read(direction > 0 ? "CNT_SLIP_DROP" : "CNT_SLIP_INSERT", count);
+      seen = count != (direction > 0 ? drops : inserts);
+    end
+    check(seen, $sformatf(
+          "a forced slip (%0d) is counted within %0d cycles", direction, SLIP_TIMEOUT));
+    reg_read("SYNTH_WORD", word);
+    synth_ppm = (real'(word) - 8388608.0) * 1e6 / 4294967296.0;
+    drift_ppm = direction * SLIP_RATE_PPM - synth_ppm;
+    if (drift_ppm < 0.0) drift_ppm = -drift_ppm;
+    if (drift_ppm > 1.0) wait_cycles(longint'(0.5e6 / drift_ppm / N));
+    set("rate_ppm", synth_ppm);
+    set("rate_target_ppm", rate);
+    set("rate_slew_ppm", SLIP_SLEW_PPM);
+    while (tb_link_stat("rate_ppm") != rate && cycle - start < 4 * SLIP_TIMEOUT) @(clock_done);
+  endtask
+
+  // Tests
+  task automatic test_traffic();
+    real ber;
+    real bits;
+    use_case_impairments(12.0);
+    start_link();
+    bring_up(link_timeout);
+    wait_cycles(4 * tb_link_stat("frame_len") / N);
+    measure(measure_symbols, ber, bits);
+    $display("%s: BER %0.3e over %0.0f bits at Es/N0 12 dB", test_name, ber, bits);
+    check(bits >= measure_symbols, "bits compared after frame sync");
+    check(ber <= BER_TARGET, $sformatf("BER %0.3e within %0.1e", ber, BER_TARGET));
+    check_frames();
+    check(slip_marks == 0, "no timing slip in steady traffic");
+    check_model();
+  endtask
+
+  // Lock inside the required range, then drift through the Rs/8 edge to
+  // 0.139 Rs, which the locked estimator follows by taking the nearest alias
+  task automatic test_offset_edge();
+    real ber;
+    real bits;
+    real sign;
+    int  freq;
+    sign = ($urandom_range(1) != 0) ? 1.0 : -1.0;
+    set("carrier_offset", sign * 0.09);
+    set("esn0_db", 14.0);
+    start_link();
+    bring_up(link_timeout);
+    wait_cycles(2 * frame_len / N);
+    set("carrier_target", sign * 0.139);
+    set("carrier_slew", 1e-6);
+    while (tb_link_stat("carrier_offset") != sign * 0.139) @(clock_done);
+    wait_cycles(2 * frame_len / N);
+    measure(measure_symbols / 2, ber, bits);
+    reg_read("FREQ", freq);
+    $display("%s: offset %0.3f Rs, FREQ %0d, BER %0.3e over %0.0f bits", test_name, sign * 0.139,
+             freq, ber, bits);
+    check(bits >= measure_symbols / 2, "bits compared after frame sync");
+    check(ber <= BER_TARGET, $sformatf("BER %0.3e within %0.1e", ber, BER_TARGET));
+    check(real'(freq) * sign > 0.9 * 0.139 * 65536.0 && real'(freq) * sign < 1.1 * 0.139 * 65536.0,
+          $sformatf("FREQ %0d follows the offset of %0.0f units", freq, sign * 0.139 * 65536.0));
+    check_frames();
+    check_model();
+  endtask
+
+  // A pi/2 step in one polarization costs at most four symbol errors
+  task automatic test_rotation();
+    real errors;
+    int  slips_x;
+    int  slips_y;
+    set("esn0_db", 18.0);
+    start_link();
+    bring_up(link_timeout);
+    wait_cycles(4 * tb_link_stat("frame_len") / N);
+    tb_link_reset_counts();
+    wait_cycles(2000);
+    check(tb_link_stat("symbol_errors") == 0, "no symbol error before the step");
+    tb_link_reset_counts();
+    set("rotate_y", 1);
+    wait_cycles(4000);
+    errors = tb_link_stat("symbol_errors");
+    $display("%s: %0.0f symbol errors across the pi/2 step", test_name, errors);
+    check(tb_link_stat("symbols") > 0, "symbols compared across the step");
+    check(errors <= 4, $sformatf("%0.0f symbol errors at the step, at most 4", errors));
+    reg_read("CNT_CPE_SLIP_X", slips_x);
+    reg_read("CNT_CPE_SLIP_Y", slips_y);
+    $display("%s: cycle slips counted x %0d y %0d", test_name, slips_x, slips_y);
+    // The fourth power cannot see a quarter turn of one polarization in PM-QPSK
+    check(slips_x + slips_y == 0, "no cycle slip counted for an invisible step");
+    check_model();
+  endtask
+
+  // Slips both ways on a D = 16 link
+  task automatic test_slips();
+    int  drops;
+    int  inserts;
+    real errors;
+    bit  seen;
+    pol_delay = 16;
+    set("esn0_db", 18.0);
+    start_link();
+    bring_up(link_timeout);
+    wait_cycles(4 * tb_link_stat("frame_len") / N);
+
+    tb_link_reset_counts();
+    force_slip(1, seen);
+    wait_cycles(3000);
+    force_slip(-1, seen);
+    wait_cycles(3000 + 2 * tb_link_stat("frame_len") / N);
+    errors = tb_link_stat("symbol_errors");
+    reg_read("CNT_SLIP_DROP", drops);
+    reg_read("CNT_SLIP_INSERT", inserts);
+    $display(
+        "%s: drops %0d inserts %0d, slip marks %0d, overrun beats %0d, erased %0d, %0.0f symbol errors",
+        test_name, drops, inserts, slip_marks, drop_beats, erased_symbols, errors);
+
+    // Noise can make the Farrow phase wrap more than once near the window edge,
+    // so every slip is checked for its marks and its cost rather than a count of one
+    check(drops >= 1 && inserts >= 1, "slips counted in both directions");
+    check(drop_beats == drops, $sformatf("%0d overrun beats for %0d drops", drop_beats, drops));
+    check(erased_symbols >= inserts, $sformatf(
+          "%0d erased symbols for %0d inserts", erased_symbols, inserts));
+    check(errors <= 8 * (drops + inserts), $sformatf(
+          "%0.0f symbol errors for %0d slips, at most 8 each", errors, drops + inserts));
+    check_frames();
+    check_model();
+  endtask
+
+  // Every register's reset value, access type and error cases
+  task automatic test_registers();
+    int count;
+    string name;
+    int addr;
+    int access;
+    int reset;
+    int mask;
+    int is_volatile;
+    int data;
+    bit error;
+    longint expected;
+    int unchanged;
+
+    link_running = 1'b1;
+    check(tb_link_start() == 0, "link models start");
+    @(clock_done);
+    rst_n = 1'b0;
+    wait_cycles(4);
+
+    // A transfer started during reset must not complete before reset ends
+    fork
+      apb_access(1'b0, tb_reg_addr("ID"), 0, 0, data, error);
+      begin
+        wait_cycles(6);
+        @(clock_done);
+        rst_n = 1'b1;
+      end
+    join
+    check(ready_in_reset == 0, "PREADY stays low in reset");
+    check(data == 32'h54445201 && !error, $sformatf("ID read across reset gives 0x%08x", data));
+
+    // Setup phase in the first clock after the internal reset ends
+    apply_reset(4);
+    wait_cycles(RESET_RELEASE - 1);
+    apb_access(1'b0, tb_reg_addr("FRAME_LEN"), 0, 0, data, error);
+    check(data == 16384 && !error, $sformatf("first read after reset gives %0d", data));
+
+    count = tb_reg_count();
+    for (int row = 0; row < count; row++) begin
+      tb_reg_row(row, name, addr, access, reset, mask, is_volatile);
+      apb_access(1'b0, addr, 0, 0, data, error);
+      check(!error, $sformatf("read of %s", name));
+      expected = tb_reg_expect(addr);
+      if (expected >= 0 && !is_volatile) begin
+        check(data == int'(expected), $sformatf(
+              "%s reads 0x%08x, expected 0x%08x", name, data, int'(expected)));
+      end
+      check((data & ~mask) == 0, $sformatf("%s has bits set outside its fields", name));
+
+      case (access)
+        ACCESS_RO: begin
+          apb_write_mirrored(addr, ~data, 4'hf, error);
+        end
+        ACCESS_RW: begin
+          apb_write_mirrored(addr, 32'h5a5a5a5a & mask, 4'hf, error);
+          apb_access(1'b0, addr, 0, 0, data, error);
+          check(data == (32'h5a5a5a5a & mask), $sformatf("%s holds a written value", name));
+          apb_write_mirrored(addr, 32'hffffffff, 4'h1, error);
+          apb_access(1'b0, addr, 0, 0, data, error);
+          check(data == int'(tb_reg_expect(addr)), $sformatf("%s honours PSTRB", name));
+          apb_write_mirrored(addr, 32'hffffffff, 4'h0, error);
+          apb_access(1'b0, addr, 0, 0, unchanged, error);
+          check(unchanged == data, $sformatf("%s ignores a write with no strobe", name));
+          apb_write_mirrored(addr, reset, 4'hf, error);
+        end
+        default: ;
+      endcase
+    end
+
+    // The software header agrees with the register map, and so with the design
+    check(tb_header_count() == count, $sformatf(
+          "header lists %0d registers, the map %0d", tb_header_count(), count));
+    for (int row = 0; row < tb_header_count(); row++) begin
+      string header_name;
+      int header_addr;
+      int header_access;
+      int header_reset;
+      int header_mask;
+      int map_row;
+      tb_header_row(row, header_name, header_addr, header_access, header_reset, header_mask);
+      map_row = tb_reg_find(header_name);
+      check(map_row >= 0, $sformatf("header register %s is in the map", header_name));
+      if (map_row < 0) continue;
+      tb_reg_row(map_row, name, addr, access, reset, mask, is_volatile);
+      check(header_addr == addr && header_access == access && header_mask == mask, $sformatf(
+            "header entry of %s matches the map", header_name));
+      // The header gives the N = 8 value of the build-dependent resets
+      if (header_name == "TR_KI_SHIFT" || header_name == "TR_KC_SHIFT") begin
+        if (N == 8) check(header_reset == reset, $sformatf("header reset of %s", header_name));
+      end else if (header_name != "PARAM" && header_name != "LATENCY") begin
+        check(header_reset == reset, $sformatf(
+              "header reset of %s is 0x%08x, map 0x%08x", header_name, header_reset, reset));
+      end
+    end
+
+    // Holes, tap writes and the capture regions
+    apb_write_mirrored(32'h00c, 1, 4'hf, error);
+    check(error, "write to a hole ends with PSLVERR");
+    apb_access(1'b0, 32'h0300, 0, 0, data, error);
+    check(error, "read outside every region ends with PSLVERR");
+    apb_access(1'b0, 32'h0700, 0, 0, data, error);
+    check(error, "capture control is reserved");
+    apb_access(1'b0, 32'h8000, 0, 0, data, error);
+    check(error, "capture data is reserved");
+    apb_write_mirrored(32'h0600, 1, 4'hf, error);
+    check(error, "write to a tap word ends with PSLVERR");
+    apb_access(1'b0, tb_reg_addr("ID") | 2, 0, 0, data, error);
+    check(data == 32'h54445201, "the two low address bits are ignored");
+
+    // Interrupt enable drives irq_o from a sticky cause
+    reg_write("IRQ_ENABLE", 32'hfff);
+    reg_write("CTRL", 32'h1);
+    wait_cycles(4);
+    reg_read("IRQ_STATUS", data);
+    check(data[0], "an arm before link up sets ARM_REFUSED");
+    check(irq, "irq_o follows an enabled cause");
+    reg_write("IRQ_STATUS", data);
+    wait_cycles(2);
+    reg_read("IRQ_STATUS", data);
+    check(data[0] == 1'b0, "W1C clears ARM_REFUSED");
+    reg_write("IRQ_ENABLE", 0);
+    wait_cycles(2);
+    check(!irq, "irq_o falls with its enable");
+    check_model();
+  endtask
+
+  // Reset and soft restart in mid-traffic
+  task automatic test_restart();
+    int data;
+    bit error;
+    set("esn0_db", 14.0);
+    start_link();
+    bring_up(link_timeout);
+    wait_cycles(1000);
+
+    apply_reset(5);
+    wait_cycles(RESET_RELEASE - 1);
+    apb_access(1'b0, tb_reg_addr("FRAME_LEN"), 0, 0, data, error);
+    check(data == 16384 && !error, "register access in the first clock after reset");
+    program_link();
+    bring_up(link_timeout);
+    wait_cycles(1000);
+
+    soft_restart();
+    wait_cycles(4);
+    reg_read("STATUS", data);
+    check(data[3] == 1'b0, "soft restart takes the link down");
+    bring_up(link_timeout);
+    wait_cycles(2 * tb_link_stat("frame_len") / N);
+    check_frames();
+    check_model();
+  endtask
+
+  // Loss of signal and reacquisition
+  task automatic test_los();
+    int data;
+    set("esn0_db", 14.0);
+    start_link();
+    bring_up(link_timeout);
+    wait_cycles(1000);
+    set("los", 1);
+    wait_cycles(3000);
+    reg_read("STATUS", data);
+    check(data[4] == 1'b1, "STATUS.LOS is set while the signal is gone");
+    check(data[3] == 1'b0, "the link is down while the signal is gone");
+    reg_read("IRQ_STATUS", data);
+    check(data[8] && data[7], "LOS and LINK_DOWN causes are set");
+    set("los", 0);
+    bring_up(link_timeout);
+    wait_cycles(2 * frame_len / N);
+    tb_link_reset_counts();
+    wait_cycles(3 * frame_len / N);
+    check(tb_link_stat("bits") > 0 && tb_link_stat("ber") <= BER_TARGET, $sformatf(
+          "BER %0.2e after reacquisition", tb_link_stat("ber")));
+    check_frames();
+    check_model();
+  endtask
+
+  // Format switches through every ordered pair, each armed two frames ahead
+  task automatic test_switch();
+    int order[21] = '{0, 1, 0, 2, 0, 3, 0, 4, 1, 2, 1, 3, 1, 4, 2, 3, 2, 4, 3, 4, 0};
+    int data;
+    int frame;
+    int slips;
+    bit slipped;
+    real errors;
+    if (!$value$plusargs("slips=%d", slips)) slips = 0;
+
+    // A length of 2 mod N moves the start lane by two at every frame
+    if (!$test$plusargs("frame_len=")) frame_len = 128 * N + 2;
+    set("esn0_db", 24.0);
+    start_link();
+    bring_up(link_timeout);
+    wait_cycles(4 * frame_len / N);
+    for (int step = 1; step < 21; step++) begin
+      reg_read("FRAME", data);
+      frame = (data[15:0] + 2) & 16'hffff;
+      reg_write("FORMAT", order[step]);
+      reg_write("ARM_FRAME", frame);
+      check(tb_link_arm(frame, order[step], frame_len) == 0, "transmitter arms the switch");
+      reg_write("CTRL", 32'h1);
+      reg_read("STATUS", data);
+      check(data[5] || data[6], $sformatf("switch %0d to %0d is pending", order[step-1], order[step]
+            ));
+      if (slips != 0) force_slip((step % 2 != 0) ? 1 : -1, slipped);
+      tb_link_reset_counts();
+      wait_cycles(3 * frame_len / N);
+      errors = tb_link_stat("ber");
+      check(tb_link_stat("last_commit_frame") == frame, $sformatf(
+            "commit of %0d to %0d lands on the first symbol of frame %0d",
+            order[step-1],
+            order[step],
+            frame
+            ));
+      check(errors <= BER_TARGET, $sformatf(
+            "BER %0.2e around the switch to %0d", errors, order[step]));
+    end
+    check_frames();
+    check_model();
+  endtask
+
+  // One point of the BER curve of a format
+  task automatic test_ber_point();
+    real ber;
+    real bits;
+    if (link_format == 2 && pol_delay == 0) pol_delay = 16;
+    use_case_impairments(esn0_db);
+    start_link();
+    bring_up(link_timeout);
+    wait_cycles(4 * frame_len / N);
+    measure(measure_symbols, ber, bits);
+    $display("ber_point: format %0d esn0 %0.1f ber %0.4e bits %0.0f", link_format, esn0_db, ber,
+             bits);
+    check(bits >= measure_symbols, "bits compared after frame sync");
+    check_model();
+  endtask
+
+  // Timing lock from a random phase through a Doppler ramp
+  task automatic test_timing_lock();
+    int data;
+    int slips;
+    longint start;
+    longint lock_symbols;
+    real sum;
+    int samples;
+    set("start_phase", real'($urandom_range(999)) / 1000.0);
+    set("rate_ppm", real'($urandom_range(100)) - 50.0);
+    set("rate_ramp_ppm", 2e-4);
+    set("esn0_db", esn0_db != 0.0 ? esn0_db : 11.0);
+    start_link();
+    start = cycle;
+    lock_symbols = -1;
+    while (cycle - start < 4096 && lock_symbols < 0) begin
+      reg_read("UNIT_STATUS", data);
+      if (data[1]) lock_symbols = (cycle - start) * N;
+    end
+    $display("%s: timing lock after %0d symbols", test_name, lock_symbols);
+    check(lock_symbols >= 0 && lock_symbols <= 16384, $sformatf(
+          "timing lock within 16384 symbols, took %0d", lock_symbols));
+
+    sum = 0.0;
+    samples = 0;
+    while ((cycle - start) * N < 1000000) begin
+      reg_read("TIMING_ERROR", data);
+      sum += real'(data) * real'(data);
+      samples++;
+      wait_cycles(16);
+    end
+    $display("%s: timing detector RMS %0.1f over %0d readouts", test_name, $sqrt(sum / samples),
+             samples);
+    reg_read("CNT_SLIP_DROP", slips);
+    reg_read("CNT_SLIP_INSERT", data);
+    check(slips == 0 && data == 0, "no slip in 10^6 symbols");
+    check(slip_marks == 0, "no slip mark on the output");
+    check_model();
+  endtask
+
+  // Arm the next switch two frames ahead on both ends; returns the frame
+  task automatic arm_switch(input int format, output int frame);
+    int data;
+    reg_read("FRAME", data);
+    frame = (data[15:0] + 2) & 16'hffff;
+    reg_write("FORMAT", format);
+    reg_write("ARM_FRAME", frame);
+    reg_write("CTRL", 32'h1);
+  endtask
+
+  // Soft restart or loss of signal while the commit token is in flight
+  task automatic test_inflight();
+    string cause;
+    int data;
+    int frame;
+    int waited;
+    if (!$value$plusargs("cause=%s", cause)) cause = "restart";
+    pol_delay = 16;
+    set("esn0_db", 16.0);
+    start_link();
+    bring_up(link_timeout);
+    wait_cycles(4 * frame_len / N);
+
+    // A short hold in the new set lets loss of signal act inside the flight
+    reg_write("FE_LOS_HOLD", 4);
+    arm_switch(1, frame);
+    check(tb_link_arm(frame, 1, frame_len) == 0, "transmitter arms the switch");
+    data   = 0;
+    waited = 0;
+    while (!data[6] && waited < 4 * frame_len / N) begin
+      reg_read("STATUS", data);
+      waited += 4;
+    end
+    check(data[6], "the token is seen in flight");
+    if (cause == "los") begin
+      set("los", 1);
+      wait_cycles(200);
+      set("los", 0);
+    end else begin
+      soft_restart();
+    end
+    reg_read("IRQ_STATUS", data);
+    check(data[3] && !data[2], "the switch counts as committed and is not cancelled");
+    bring_up(link_timeout);
+    wait_cycles(2 * frame_len / N);
+    tb_link_reset_counts();
+    wait_cycles(3 * frame_len / N);
+    check(tb_link_stat("format_mismatches") == 0,
+          "the receiver runs the new format after the restart");
+    check(tb_link_stat("bits") > 0 && tb_link_stat("ber") <= BER_TARGET, $sformatf(
+          "BER %0.2e after reacquisition", tb_link_stat("ber")));
+    check_frames();
+    check_model();
+  endtask
+
+  // A slip between a frame start and its report must not move the prediction
+  task automatic test_late_report();
+    int  mismatches;
+    real seen;
+    bit  slipped;
+    report_delay = 200;
+    if (!$test$plusargs("frame_len=")) frame_len = 4096;
+    set("esn0_db", 18.0);
+    start_link();
+    bring_up(link_timeout);
+    wait_cycles(4 * frame_len / N);
+
+    // Each slip is timed from a frame start seen by the framer, so that it
+    // falls between that start and its report when the report window is long
+    for (int slip = 0; slip < 4; slip++) begin
+      seen = tb_link_stat("frames_found");
+      while (tb_link_stat("frames_found") == seen) @(clock_done);
+      force_slip((slip % 2 == 0) ? 1 : -1, slipped);
+      wait_cycles(2 * frame_len / N);
+    end
+    reg_read("CNT_REPORT_MISMATCH", mismatches);
+    check(mismatches == 0, $sformatf(
+          "%0d report mismatches after slips inside the report window", mismatches));
+    check(slip_marks >= 4, "the forced slips reached the output");
+    check_frames();
+    check_model();
+  endtask
+
+  // Re-arm before insertion replaces, during flight is refused, after exit is accepted
+  task automatic test_rearm();
+    int data;
+    int frame;
+    int second;
+    set("esn0_db", 24.0);
+    start_link();
+    bring_up(link_timeout);
+    wait_cycles(4 * frame_len / N);
+    reg_write("IRQ_STATUS", 32'hfff);
+
+    arm_switch(3, frame);
+    reg_write("FORMAT", 1);
+    reg_write("CTRL", 32'h1);
+    check(tb_link_arm(frame, 1, frame_len) == 0, "transmitter arms the replacement");
+    reg_read("IRQ_STATUS", data);
+    check(!data[2] && !data[0], "a replaced arm is neither cancelled nor refused");
+
+    data = 0;
+    while (!data[6]) reg_read("STATUS", data);
+    arm_switch(0, second);
+    reg_read("IRQ_STATUS", data);
+    check(data[0], "an arm during the flight is refused");
+    wait_cycles(2 * frame_len / N);
+    check(tb_link_stat("last_commit_frame") == frame, $sformatf(
+          "the replacement commits on frame %0d, last commit seen on %0.0f",
+          frame,
+          tb_link_stat(
+              "last_commit_frame"
+          )
+          ));
+
+    reg_write("IRQ_STATUS", 32'hfff);
+    arm_switch(0, second);
+    check(tb_link_arm(second, 0, frame_len) == 0, "transmitter arms the switch back");
+    reg_read("STATUS", data);
+    check(data[5] || data[6], "an arm after the flight is accepted");
+    wait_cycles(3 * frame_len / N);
+    check(tb_link_stat("last_commit_frame") == second, $sformatf(
+          "the later arm commits on frame %0d, last commit seen on %0.0f",
+          second,
+          tb_link_stat(
+              "last_commit_frame"
+          )
+          ));
+    check_frames();
+    check_model();
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "traffic";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
+    if (!$value$plusargs("link_timeout=%d", link_timeout)) link_timeout = 20000;
+    if (!$value$plusargs("measure_symbols=%d", measure_symbols)) measure_symbols = 200000;
+    if (!$value$plusargs("frame_len=%d", frame_len)) frame_len = N <= 8 ? 2048 : 8192;
+    if (!$value$plusargs("format=%d", link_format)) link_format = 0;
+    if (!$value$plusargs("pol_delay=%d", pol_delay)) pol_delay = 0;
+    if (!$value$plusargs("report_delay=%d", report_delay)) report_delay = 16;
+    if (!$value$plusargs("esn0_db=%f", esn0_db)) esn0_db = 0.0;
+    $display("%s: SYM_PER_CLK %0d, seed %0d", test_name, N, seed);
+
+    // Reset starts with an edge so that the asynchronous reset acts before the first clock
+    #1 rst_n = 1'b0;
+    void'($urandom(seed));
+    cycle  = 0;
+    adc_xi = '0;
+    adc_xq = '0;
+    adc_yi = '0;
+    adc_yq = '0;
+    check(tb_link_open(N, seed) == 0, "link models open");
+
+    case (test_name)
+      "traffic": test_traffic();
+      "offset_edge": test_offset_edge();
+      "rotation": test_rotation();
+      "slips": test_slips();
+      "registers": test_registers();
+      "restart": test_restart();
+      "los": test_los();
+      "switch": test_switch();
+      "ber_point": test_ber_point();
+      "timing_lock": test_timing_lock();
+      "inflight": test_inflight();
+      "late_report": test_late_report();
+      "rearm": test_rearm();
+      default: check(1'b0, $sformatf("unknown test %s", test_name));
+    endcase
+    finish_test();
+  end
+
+endmodule
