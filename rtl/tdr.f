@@ -6,6 +6,15 @@ ${TDR_ROOT}/rtl/tdr_rst_sync.sv
 ${TDR_ROOT}/rtl/tdr_delay.sv
 ${TDR_ROOT}/rtl/tdr_ram_sp.sv
 ${TDR_ROOT}/rtl/tdr_gen_track.sv
+${TDR_ROOT}/rtl/tdr_rotate_table.sv
+${TDR_ROOT}/rtl/tdr_rotate.sv
+${TDR_ROOT}/rtl/tdr_cpe_fourth.sv
+${TDR_ROOT}/rtl/tdr_cpe_angle.sv
+${TDR_ROOT}/rtl/tdr_cpe_prefix.sv
+${TDR_ROOT}/rtl/tdr_cpe_history.sv
+${TDR_ROOT}/rtl/tdr_cpe_delay.sv
+${TDR_ROOT}/rtl/tdr_cpe_unwrap.sv
+${TDR_ROOT}/rtl/tdr_foe_sum.sv
 ${TDR_ROOT}/rtl/tdr_fe_sum.sv
 ${TDR_ROOT}/rtl/tdr_fe_lagrange.sv
 ${TDR_ROOT}/rtl/tdr_fe.sv

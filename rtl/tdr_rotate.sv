@@ -1,0 +1,180 @@
+// Derotation of complex symbols by exp(-j * phase), one phase per lane
+//
+// The top 10 bits of each phase address a quarter-wave sine table that is
+// folded into Q1.14 cosine and sine and registered. The second stage forms the
+// four products and the third rounds, shifts and saturates the two sums.
+module tdr_rotate
+  import tdr_pkg::*;
+#(
+    parameter int LANES = 8
+) (
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  sym_t   [LANES-1:0] data_i,
+    input  phase_t [LANES-1:0] phase_i,
+    output sym_t   [LANES-1:0] data_o
+);
+
+  `include "tdr_assert.svh"
+
+  localparam int STEP_W = 10;
+  localparam int QUARTER_W = STEP_W - 2;
+  localparam int TABLE_W = 15;
+  localparam int COEF_W = 15;
+  localparam int FRAC_W = 14;
+  localparam int PRODUCT_W = SYM_W + COEF_W;
+  localparam int SUM_W = PRODUCT_W + 1;
+  localparam int SHIFTED_W = SUM_W - FRAC_W;
+  localparam int QUARTER = 1 << QUARTER_W;
+  localparam logic signed [COEF_W-1:0] COEF_MAX = (1 << FRAC_W) - 1;
+  localparam logic signed [TABLE_W:0] FOLDED_MAX = (1 << FRAC_W) - 1;
+  localparam logic signed [SHIFTED_W-1:0] SYM_MAX = (1 << (SYM_W - 1)) - 1;
+  localparam logic signed [SHIFTED_W-1:0] SYM_MIN = -(1 << (SYM_W - 1));
+  localparam logic signed [SUM_W-1:0] ROUND_HALF = 1 << (FRAC_W - 1);
+
+  typedef struct packed {
+    logic signed [COEF_W-1:0] cos;
+    logic signed [COEF_W-1:0] sin;
+  } coef_t;
+
+  typedef struct packed {
+    logic signed [PRODUCT_W-1:0] re_cos;
+    logic signed [PRODUCT_W-1:0] im_sin;
+    logic signed [PRODUCT_W-1:0] im_cos;
+    logic signed [PRODUCT_W-1:0] re_sin;
+  } product_t;
+
+  function automatic logic signed [SYM_W-1:0] round_saturate(logic signed [SUM_W-1:0] sum);
+    logic signed [SUM_W-1:0] rounded;
+    logic signed [SHIFTED_W-1:0] shifted;
+    rounded = sum + ROUND_HALF;
+    shifted = SHIFTED_W'(rounded >>> FRAC_W);
+    if (shifted > SYM_MAX) begin
+      return SYM_MAX[SYM_W-1:0];
+    end else if (shifted < SYM_MIN) begin
+      return SYM_MIN[SYM_W-1:0];
+    end
+    return shifted[SYM_W-1:0];
+  endfunction
+
+  coef_t    [LANES-1:0] coef_d;
+  coef_t    [LANES-1:0] coef_q;
+  sym_t     [LANES-1:0] data_q;
+  product_t [LANES-1:0] product_d;
+  product_t [LANES-1:0] product_q;
+  sym_t     [LANES-1:0] result_d;
+  sym_t     [LANES-1:0] result_q;
+
+  // Stage 1: table lookup and quadrant folding
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lookup
+    logic [STEP_W-1:0] step;
+    logic [1:0] quadrant;
+    logic [QUARTER_W:0] near_index;
+    logic [QUARTER_W:0] far_index;
+    logic [TABLE_W-1:0] near_value;
+    logic [TABLE_W-1:0] far_value;
+    logic signed [TABLE_W:0] near_signed;
+    logic signed [TABLE_W:0] far_signed;
+    logic signed [TABLE_W:0] cos_full;
+    logic signed [TABLE_W:0] sin_full;
+
+    assign step = phase_i[lane][PHASE_W-1-:STEP_W];
+    assign quadrant = step[STEP_W-1-:2];
+    assign near_index = {1'b0, step[QUARTER_W-1:0]};
+    assign far_index = (QUARTER_W + 1)'(QUARTER) - near_index;
+
+    tdr_rotate_table u_near (
+        .index_i(near_index),
+        .value_o(near_value)
+    );
+
+    tdr_rotate_table u_far (
+        .index_i(far_index),
+        .value_o(far_value)
+    );
+
+    assign near_signed = $signed({1'b0, near_value});
+    assign far_signed  = $signed({1'b0, far_value});
+
+    always_comb begin
+      unique case (quadrant)
+        2'd0: begin
+          cos_full = far_signed;
+          sin_full = near_signed;
+        end
+        2'd1: begin
+          cos_full = -near_signed;
+          sin_full = far_signed;
+        end
+        2'd2: begin
+          cos_full = -far_signed;
+          sin_full = -near_signed;
+        end
+        default: begin
+          cos_full = near_signed;
+          sin_full = -far_signed;
+        end
+      endcase
+    end
+
+    // Only +1.0 can leave the Q1.14 range, and it is clipped to 16383
+    assign coef_d[lane].cos = (cos_full > FOLDED_MAX) ? COEF_MAX : cos_full[COEF_W-1:0];
+    assign coef_d[lane].sin = (sin_full > FOLDED_MAX) ? COEF_MAX : sin_full[COEF_W-1:0];
+  end
+
+  // Stage 2: products
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_product
+    assign product_d[lane].re_cos = data_q[lane].re * coef_q[lane].cos;
+    assign product_d[lane].im_sin = data_q[lane].im * coef_q[lane].sin;
+    assign product_d[lane].im_cos = data_q[lane].im * coef_q[lane].cos;
+    assign product_d[lane].re_sin = data_q[lane].re * coef_q[lane].sin;
+  end
+
+  // Stage 3: sums, rounding and saturation
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_sum
+    logic signed [SUM_W-1:0] re_sum;
+    logic signed [SUM_W-1:0] im_sum;
+
+    assign re_sum = SUM_W'(product_q[lane].re_cos) + SUM_W'(product_q[lane].im_sin);
+    assign im_sum = SUM_W'(product_q[lane].im_cos) - SUM_W'(product_q[lane].re_sin);
+    assign result_d[lane].re = round_saturate(re_sum);
+    assign result_d[lane].im = round_saturate(im_sum);
+  end
+
+  // Data pipeline, no reset: the sideband travels beside it
+  always_ff @(posedge clk_i) begin
+    coef_q <= coef_d;
+    data_q <= data_i;
+    product_q <= product_d;
+    result_q <= result_d;
+  end
+
+  assign data_o = result_q;
+
+  // Coefficients lie on the unit circle, in the quadrant of the phase
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_check
+    localparam int RADIUS_W = 2 * COEF_W + 2;
+    localparam int RADIUS_SLACK = 1 << (FRAC_W + 1);
+    localparam int RADIUS_ONE = 1 << (2 * FRAC_W);
+    logic signed [RADIUS_W-1:0] cos_wide;
+    logic signed [RADIUS_W-1:0] sin_wide;
+    logic signed [RADIUS_W-1:0] radius_sq;
+    logic on_circle;
+    logic [1:0] quadrant;
+    logic in_quadrant;
+
+    assign cos_wide = RADIUS_W'(coef_d[lane].cos);
+    assign sin_wide = RADIUS_W'(coef_d[lane].sin);
+    assign radius_sq = cos_wide * cos_wide + sin_wide * sin_wide;
+
+    assign on_circle = radius_sq > RADIUS_ONE - RADIUS_SLACK && radius_sq < RADIUS_ONE + RADIUS_SLACK;
+
+    assign quadrant = phase_i[lane][PHASE_W-1-:2];
+    assign in_quadrant = (quadrant[0] == quadrant[1] ? cos_wide >= 0 : cos_wide <= 0) &&
+        (quadrant[1] ? sin_wide <= 0 : sin_wide >= 0);
+
+    `TDR_ASSERT(a_unit_circle, $isunknown(phase_i[lane]) || (on_circle && in_quadrant), clk_i,
+                rst_ni)
+  end
+
+endmodule
