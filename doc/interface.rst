@@ -158,10 +158,12 @@ Where requests meet
        report implies.
    * - framer report after later slips
      - Every remembered slip after the reported start is applied before the
-       prediction is compared (up to four slips per report window).
+       prediction is compared (up to eight slips per report window).
    * - APB access in the first clock after reset ends
      - Served normally with reset values.
    * - write to a read-only register or an unmapped address
+     - No effect, ``pslverr_o`` is high.
+   * - write of a polarization delay other than 0 or 8 to 32
      - No effect, ``pslverr_o`` is high.
    * - write-one-to-clear of a cause in the clock the cause is raised again
      - The new event wins and the cause stays set.

@@ -21,6 +21,7 @@ with PREADY and is high for:
 
 - an address outside every region below, or a hole inside a region,
 - a write to a read-only register,
+- a write to LINK_POL_DELAY of a value other than 0 or 8 to 32,
 - any access to the capture regions, which are reserved and not built.
 
 A transfer with PSLVERR changes nothing. The two low address bits are
@@ -403,6 +404,16 @@ The link settings follow ``link_cfg_t``. They are RW, but the units see a
 copy that csr takes in every clock in which the acquisition state is
 ACQ_RESET, so a new value takes effect at the next soft restart or loss of
 signal. A read returns the value written.
+
+LINK_POL_DELAY takes only the values that the transmitter can use (0, or 8
+to 32). csr checks the whole 32-bit word that a write would leave in the
+register, with every byte whose strobe is low taken from the current value.
+If that word is not 0 or 8 to 32, the write ends with PSLVERR and the
+register keeps its old value. Note that this is an exception to the rule
+that bits above a field's width are ignored: a write of 0x48 is refused and
+does not store 8. A write with the byte 0 strobe low keeps the current
+delay, which is always legal, so it is accepted when the strobed upper bytes
+are zero.
 
 .. list-table::
    :header-rows: 1

@@ -263,11 +263,27 @@ module tdr_csr
     end
   end
 
+  // Polarization delay check on the whole written word, so that a value
+  // above the field width is refused rather than wrapped into range
+  logic [DATA_W-1:0] pol_delay_word;
+  logic pol_delay_legal;
+  logic pol_delay_refused;
+
+  assign pol_delay_word = merge(DATA_W'(link_shadow_q.pol_delay), pwdata_i, pstrb_i);
+  assign pol_delay_legal = (pol_delay_word == '0)
+                        || ((pol_delay_word >= DATA_W'(MIN_POL_DELAY))
+                            && (pol_delay_word <= DATA_W'(MAX_POL_DELAY)));
+  assign pol_delay_refused = pwrite_i && (word == REG_LINK_POL_DELAY) && !pol_delay_legal;
+
+  // A refused delay only blocks its own register, which keeps the compare off
+  // the write enables of every other register
+  logic map_error;
   logic local_error;
   logic local_write;
 
-  assign local_error = !mapped || (pwrite_i && read_only);
-  assign local_write = write && in_local && !local_error;
+  assign map_error   = !mapped || (pwrite_i && read_only);
+  assign local_error = map_error || pol_delay_refused;
+  assign local_write = write && in_local && !map_error;
 
   // Shadow and link registers
   cfg_t shadow_d;
@@ -395,8 +411,10 @@ module tdr_csr
           shadow_d.cpe.slip_threshold = merged[15:0];
         end
         REG_LINK_POL_DELAY: begin
-          merged = merge(DATA_W'(link_shadow_q.pol_delay), pwdata_i, pstrb_i);
-          link_shadow_d.pol_delay = merged[DELAY_W-1:0];
+          merged = pol_delay_word;
+          if (pol_delay_legal) begin
+            link_shadow_d.pol_delay = merged[DELAY_W-1:0];
+          end
         end
         REG_LINK_REPORT_DELAY: begin
           merged = merge(DATA_W'(link_shadow_q.report_delay), pwdata_i, pstrb_i);
@@ -558,6 +576,15 @@ module tdr_csr
   `TDR_ASSERT(one_command, $onehot0({cmd_o.arm, cmd_o.disarm, cmd_o.load_now, cmd_o.soft_restart}),
               clk_i, rst_ni)
   `TDR_ASSERT(irq_is_status, irq_o == |(irq_status_q & irq_enable_q), clk_i, rst_ni)
+
+  // Only a legal polarization delay reaches the units
+  logic pol_delay_in_range;
+
+  assign pol_delay_in_range = (link_shadow_q.pol_delay == '0)
+                           || ((link_shadow_q.pol_delay >= DELAY_W'(MIN_POL_DELAY))
+                               && (link_shadow_q.pol_delay <= DELAY_W'(MAX_POL_DELAY)));
+
+  `TDR_ASSERT(pol_delay_legal_only, pol_delay_in_range, clk_i, rst_ni)
 
   `TDR_ASSERT_KNOWN(ready_known, pready_o, clk_i, rst_ni)
   `TDR_ASSERT_KNOWN(error_known, pslverr_o, clk_i, rst_ni)

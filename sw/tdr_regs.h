@@ -127,6 +127,11 @@
 
 /* Link settings, applied in ACQ_RESET */
 #define TDR_LINK_POL_DELAY 0x2C0u
+/* Any other value than 0 or MIN to MAX, in the whole word, is refused */
+#define TDR_LINK_POL_DELAY_MIN 8u
+#define TDR_LINK_POL_DELAY_MAX 32u
+#define TDR_LINK_POL_DELAY_LEGAL(d) \
+  ((d) == 0u || ((d) >= TDR_LINK_POL_DELAY_MIN && (d) <= TDR_LINK_POL_DELAY_MAX))
 #define TDR_LINK_REPORT_DELAY 0x2C4u
 #define TDR_LINK_FLIP_TIMEOUT 0x2C8u
 

@@ -297,13 +297,37 @@ set it loads, in these cases:
      - clock of ``cfg_force_o``
    * - reset
      - the shadow set (csr reset values)
-     - the first clock after reset ends
+     - cycle 1, the second clock after the internal reset is released
    * - load-now accepted
      - the shadow set
      - the clock after the command
    * - the state leaves ACQ_UP while the token is in flight
      - the in-flight generation
      - the clock after the cause, with ``clear_o`` for a restart
+
+We count the clocks after reset the way fe and tr do: cycle 0 is the first
+clock after the internal reset (the output of the reset synchronizer) is
+released. ctl copies ``shadow_i`` into the pending set at the edge that ends
+cycle 0, so the reset force looks like this:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - ``cfg_pend_o``
+     - ``cfg_force_o``
+   * - 0
+     - all zero
+     - 0
+   * - 1
+     - csr reset values
+     - 1
+   * - 2 and later
+     - csr reset values
+     - 0
+
+The units load the set at the edge that ends cycle 1 and run on their own
+reset settings in cycles 0 and 1.
 
 Load-now is accepted only when the state is not ACQ_UP. Otherwise
 ``arm_refused`` pulses and nothing changes. A token is only ever in flight in
@@ -398,8 +422,8 @@ units see it with the data.
    * - ACQ_RESET
      - after reset, soft restart or loss of signal
      - ACQ_TIMING
-     - ``tr_valid_i`` high and ``fe_stat.los`` low (``acquire_o`` pulses in the
-       next clock)
+     - a valid beat (``tr_valid_i`` high and ``clear_o`` low) with
+       ``fe_stat.los`` low (``acquire_o`` pulses in the next clock)
    * - ACQ_TIMING
      - tr locks
      - ACQ_EQUALIZE
@@ -448,9 +472,23 @@ Soft restart
 
 A soft restart command in clock t sets ``clear_o`` in clock t + 1. ctl's own
 stream state (symbol count, trackers, slip history, report stages and the
-sideband register) returns to its reset value at the end of clock t, and the
-beat of clock t + 1 is not counted. Configuration, ``pol_swap_o`` and the
-commit record are kept.
+sideband register) returns to its reset value at the end of clock t.
+Configuration, ``pol_swap_o`` and the commit record are kept.
+
+Neither the beat processed in clock t nor the one in clock t + 1 is tagged
+or counted. ``side_o`` is not valid in clocks t + 1 and t + 2, and it carries
+ACQ_RESET from clock t + 1 until the state moves on. The beat that tr delivers in clock t + 1 is
+still high on ``tr_valid_i``, but it is not a valid beat because ``clear_o``
+is high, so it cannot move the sequencer out of ACQ_RESET. The state leaves
+ACQ_RESET on the first beat that tr delivers after its own clear. That beat
+gets index 0, and its sideband still carries ACQ_RESET.
+
+Example (N = 8): the command reaches ctl in clock 1000. ``clear_o`` is high
+in clock 1001 and the state is ACQ_RESET from clock 1001 on. Say tr's valid
+falls after its clear and rises again in clock 1018. That beat is processed
+in clock 1018 with index 0 and ACQ_RESET. The state is ACQ_TIMING from clock
+1019, ``acquire_o`` is high in clock 1019, and the beat of clock 1019 is the
+first one tagged ACQ_TIMING.
 
 Status
 ------
