@@ -81,6 +81,8 @@ module tdr_cpe
   // Phase return
   localparam int Y_BEATS = MAX_POL_DELAY / N + 1;
   localparam int RETURN_EXTRA = return_delay(N) - pal_latency(N) - foe_latency(N) - AT_SELECT;
+  localparam int AT_RETURN = AT_SELECT + RETURN_EXTRA;
+  localparam int SIDE_REST_W = $bits(side_t) - 1;
 
   if (AT_PHASE + ROTATE_LATENCY != LATENCY) begin : g_bad_latency
     $error("cpe_latency does not match the pipeline");
@@ -128,6 +130,7 @@ module tdr_cpe
   side_t side_config;
   side_t side_step;
   side_t side_total;
+  side_t side_late;
 
   tdr_delay #(
       .WIDTH($bits(side_t)),
@@ -166,11 +169,12 @@ module tdr_cpe
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .data_i(side_total),
-      .data_o(side_o)
+      .data_o(side_late)
   );
 
-  // Fresh flags: a clear makes every beat in flight stale
-  logic [AT_STEP:1] fresh_q;
+  // Fresh flags: a clear makes every beat in flight stale, and stale beats
+  // leave invalid. They reach as far as the phase return.
+  logic [AT_RETURN:1] fresh_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -178,7 +182,7 @@ module tdr_cpe
     end else if (clear_i) begin
       fresh_q <= '0;
     end else begin
-      fresh_q <= {fresh_q[AT_STEP-1:1], 1'b1};
+      fresh_q <= {fresh_q[AT_RETURN-1:1], 1'b1};
     end
   end
 
@@ -527,7 +531,12 @@ module tdr_cpe
     assign x_o[lane] = rotated[lane];
     assign y_o[lane] = rotated[N+lane];
   end
-  assign erase_o = erase_pipe_q[ROTATE_LATENCY-1];
+
+  always_comb begin
+    side_o = side_late;
+    side_o.valid = side_late.valid && fresh_q[LATENCY];
+    erase_o = fresh_q[LATENCY] ? erase_pipe_q[ROTATE_LATENCY-1] : '0;
+  end
 
   // Slip pulses and lock
   localparam int LOCK_BEATS = 256;
@@ -624,6 +633,8 @@ module tdr_cpe
     end
   end
 
+  logic return_valid_late;
+
   tdr_delay #(
       .WIDTH(2 * UPDATE_LANES * PHASE_W + 1),
       .DEPTH(RETURN_EXTRA)
@@ -631,8 +642,10 @@ module tdr_cpe
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .data_i({return_valid_q, return_x_q, return_y_q}),
-      .data_o({phase_valid_o, phase_x_o, phase_y_o})
+      .data_o({return_valid_late, phase_x_o, phase_y_o})
   );
+
+  assign phase_valid_o = return_valid_late && fresh_q[AT_RETURN];
 
   // Not used yet: the lane of a configuration bound, the second partitioning
   // stage and the link fields other than the delay
@@ -665,10 +678,28 @@ module tdr_cpe
     end
   end
 
+  // Sideband apart from the valid bit
+  logic settled;
+  logic [SIDE_REST_W-1:0] side_rest_in;
+  logic [SIDE_REST_W-1:0] side_rest_out;
+
+  assign settled = settle_q == SETTLE_W'(LATENCY);
+  assign side_rest_in = side_i[SIDE_REST_W-1:0];
+  assign side_rest_out = side_o[SIDE_REST_W-1:0];
+
   // A deep $past is fine here, because assertions are only simulated
   /* verilator lint_off TICKCOUNT */
-  `TDR_ASSERT(a_side_latency, settle_q != SETTLE_W'(LATENCY) || side_o == $past(side_i, LATENCY),
-              clk_i, rst_ni)
+  `TDR_ASSERT(a_side_latency, settled |-> side_rest_out == $past(side_rest_in, LATENCY), clk_i,
+              rst_ni)
+  `TDR_ASSERT(a_valid_latency, settled && side_o.valid |-> $past(side_i.valid, LATENCY), clk_i,
+              rst_ni)
+  for (genvar age = 1; age <= AT_RETURN; age++) begin : g_clear_drop
+    if (age <= LATENCY) begin : g_side
+      `TDR_ASSERT(a_clear_drop, $past(clear_i, age) |-> !side_o.valid && erase_o == '0, clk_i,
+                  rst_ni)
+    end
+    `TDR_ASSERT(a_clear_return, $past(clear_i, age) |-> !phase_valid_o, clk_i, rst_ni)
+  end
   /* verilator lint_on TICKCOUNT */
   `TDR_ASSERT(a_known_output, side_o.valid |-> !$isunknown({x_o, y_o, erase_o}), clk_i, rst_ni)
   `TDR_ASSERT(a_known_status, !$isunknown({stat_o, phase_valid_o}), clk_i, rst_ni)

@@ -1,10 +1,10 @@
 // Feed-forward frequency offset estimator and per-lane phase ramps
 //
 // We average s^4 * conj(s_prev^4) over a block of beats, take its angle with a
-// CORDIC and divide by four, taking the alias nearest to the last estimate.
-// Each beat is derotated by a ramp that advances by exactly the estimate per
-// symbol in integer phase arithmetic, and the estimate also feeds a slow LO
-// integrator. The estimator runs beside the data and adds no latency.
+// CORDIC and divide by four. Once locked, the estimate moves a quarter of
+// the way towards the alias nearest to it, which keeps the block noise out of
+// the ramp. Each beat is derotated by a ramp that advances by exactly the
+// estimate per symbol, and the estimate also feeds a slow LO integrator.
 module tdr_foe
   import tdr_pkg::*;
 #(
@@ -56,9 +56,12 @@ module tdr_foe
   localparam int LO_FRAC_W = 16;
   localparam logic signed [FREQ_W-1:0] FREQ_LIMIT = 10240;
   localparam logic signed [FREQ_W-1:0] LOCK_STEP = 256;
+  localparam int TRACK_SHIFT = 4;
+  localparam phase_t TRACK_ROUND = phase_t'(1 << (TRACK_SHIFT - 1));
   localparam int LOCK_BLOCKS = 4;
   localparam int LOCK_W = $clog2(LOCK_BLOCKS + 1);
   localparam int BLOCK_COUNT_W = MAX_BLOCK_LOG2;
+  localparam int SIDE_REST_W = $bits(side_t) - 1;
 
   typedef struct packed {
     logic signed [PAIR_W-1:0] re;
@@ -387,13 +390,15 @@ module tdr_foe
   end
 
   // Estimate update. Unlocked, the estimate is the plain quarter angle. Locked,
-  // it takes the alias nearest to the last estimate, so it follows an offset
-  // past Rs/8. The clamp bounds are formed beside the distance, so the loop
-  // through the estimate holds two adds when blocks are one beat long.
+  // it steps towards the alias nearest to it, so it follows an offset past
+  // Rs/8. The rounding offset is added to the angle outside the loop, and the
+  // clamp bounds are formed beside the distance, so the loop through the
+  // estimate holds two adds when blocks are one beat long.
   logic signed [FREQ_W-1:0] estimate_q;
   logic signed [FREQ_W-1:0] estimate_next;
   logic signed [FREQ_W-1:0] tracked;
   logic signed [FREQ_W-1:0] plain;
+  phase_t rounded_angle;
   logic signed [FREQ_W-1:0] distance;
   logic signed [FREQ_W-1:0] quarter;
   logic signed [FREQ_W-1:0] room_up;
@@ -405,8 +410,9 @@ module tdr_foe
   assign update = angle_valid_q[ANGLE_LATENCY-1];
   assign locked = lock_count_q == LOCK_W'(LOCK_BLOCKS);
   assign plain = $signed(angle) >>> 2;
-  assign distance = $signed(angle - phase_t'(estimate_q <<< 2));
-  assign quarter = distance >>> 2;
+  assign rounded_angle = angle + TRACK_ROUND;
+  assign distance = $signed(rounded_angle - phase_t'(estimate_q <<< 2));
+  assign quarter = distance >>> TRACK_SHIFT;
   assign room_up = FREQ_LIMIT - estimate_q;
   assign room_down = -FREQ_LIMIT - estimate_q;
   assign tracked = (quarter > room_up) ? FREQ_LIMIT :
@@ -550,6 +556,11 @@ module tdr_foe
 
   assign ramp_out = ramp_pipe_q[ROTATE_LATENCY-1];
 
+  // Sideband, with the beats in flight at a clear dropped
+  side_t side_late;
+  logic [N-1:0] erase_late;
+  logic [LATENCY-1:0] fresh_q;
+
   tdr_delay #(
       .WIDTH($bits(side_t) + N),
       .DEPTH(LATENCY)
@@ -557,8 +568,24 @@ module tdr_foe
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .data_i({side_i, erase_i}),
-      .data_o({side_o, erase_o})
+      .data_o({side_late, erase_late})
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q <= '0;
+    end else if (clear_i) begin
+      fresh_q <= '0;
+    end else begin
+      fresh_q <= {fresh_q[LATENCY-2:0], 1'b1};
+    end
+  end
+
+  always_comb begin
+    side_o = side_late;
+    side_o.valid = side_late.valid && fresh_q[LATENCY-1];
+    erase_o = fresh_q[LATENCY-1] ? erase_late : '0;
+  end
 
   for (genvar lane = 0; lane < N; lane++) begin : g_out
     assign x_o[lane] = rotated[lane];
@@ -574,7 +601,12 @@ module tdr_foe
   // Invariants
   `TDR_ASSERT(a_estimate_range, estimate_q <= FREQ_LIMIT && estimate_q >= -FREQ_LIMIT, clk_i,
               rst_ni)
-  `TDR_ASSERT(a_side_latency, side_o == $past(side_i, LATENCY), clk_i, rst_ni)
+  `TDR_ASSERT(a_side_latency, side_o[SIDE_REST_W-1:0] == $past(side_i[SIDE_REST_W-1:0], LATENCY),
+              clk_i, rst_ni)
+  `TDR_ASSERT(a_valid_latency, side_o.valid |-> $past(side_i.valid, LATENCY), clk_i, rst_ni)
+  for (genvar age = 1; age <= LATENCY; age++) begin : g_clear_drop
+    `TDR_ASSERT(a_clear_drop, $past(clear_i, age) |-> !side_o.valid && erase_o == '0, clk_i, rst_ni)
+  end
   `TDR_ASSERT(a_known_output, side_o.valid |-> !$isunknown({x_o, y_o, ramp_x_o, ramp_y_o}), clk_i,
               rst_ni)
   `TDR_ASSERT(a_known_status, !$isunknown({stat_o, lo_offset_o}), clk_i, rst_ni)

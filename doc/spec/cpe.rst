@@ -53,7 +53,8 @@ With TQ = ceil(log2(N)/2),
 
 which is 63, 48, 40, 37 and 35 clocks for N = 4, 8, 16, 32 and 64. Data, erase
 mask, ramps and sideband entering in clock c leave in clock c + cpe_latency(N).
-Only the rotation changes the data.
+Only the rotation changes the data, and only a clear changes the sideband
+(see Clear).
 
 Positions
 ---------
@@ -179,7 +180,8 @@ clock t, with c = t - RB + Lp + Lf:
 
 * ``phase_x_o[u]`` = total_x[N*c + k_u]
 * ``phase_y_o[u]`` = total_y[N*c + k_u - D]
-* ``phase_valid_o`` = ``side_i.valid`` of the beat that entered in clock c
+* ``phase_valid_o`` = ``side_i.valid`` of the beat that entered in clock c,
+  forced low when a clear came in clocks c to t - 1
 
 D is ``link_i.pol_delay``, registered, with values above 32 read as 32. The
 returned phases are in the transmitted polarizations, and the equalizer maps
@@ -188,14 +190,24 @@ them to its outputs with the polarization assignment.
 Clear
 -----
 
-``clear_i`` in clock c0 turns every beat that entered cpe in clock c0 or
-earlier stale. A stale beat contributes v = 0 to every window. The unwrap of a
-beat takes place cpe_latency(N) - 4 clocks after it entered. A stale beat that
-reaches it after c0 (it entered after c0 - cpe_latency(N) + 4) is derotated by
-0 and counts no slip, and M restarts at 0. The first fresh beat therefore sees
-an invalid predecessor and M = 0. Beats that had passed the unwrap keep their
-phases and slip pulses, and the lock count restarts at c0. Data, erase mask,
-ramps and sideband are never affected.
+``clear_i`` in clock c0 drops every beat inside cpe and returns the state to
+its reset value. With L = cpe_latency(N), the beats that entered in clocks
+c0 - L + 1 to c0 leave in clocks c0 + 1 to c0 + L with ``side_o.valid`` low and
+``erase_o`` zero, and their data is don't-care. Their other sideband fields
+(marks, ``acq`` and slip) pass unchanged, because the generation trackers have
+already acted on the marks. A dropped beat counts no slip, so it raises no
+``slip_x`` or ``slip_y`` pulse and adds nothing to the lock count, which
+restarts at c0. Its phase return is dropped as well, so ``phase_valid_o`` is
+low for every return of a beat that entered in clock c0 or earlier and is read
+after c0. Every beat that entered in clock c0 or earlier contributes v = 0 to the
+windows of later beats, as the positions before reset do. The unwrap of a beat
+takes place L - 4 clocks after it entered, and a dropped beat that reaches it
+after c0 is derotated by 0 and leaves M at 0, so the first beat after the clear
+sees an invalid predecessor and M = 0. The generations held by the trackers
+are kept. For example, at N = 8 (L = 48) with a clear in clock 100, the beats
+that entered in clocks 53 to 100 leave invalid in clocks 101 to 148, and the
+beat entering in clock 101 leaves in clock 149 as the first beat after a reset
+would.
 
 Formats
 -------

@@ -11,7 +11,8 @@ gives the LO offset word.
 
 The latency is ``foe_latency(N)`` = 4 clocks for every N and format: one input
 register and the rotator (rotate.rst). Data, erase mask and sideband pass
-through unchanged apart from the rotation.
+through unchanged apart from the rotation, except for the beats that a clear
+drops (see Clear).
 
 Ports
 -----
@@ -141,16 +142,47 @@ the clock of the update, the new estimate is the plain quarter angle
 
 * e' = (a read as a signed 16-bit value) >>> 2
 
-and while it is high, e' is the alias of a/4 nearest to e:
+and while it is high, e moves a quarter of the way towards the alias of a/4
+nearest to it:
 
-* d = (a - 4*e) modulo 2^16, read as a signed 16-bit value
-* e' = clamp(e + (d >>> 2), -10240, 10240)
+* d = (a + 8 - 4*e) modulo 2^16, read as a signed 16-bit value
+* e' = clamp(e + (d >>> 4), -10240, 10240)
+
+d is four times the distance from e to that alias, so d >>> 4 is a quarter of
+the distance, and the added 8 rounds it to the nearest unit. The plain rule
+pulls in at once from any start. After lock the small gain averages the block
+noise over about seven blocks, which matters because every change of F also
+steps the y ramp by D times the change (see Phase ramp). The price is lag on
+a drifting offset, about three times the drift per block.
+
+The table gives the standard deviation of e and of its step from block to
+block at the reset block length (N = 8, 256 beats, zero offset, AWGN), from a
+bit-exact model of the estimator. Gain 1 is the plain alias step
+e + (d >>> 2).
+
+==========================  =============  ==================  ===============
+Case                        Gain           e (units)           Step (units)
+==========================  =============  ==================  ===============
+PM-QPSK, Es/N0 9 dB         1              90                  130
+PM-QPSK, Es/N0 9 dB         1/4            35                  24
+PM-16-QAM, Es/N0 16 dB      1              105                 150
+PM-16-QAM, Es/N0 16 dB      1/4            40                  28
+==========================  =============  ==================  ===============
+
+On a drift of 10^-6 Rs per symbol (134 units per block) the lag is about 66
+units with gain 1 and 440 units with gain 1/4.
+Through a V&V stage with a window of 96 symbols and D = 16, the PM-16-QAM
+symbol error rate at 16 dB falls from 8.2e-2 with gain 1 to 8.5e-3 with gain
+1/4, while PM-QPSK at 9 dB with a window of 32 is unchanged at 5.5e-3.
 
 ``stat_o.freq`` is e. ``stat_o.locked`` is set after four blocks in a row with
 ``|e' - e|`` <= 256 and cleared by any block with ``|e' - e|`` > 256 (and by reset or
-clear). The lock count and the LO integrator below take each new estimate one
-clock after ``stat_o.freq`` shows it. With blocks of one beat the updates come
-every clock, so an update sees the lock count of the update two before it.
+clear). Once locked, a step above 256 needs an error of more than 1024 units,
+so lock is lost only on a jump of the offset, and the plain rule then
+reacquires it. The lock count and the LO integrator below take each new
+estimate one clock after ``stat_o.freq`` shows it. With blocks of one beat the
+updates come every clock, so an update sees the lock count of the update two
+before it.
 
 Behaviour near the Rs/8 edge
 ----------------------------
@@ -158,13 +190,14 @@ Behaviour near the Rs/8 edge
 The fourth power cannot tell f from f +/- Rs/4, so a plain estimate flips from
 +Rs/8 to -Rs/8 when noise pushes the angle past half a turn. Before lock the
 estimate is plain, which keeps the garbage of an unconverged equalizer from
-steering it onto a far alias. Once locked, each block takes the alias nearest
-to the previous estimate, so an offset that drifts through +/-Rs/8 is followed
-continuously up to the clamp at +/-10240 units (0.156 Rs, 4 GHz at 25.6 GBd).
-For example, with the offset drifting from 0.110 Rs to 0.139 Rs the locked
-estimate goes from 7225 to 9111 units, where a plain one would jump to about
--8000 at the edge. An offset within the block noise of the edge can still lock
-Rs/4 away from the truth. Inside the required +/-0.0977 Rs the block average
+steering it onto a far alias. Once locked, each block steps towards the alias
+nearest to the previous estimate, so an offset that drifts through +/-Rs/8 is
+followed continuously up to the clamp at +/-10240 units (0.156 Rs, 4 GHz at
+25.6 GBd). For example, with the offset drifting from 0.110 Rs to 0.139 Rs the
+locked estimate settles at 9111 units, where a plain one would jump to about
+-8000 at the edge. The alias choice has a margin of 8192 units, far above the
+lag. An offset within the block noise of the edge can still lock Rs/4 away
+from the truth. Inside the required +/-0.0977 Rs the block average
 leaves a margin of more than 0.6 rad in the fourth-power angle, so this does
 not happen at useful signal-to-noise ratios.
 
@@ -214,11 +247,17 @@ residual offset and the word holds the total correction.
 Clear
 -----
 
-``clear_i`` in clock c0 returns e, F, B, the block count, the accumulator, the
-lock count and the LO integrator to zero at the end of c0. Beats that entered
-at or before c0 add nothing, and a block whose estimate had not reached e by
-then is dropped. The first block starts with the first valid beat after c0.
-Data, erase mask and sideband pass unchanged.
+``clear_i`` in clock c0 drops every beat inside foe and returns e, F, B, the
+block count, the accumulator, the lock count and the LO integrator to zero at
+the end of c0. The beats that entered in clocks c0 - 3 to c0 leave in clocks
+c0 + 1 to c0 + 4 with ``side_o.valid`` low and ``erase_o`` zero, and their data
+and ramps are don't-care. Their other sideband fields (marks, ``acq`` and
+slip) pass unchanged, because the generation trackers have already acted on
+the marks. These beats and any earlier ones add nothing to the estimate, and a
+block whose estimate had not reached e by c0 is dropped. The first block
+starts with the first valid beat after c0, and the generations held by the
+trackers are kept. For example, with a clear in clock 100 the beat entering in
+clock 101 leaves in clock 105 derotated by a zero ramp.
 
 Status
 ------
@@ -234,5 +273,6 @@ Assertions
 ----------
 
 The module asserts that the estimate never leaves +/-10240, that the
-sideband leaves exactly ``foe_latency(N)`` clocks after it enters, and that
-the outputs of valid beats are known.
+sideband leaves exactly ``foe_latency(N)`` clocks after it enters (with
+``valid`` only falling), that no beat leaves valid or erased in the four
+clocks after a clear, and that the outputs of valid beats are known.
