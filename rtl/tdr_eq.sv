@@ -55,6 +55,12 @@ module tdr_eq
   typedef smp_t [SAMPLES-1:0] beat_t;
   typedef smp_t [TAIL-1:0] tail_t;
 
+  typedef struct packed {
+    side_t side;
+    logic [N-1:0] erase;
+    eq_lane_meta_t [UPDATE_LANES-1:0] meta;
+  } eq_pipe_t;
+
   function automatic eq_rule_e select_rule(format_e format, acq_e acq);
     unique case (format)
       FMT_PM_QPSK, FMT_PS_QPSK: return RULE_CMA;
@@ -67,6 +73,10 @@ module tdr_eq
       end
       default: return RULE_NONE;
     endcase
+  endfunction
+
+  function automatic logic is_qam(format_e format);
+    return (format == FMT_PM_16QAM) || (format == FMT_SP_128QAM);
   endfunction
 
   // Beat regressor: sample 2k + 4 - j of the beat, reaching into its neighbours
@@ -147,22 +157,13 @@ module tdr_eq
       gen_1 = lane_new_1 ? new_1 : old_1;
       meta[u].rule_x = select_rule(gen_0.format, side_i.acq);
       meta[u].rule_y = select_rule(gen_1.format, side_i.acq);
-      meta[u].radius_x = gen_0.cfg.radius;
-      meta[u].radius_y = gen_1.cfg.radius;
+      meta[u].radius_x = is_qam(gen_0.format) ? RADIUS_W'(RADIUS_QAM) : gen_0.cfg.radius;
+      meta[u].radius_y = is_qam(gen_1.format) ? RADIUS_W'(RADIUS_QAM) : gen_1.cfg.radius;
+      meta[u].qam_x = is_qam(gen_0.format);
+      meta[u].qam_y = is_qam(gen_1.format);
       meta[u].flag = side_i.valid && !erase_i[u*LANE_STRIDE];
     end
   end
-
-  tdr_delay #(
-      .WIDTH(UPDATE_LANES * $bits(eq_lane_meta_t)),
-      .DEPTH(LATENCY),
-      .RESET(1'b1)
-  ) u_meta_delay (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .data_i(meta),
-      .data_o(meta_out)
-  );
 
   // Hold, registered to spare the fan-out into the taps and accumulators
   assign hold = clear_i || (side_i.acq == ACQ_RESET) || (side_i.acq == ACQ_TIMING);
@@ -238,17 +239,42 @@ module tdr_eq
     );
   end
 
-  // Sideband and erasures
-  tdr_delay #(
-      .WIDTH($bits(side_t) + N),
-      .DEPTH(LATENCY),
-      .RESET(1'b1)
-  ) u_side_delay (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .data_i({side_i, erase_i}),
-      .data_o({side_o, erase_o})
-  );
+  // Sideband, erasures and lane rules. A clear marks every beat in this pipe
+  // invalid and unerased but keeps its marks, so the units after us still
+  // switch generation where we did.
+  eq_pipe_t pipe_in;
+  eq_pipe_t [LATENCY-1:0] pipe_d;
+  eq_pipe_t [LATENCY-1:0] pipe_q;
+
+  assign pipe_in = '{side: side_i, erase: erase_i, meta: meta};
+
+  always_comb begin
+    pipe_d[0] = pipe_in;
+    for (int i = 1; i < LATENCY; i++) begin
+      pipe_d[i] = pipe_q[i-1];
+    end
+    if (clear_i) begin
+      for (int i = 0; i < LATENCY; i++) begin
+        pipe_d[i].side.valid = 1'b0;
+        pipe_d[i].erase = '0;
+        for (int u = 0; u < UPDATE_LANES; u++) begin
+          pipe_d[i].meta[u].flag = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pipe_q <= '0;
+    end else begin
+      pipe_q <= pipe_d;
+    end
+  end
+
+  assign side_o   = pipe_q[LATENCY-1].side;
+  assign erase_o  = pipe_q[LATENCY-1].erase;
+  assign meta_out = pipe_q[LATENCY-1].meta;
 
   // History rows
   regressor_t [UPDATE_LANES-1:0][1:0] update_regressor;
@@ -383,24 +409,41 @@ module tdr_eq
   `TDR_ASSERT_KNOWN(StatKnown_A, stat_o, clk_i, rst_ni)
 
 `ifndef SYNTHESIS
-  // Latency invariant against a plain shift register, once it has filled
+  // Latency against a plain shift register, once it has filled. A beat in
+  // flight at a clear must come out invalid and unerased.
   logic [LATENCY-1:0][$bits(side_t)+N-1:0] shadow_q;
+  logic [LATENCY-1:0] dropped_q;
   int filled_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      shadow_q <= '0;
-      filled_q <= 0;
+      shadow_q  <= '0;
+      dropped_q <= '0;
+      filled_q  <= 0;
     end else begin
-      shadow_q <= {shadow_q[LATENCY-2:0], {side_i, erase_i}};
+      shadow_q  <= {shadow_q[LATENCY-2:0], {side_i, erase_i}};
+      dropped_q <= {dropped_q[LATENCY-2:0], 1'b0} | {LATENCY{clear_i}};
       if (filled_q != LATENCY) begin
         filled_q <= filled_q + 1;
       end
     end
   end
 
-  `TDR_ASSERT(SideLatency_A, filled_q != LATENCY || {side_o, erase_o} == shadow_q[LATENCY-1],
-              clk_i, rst_ni)
+  side_t side_expected;
+  logic [N-1:0] erase_expected;
+
+  always_comb begin
+    {side_expected, erase_expected} = shadow_q[LATENCY-1];
+    if (dropped_q[LATENCY-1]) begin
+      side_expected.valid = 1'b0;
+      erase_expected = '0;
+    end
+  end
+
+  `TDR_ASSERT(SideLatency_A,
+              filled_q != LATENCY || {side_o, erase_o} == {side_expected, erase_expected}, clk_i,
+              rst_ni)
+  `TDR_ASSERT(ClearDropsRows_A, !dropped_q[LATENCY-1] || meta_out[0].flag == 1'b0, clk_i, rst_ni)
 `endif
 
 endmodule

@@ -23,7 +23,9 @@ module tdr_eq_error
 
   localparam int CMA_ALIGN = 4;
   localparam int REGRESSOR_ALIGN = 5;
-  localparam int SAMPLE_ALIGN = 7;
+  localparam int SAMPLE_ALIGN = 6;
+  localparam int WEIGHTED_W = DISTANCE_W + 3;
+  localparam logic [WEIGHTED_W-1:0] SAMPLE_MAX = (1 << DISTANCE_W) - 1;
   localparam int RULE_ALIGN = 5;
   localparam logic signed [SYM_W:0] SYM_MAX = (1 << (SYM_W - 1)) - 1;
   localparam logic signed [SYM_W:0] SYM_MIN = -(1 << (SYM_W - 1));
@@ -102,6 +104,17 @@ module tdr_eq_error
     return (wide < 0) ? -wide : wide;
   endfunction
 
+  // Convergence weight of one output, in the same 16-bit range for every format
+  function automatic logic [DISTANCE_W-1:0] weight(logic signed [DISTANCE_W-1:0] distance_in,
+                                                   logic signed [DISTANCE_W-1:0] ring, logic qam);
+    logic [WEIGHTED_W-1:0] weighted;
+    if (!qam) begin
+      return DISTANCE_W'(magnitude(distance_in));
+    end
+    weighted = WEIGHTED_W'(magnitude(ring)) * WEIGHTED_W'(RING_WEIGHT);
+    return (weighted > SAMPLE_MAX) ? SAMPLE_MAX[DISTANCE_W-1:0] : weighted[DISTANCE_W-1:0];
+  endfunction
+
   function automatic product_t gradient_product(error_t error, smp_t sample);
     product_t product;
     product.rr = GRAD_PRODUCT_W'(error.re) * GRAD_PRODUCT_W'(sample.re);
@@ -121,10 +134,14 @@ module tdr_eq_error
   sym_t [OUTPUTS-1:0] out_q;
   regressor_t [OUTPUTS-1:0] regressor_q;
   logic signed [OUTPUTS-1:0][DISTANCE_W-1:0] distance_q;
+  logic signed [OUTPUTS-1:0][DISTANCE_W-1:0] ring_q;
+  logic [OUTPUTS-1:0] qam_q;
   logic [OUTPUTS-1:0] active_q;
   logic [OUTPUTS-1:0] decided_q;
 
   error_t [OUTPUTS-1:0] modulus_error_q;
+  logic [OUTPUTS-1:0][DISTANCE_W-1:0] weight_q;
+  logic weight_valid_q;
   logic [DISTANCE_W-1:0] sample_q;
   logic sample_valid_q;
 
@@ -182,21 +199,24 @@ module tdr_eq_error
       logic signed [DISTANCE_W-1:0] to_inner;
       logic signed [DISTANCE_W-1:0] to_middle;
       logic signed [DISTANCE_W-1:0] to_outer;
+      logic signed [DISTANCE_W-1:0] to_ring;
       modulus   = MODULUS_W'((square_q[o].re + square_q[o].im) >> 2);
       to_radius = distance({1'b0, radius[o]}, modulus);
       to_inner  = distance((RADIUS_W + 1)'(RING_INNER), modulus);
       to_middle = distance((RADIUS_W + 1)'(RING_MIDDLE), modulus);
       to_outer  = distance((RADIUS_W + 1)'(RING_OUTER), modulus);
-      if (rule[o] == RULE_CMA || rule[o] == RULE_NONE) begin
-        distance_q[o] <= to_radius;
-      end else if (modulus < MODULUS_W'(RING_EDGE_LOW)) begin
-        distance_q[o] <= to_inner;
+      if (modulus < MODULUS_W'(RING_EDGE_LOW)) begin
+        to_ring = to_inner;
       end else if (modulus < MODULUS_W'(RING_EDGE_HIGH)) begin
-        distance_q[o] <= to_middle;
+        to_ring = to_middle;
       end else begin
-        distance_q[o] <= to_outer;
+        to_ring = to_outer;
       end
+      distance_q[o] <= (rule[o] == RULE_CMA || rule[o] == RULE_NONE) ? to_radius : to_ring;
+      ring_q[o] <= to_ring;
     end
+    qam_q[0] <= row_q.meta.qam_x;
+    qam_q[1] <= row_q.meta.qam_y;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -217,19 +237,18 @@ module tdr_eq_error
     for (int o = 0; o < OUTPUTS; o++) begin
       modulus_error_q[o].re <= scale(out_q[o].re, distance_q[o]);
       modulus_error_q[o].im <= scale(out_q[o].im, distance_q[o]);
+      weight_q[o] <= weight(distance_q[o], ring_q[o], qam_q[o]);
     end
-    sample_q <= DISTANCE_W'(((DISTANCE_W + 2)'(magnitude(
-        distance_q[0]
-    )) + (DISTANCE_W + 2)'(magnitude(
-        distance_q[1]
-    ))) >> 1);
+    sample_q <= DISTANCE_W'(((DISTANCE_W + 1)'(weight_q[0]) + (DISTANCE_W + 1)'(weight_q[1])) >> 1);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      weight_valid_q <= 1'b0;
       sample_valid_q <= 1'b0;
     end else begin
-      sample_valid_q <= active_q[0];
+      weight_valid_q <= active_q[0];
+      sample_valid_q <= weight_valid_q;
     end
   end
 
@@ -361,7 +380,9 @@ module tdr_eq_error
 
   assign grad_o = grad_q;
 
-  `TDR_ASSERT(SampleRange_A, sample_valid_o |-> sample_o <= DISTANCE_W'(1 << (DISTANCE_W - 1)),
-              clk_i, rst_ni)
+  // Without a 16-QAM output the sample stays within the clamped distance
+  `TDR_ASSERT(SampleRange_A, sample_valid_o && ($past(qam_q, SAMPLE_ALIGN + 2)
+                             == '0) |-> sample_o <= DISTANCE_W'(1 << (DISTANCE_W - 1)), clk_i,
+              rst_ni)
 
 endmodule

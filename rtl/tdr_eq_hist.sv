@@ -59,13 +59,15 @@ module tdr_eq_hist #(
   assign write[0] = !bank_q;
   assign write[1] = bank_q;
 
+  // The banks idle in reset, so no access is made before the pointers have
+  // taken their reset value.
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     tdr_ram_sp #(
         .WIDTH(WIDTH),
         .DEPTH(SLOTS)
     ) u_ram (
         .clk_i  (clk_i),
-        .ce_i   (1'b1),
+        .ce_i   (rst_ni),
         .we_i   (write[bank]),
         .addr_i (addr_q[bank]),
         .wdata_i(row_i),

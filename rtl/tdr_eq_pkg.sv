@@ -42,6 +42,12 @@ package tdr_eq_pkg;
   localparam int RING_EDGE_LOW = 19661;
   localparam int RING_EDGE_HIGH = 45875;
 
+  // CMA radius of the 16-QAM formats, E|y|^4 / E|y|^2 over 4
+  localparam int RADIUS_QAM = 43254;
+
+  // Ring distances of 16-QAM count three times in the convergence sample
+  localparam int RING_WEIGHT = 3;
+
   // Decision-directed 16-QAM levels b and 3b, the threshold 2b and the gain
   localparam int DD_INNER = 114;
   localparam int DD_OUTER = 343;
@@ -101,6 +107,8 @@ package tdr_eq_pkg;
     eq_rule_e rule_y;
     logic [RADIUS_W-1:0] radius_x;
     logic [RADIUS_W-1:0] radius_y;
+    logic qam_x;
+    logic qam_y;
     logic flag;
   } eq_lane_meta_t;
 

@@ -26,7 +26,9 @@ evm_o             out    EVM sums of one beat (``evm_t``)
 ================= ====== ==========================================================
 
 ``dec_o``, ``erase_o`` and ``side_o`` leave ``det_latency(N) = 3`` clocks after
-the beat enters. Every lane is decided with its own format: lanes at or above
+the beat enters. A clear in cycle c0 drops every beat inside det, so each beat
+that entered in cycle c0 or earlier leaves with ``side_o.valid`` low and
+``erase_o`` zero. Every lane is decided with its own format: lanes at or above
 ``side_i.commit_x`` in the commit beat and every later beat use the pending
 format (``tdr_gen_track``).
 
@@ -96,6 +98,18 @@ PS-QPSK in its polarization-switched form is usually decided by a 45 degree
 4D rotation followed by comparing ``|I| + |Q|`` of the two rotated
 polarizations. On the 8-SP-QAM points this is the same decision as the
 nearest even-parity PM-QPSK point above, which needs no rotation.
+
+The rounding and the parity correction form their own module, ``tdr_det_d4``,
+with the component width and the threshold as parameters, so that
+``make formal`` can prove them against a brute-force search of the lattice.
+A bounded proof of depth 3, which reaches every state of the two-stage
+pipeline, shows for every input and both QPSK and 16-QAM levels that the
+output has even parity, follows the tie rule above and carries the margin
+above, with 6-bit components and thresholds 7 and 4. The nearest-point
+property is proved over all 256 points with 3-bit components (threshold 2)
+and over the minimum of each parity class with 4-bit components
+(threshold 5). The same properties run as assertions in a full-width
+simulation of 10^6 random symbols.
 
 PM-2-PPM-QPSK
 -------------

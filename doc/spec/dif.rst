@@ -26,7 +26,9 @@ stat_o            out    ``overrun`` and ``erased`` pulses with the output beat
 
 Everything leaves ``dif_latency(N) = 3`` clocks after the beat enters. Lanes
 at or above ``side_i.commit_x`` in the commit beat and every later beat use
-the pending format.
+the pending format. A clear in cycle c0 drops every beat inside dif, so each
+beat that entered in cycle c0 or earlier leaves with ``axis_valid_o`` low and
+raises no status pulse.
 
 Quadrants and references
 ------------------------

@@ -17,7 +17,7 @@ unless a rounding or a saturation is named. ``>>>`` is an arithmetic
 (floor) shift, ``sat_W(v)`` clamps v to the W-bit signed range, and
 ``M(t)`` is the content of a register during cycle t, that is after the
 clock edge that ends cycle t-1. Cycle c is the clock in which input beat c
-is on ``x_i``.
+is on ``x_i``, and cycle 0 is the first clock after reset.
 
 Ports
 -----
@@ -75,7 +75,7 @@ The configuration (``eq_cfg_t``) comes with each generation.
      - gradient block of 2^block_log2 cycles
    * - ``radius``
      - 16
-     - CMA radius as ``|y|^2 / 4`` (32768 for PM-QPSK and PS-QPSK, 43254 for the 16-QAM formats)
+     - CMA radius of PM-QPSK and PS-QPSK as ``|y|^2 / 4`` (32768), not used by the 16-QAM formats
    * - ``converge_threshold``
      - 16
      - ``stat.converged`` is high while the filtered modulus error is below it
@@ -85,7 +85,8 @@ Latency
 
 ``eq_latency(N)`` is 7 clocks for every N. Input beat c leaves on ``x_o``,
 ``y_o``, ``erase_o`` and ``side_o`` in cycle c + 7. The sideband and the
-erase mask are delayed unchanged.
+erase mask are delayed unchanged, except for the beats that a clear drops
+(see Reset and clear).
 
 Filter
 ------
@@ -210,8 +211,8 @@ Adaptation uses U = ``eq_update_lanes(N)`` lanes of every beat (2 for N below
 = 8, lanes 0, 16, 32 and 48 at N = 64.
 
 In cycle c+7, when beat c leaves, one history row is written. For each update
-lane the row holds both regressors r_x and r_y, both outputs, the rule and
-the radius chosen for each output, and a flag that is set when
+lane the row holds both regressors r_x and r_y, both outputs, the rule, the
+CMA radius and a 16-QAM bit chosen for each output, and a flag that is set when
 ``side_i.valid`` was high and ``erase_i[k_u]`` was low for beat c. The row
 comes back out of the history in cycle h = c + 7 + RB, with RB =
 ``return_delay(N)`` from the package. This is the cycle in which cpe returns
@@ -291,8 +292,10 @@ In cycle h, for every update lane and output, from the stored output y
 
     m = (y_re^2 + y_im^2) >>> 2
 
-The target T is the lane's ``radius`` for CMA (and for none). For RDE and DD
-it is the nearest ring of the 16-QAM constellation at the symbol scale.
+For CMA (and for none) the target T is the CMA radius of the lane's format,
+which is ``radius`` for PM-QPSK and PS-QPSK and the fixed value 43254 for
+PM-16-QAM and 128-SP-QAM. For RDE and DD it is the nearest ring of the 16-QAM
+constellation at the symbol scale.
 
 .. list-table::
    :header-rows: 1
@@ -317,6 +320,12 @@ so e is ``y * (R - |y|^2)`` scaled by 2^-14, with the radius expressed as
 the radius for the dispersion constant ``E|y|^4 / E|y|^2 = 1.32 * 131072`` is
 43254. The rings above are 2 b^2, 10 b^2 and 18 b^2 over 4, with b =
 256/sqrt(5).
+
+The 16-QAM radius is fixed in the unit because the generation usually keeps
+the PM-QPSK value when software changes only the format. With 32768, CMA
+settles at 0.87 of the 16-QAM amplitude (mean power 0.76), where the outer
+ring falls into the middle ring's region. RDE in ACQ_CARRIER then holds the
+gain there instead of correcting it, and cpe never locks.
 
 For DD the error is formed in the carrier frame and rotated back. With
 rot(v, p) the arithmetic of ``tdr_rotate`` (multiplication by exp(-j*p) with
@@ -396,6 +405,13 @@ therefore the first one filtered with the initial taps, and the first
 gradient taken is that of beat c+2. A hold takes priority over a rebuild,
 which takes priority over a step.
 
+The hold register resets to 1, so reset counts as a hold cycle and the edge
+that ends cycle 0 is a restart edge. Most of what it loads is already there,
+but it has three visible effects. The block counter is zero in cycles 0 and
+1, the first gradient taken is that of beat 1, and a snapshot requested in
+cycle 0 is served at that edge (``taps_o`` holds the initial filter taps and
+``stat.snapshot_done`` pulses in cycle 1).
+
 Singularity guard
 -----------------
 
@@ -430,12 +446,22 @@ accumulator cycle in which update lane 0 contributes, that is when its flag
 is set, its output 0 error is not forced to zero by the rule and the beat
 arrived after the last restart edge::
 
-    sample = (|d_0| + |d_1|) >> 1
+    sample = (w_0 + w_1) >> 1
     f = f + ((sample - f) >>> 6)
 
-with d_0, d_1 the clamped modulus errors of the two outputs of lane 0 (ring
-distances under DD). ``stat.converged`` is high in cycle t+1 when f < ``converge_threshold`` in
-cycle t.
+with w_o the weight of output o of lane 0. For PM-QPSK and PS-QPSK it is
+|d_o|, the magnitude of the clamped modulus error d of that output under its
+rule. For PM-16-QAM and 128-SP-QAM it is min(3 * |d_ring|, 65535) under every
+rule, where d_ring = sat_16(T_ring - m) and T_ring is the nearest ring from the
+table under Error. ``stat.converged`` is high in cycle t+1 when f <
+``converge_threshold`` in cycle t.
+
+The 16-QAM formats use the ring distance because their CMA modulus error
+stays high even with ideal taps (about 18,000 on average at 24 dB Es/N0), so
+no threshold separates a converged equalizer from one that is not. The factor
+3 lets one threshold serve every format. At 24 dB a converged 16-QAM link
+gives a ring distance of about 3,000 (weight 9,000) and an unconverged one
+about 6,500 (weight 19,500), against the default threshold of 14336.
 
 Tap snapshot
 ------------
@@ -447,11 +473,43 @@ of the value written at that edge, all 36 from the same block boundary, and
 ``stat.snapshot_done`` pulses in the next cycle. ``taps_o`` holds until the
 next snapshot and is zero after reset.
 
+Reset and clear
+---------------
+
+Reset sets every control register of the unit, including the history
+pointers, and loads the initial taps. The history RAMs are not reset. The rows read before
+they have been written belong to no beat after the restart edge, so their
+gradients never reach the accumulator.
+
+A clear (``clear_i`` high in cycle c0) drops every beat inside the unit.
+Every beat that entered in cycle c0 or earlier leaves in cycles c0+1 to c0+7
+with ``side_o.valid`` low and ``erase_o`` zero, and its data is don't-care.
+The other sideband fields of these beats (marks, ``acq`` and slip) pass
+unchanged, because our own generation trackers have already acted on the
+marks and the units after us should do the same. The lane flag in their
+history rows is cleared as well.
+
+The clear also returns the state to its reset value. The input registers are
+zeroed at the edge that ends cycle c0 (see Alignment), the history pointers
+restart at the same edge, and the hold restarts the adaptation at the edge
+that ends cycle c0+1. The generations held by the two trackers are kept, and
+so is ``taps_o``. Beat c0+1 is therefore filtered and adapted exactly as
+beat 0 after a reset. Only the status can still show the state from before
+the clear: ``stat.converged`` in cycles c0+1 and c0+2 follows the old
+filtered error, and a rebuild at the edge that ends cycle c0 still pulses
+``stat.singular`` in cycle c0+1.
+
+For example, with a clear in cycle 100, the beats that entered in cycles 94
+to 100 leave invalid in cycles 101 to 107, beat 101 leaves in cycle 108
+filtered with the initial taps, and beat 102 is the first one whose gradient
+reaches the accumulator.
+
 Storage
 -------
 
 A history row holds, per update lane, 18 samples (360 bits), two symbols (48
-bits), two rules (4 bits), two radii (32 bits) and the flag, 445 bits in all.
+bits), two rules (4 bits), two radii (32 bits), two 16-QAM bits and the
+flag, 447 bits in all.
 The history is two one-port RAMs of RB/2 rows each, through the RAM wrapper.
 
 .. list-table::
@@ -465,28 +523,28 @@ The history is two one-port RAMs of RB/2 rows each, through the RAM wrapper.
    * - 4
      - 2
      - 92
-     - 890
-     - 81,880
+     - 894
+     - 82,248
    * - 8
      - 2
      - 68
-     - 890
-     - 60,520
+     - 894
+     - 60,792
    * - 16
      - 4
      - 56
-     - 1,780
-     - 99,680
+     - 1,788
+     - 100,128
    * - 32
      - 4
      - 52
-     - 1,780
-     - 92,560
+     - 1,788
+     - 92,976
    * - 64
      - 4
      - 48
-     - 1,780
-     - 85,440
+     - 1,788
+     - 85,824
 
 The values follow the latencies of pal, foe and cpe in the package as they
 stand now, and change with them. Flops hold the master taps (1,728 bits), the

@@ -134,7 +134,9 @@ Reset and clear
 
 Reset and ``clear_i`` clear the slip history, the erase history, the pair
 phase and the hold counter. The data buffers are not reset, and the output is
-don't-care until ``side_o.valid`` rises. The configuration follows the
+don't-care until ``side_o.valid`` rises. A clear in cycle c0 drops every beat
+inside pal, so each beat that entered in cycle c0 or earlier leaves with
+``side_o.valid`` low and ``erase_o`` zero. The configuration follows the
 generation switch at ``side_o.commit_x`` through ``tdr_gen_track``.
 
 PS-QPSK lead test
