@@ -3,8 +3,9 @@
 // The Farrow reads each beat at the phase tau, and a Gardner detector on its
 // own output moves tau by the proportional step, so the fast loop closes
 // inside this unit. The integral step and a slow recentring term on tau
-// drive the synthesizer word. A wrap of tau past the two-sample window is a
-// slip at lane 0 of the beat that first uses the wrapped phase.
+// drive the synthesizer word, and the part the word cannot reach steps tau.
+// A wrap of tau past the three-sample window moves the read position by one
+// symbol and is a slip at lane 0 of the beat that first uses it.
 module tdr_tr
   import tdr_pkg::*;
 #(
@@ -52,8 +53,13 @@ module tdr_tr
   localparam int KC_LEFT = 16;
   localparam int KC_W = TAU_W + KC_LEFT;
   localparam int FSUM_W = ISTEP_W + 1;
-  localparam int ACC_W = 41;
   localparam int ACC_FRAC = 16;
+  localparam int ACC_W = ACC_FRAC + SYNTH_W + 1;
+  localparam int OVER_W = ACC_W - ACC_FRAC;
+  localparam int FSTEP_SHIFT = 13;
+  localparam int FSTEP_W = 18;
+  localparam int STEP_W = PSTEP_W + 1;
+  localparam logic signed [FSTEP_W-1:0] FSTEP_LIMIT = FSTEP_W'(1 << (10 + LOG2_N));
   localparam int AVG_SHIFT = 4;
   localparam int LOCK_ENTER = 4096;
   localparam int LOCK_LEAVE = 8192;
@@ -71,12 +77,16 @@ module tdr_tr
   localparam int HOLD_LEFT_AT_PRESET = HOLD_CYCLES - PRESET_CYCLES + 1;
   localparam int VALID_COUNT_W = $clog2(VALID_DELAY + 1);
 
-  localparam logic signed [TAU_W-1:0] WINDOW_HIGH = TAU_W'(1 << TAU_FRAC);
-  localparam logic signed [TAU_W-1:0] WINDOW_LOW = -TAU_W'(1 << TAU_FRAC);
+  // The window is a sample wider than the wrap. A wrapped tau lands a quarter
+  // to half a sample from mid-window, so the next wrap is a sample away.
+  localparam logic signed [TAU_W-1:0] WINDOW_HIGH = TAU_W'(3 << (TAU_FRAC - 1));
+  localparam logic signed [TAU_W-1:0] WINDOW_LOW = -TAU_W'(3 << (TAU_FRAC - 1));
   localparam logic signed [TAU_W:0] WINDOW_SPAN = (TAU_W + 1)'(2 << TAU_FRAC);
+  localparam logic signed [TAU_W-1:0] LANDING_NEAR = TAU_W'(PSTEP_LIMIT);
+  localparam logic signed [TAU_W-1:0] LANDING_FAR = TAU_W'(1 << (TAU_FRAC - 1));
   localparam logic [SYNTH_W-1:0] WORD_NOMINAL = SYNTH_W'(1 << (SYNTH_W - 1));
-  localparam logic signed [ACC_W-ACC_FRAC+1:0] WORD_CENTRE = (ACC_W - ACC_FRAC + 2)'(1 << (SYNTH_W - 1));
-  localparam logic signed [ACC_W-ACC_FRAC+1:0] WORD_MAX = (ACC_W - ACC_FRAC + 2)'((1 << SYNTH_W) - 1);
+  localparam logic signed [OVER_W-1:0] WORD_TOP = OVER_W'((1 << (SYNTH_W - 1)) - 1);
+  localparam logic signed [OVER_W-1:0] WORD_BOTTOM = -OVER_W'(1 << (SYNTH_W - 1));
   localparam logic signed [FSUM_W:0] ACC_MAX = (FSUM_W + 1)'((64'sd1 <<< (ACC_W - 1)) - 64'sd1);
   localparam logic signed [FSUM_W:0] ACC_MIN = -(FSUM_W + 1)'(64'sd1 <<< (ACC_W - 1));
 
@@ -263,13 +273,28 @@ module tdr_tr
   end
 
   // Farrow phase with wrap
+  logic signed [FSTEP_W-1:0] fstep_q;
+  logic signed [STEP_W-1:0] step_sum;
+  logic signed [PSTEP_W-1:0] step;
   logic signed [TAU_W:0] tau_next;
   logic signed [TAU_W-1:0] tau_d;
   logic insert_d;
   logic drop_d;
 
+  assign step_sum = STEP_W'(pstep_q) + STEP_W'(fstep_q);
+
   always_comb begin
-    tau_next = (TAU_W + 1)'(tau_q) - (TAU_W + 1)'(pstep_q);
+    if (step_sum > STEP_W'(PSTEP_LIMIT)) begin
+      step = PSTEP_W'(PSTEP_LIMIT);
+    end else if (step_sum < -STEP_W'(PSTEP_LIMIT)) begin
+      step = -PSTEP_W'(PSTEP_LIMIT);
+    end else begin
+      step = PSTEP_W'(step_sum);
+    end
+  end
+
+  always_comb begin
+    tau_next = (TAU_W + 1)'(tau_q) - (TAU_W + 1)'(step);
     insert_d = 1'b0;
     drop_d   = 1'b0;
     if (tau_next >= (TAU_W + 1)'(WINDOW_HIGH)) begin
@@ -312,14 +337,27 @@ module tdr_tr
   logic signed [FSUM_W:0] acc_next;
   logic signed [ACC_W-1:0] acc_d;
   logic signed [ACC_W-1:0] acc_q;
-  logic signed [ACC_W-ACC_FRAC:0] word_offset;
-  logic signed [ACC_W-ACC_FRAC+1:0] word_next;
+  logic signed [OVER_W-1:0] word_offset;
+  logic signed [OVER_W-1:0] over;
   logic [SYNTH_W-1:0] word_d;
   logic [SYNTH_W-1:0] word_q;
 
   assign acc_next = (FSUM_W + 1)'(acc_q) + (FSUM_W + 1)'(fsum_q);
-  assign word_offset = (ACC_W - ACC_FRAC + 1)'(acc_q >>> ACC_FRAC);
-  assign word_next = (ACC_W - ACC_FRAC + 2)'(word_offset) + WORD_CENTRE;
+  assign word_offset = OVER_W'(acc_q >>> ACC_FRAC);
+
+  // The word takes what the synthesizer can, the rest moves the phase
+  always_comb begin
+    if (word_offset > WORD_TOP) begin
+      word_d = '1;
+      over   = word_offset - WORD_TOP;
+    end else if (word_offset < WORD_BOTTOM) begin
+      word_d = '0;
+      over   = word_offset - WORD_BOTTOM;
+    end else begin
+      word_d = {~word_offset[SYNTH_W-1], word_offset[SYNTH_W-2:0]};
+      over   = '0;
+    end
+  end
 
   always_comb begin
     if (acc_next > ACC_MAX) begin
@@ -329,14 +367,6 @@ module tdr_tr
     end else begin
       acc_d = ACC_W'(acc_next);
     end
-
-    if (word_next < 0) begin
-      word_d = '0;
-    end else if (word_next > WORD_MAX) begin
-      word_d = '1;
-    end else begin
-      word_d = SYNTH_W'(word_next);
-    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -345,19 +375,23 @@ module tdr_tr
       fsum_q <= '0;
       acc_q <= '0;
       word_q <= WORD_NOMINAL;
+      fstep_q <= '0;
     end else if (clear_i) begin
       centre_q <= '0;
       fsum_q <= '0;
       acc_q <= '0;
       word_q <= WORD_NOMINAL;
+      fstep_q <= '0;
     end else begin
       // The recentring term is a cycle older than the phase, which the slow
       // path does not notice, so the shifter gets a stage of its own
       centre_q <= (KC_W'(tau_q) <<< KC_LEFT) >>> cfg_q.kc_shift;
       if (hold_q) begin
-        fsum_q <= '0;
+        fsum_q  <= '0;
+        fstep_q <= '0;
       end else begin
-        fsum_q <= FSUM_W'(istep_q) - FSUM_W'(centre_q);
+        fsum_q  <= FSUM_W'(istep_q) - FSUM_W'(centre_q);
+        fstep_q <= FSTEP_W'(over >>> (FSTEP_SHIFT - LOG2_N));
       end
       acc_q  <= acc_d;
       word_q <= word_d;
@@ -460,6 +494,11 @@ module tdr_tr
       clk_i, rst_ni)
   `TDR_ASSERT_NEVER(tau_in_window, (tau_q >= WINDOW_HIGH) || (tau_q < WINDOW_LOW), clk_i, rst_ni)
   `TDR_ASSERT_NEVER(slip_one_way, tau_insert_q && tau_drop_q, clk_i, rst_ni)
+  `TDR_ASSERT_NEVER(fstep_range, (fstep_q > FSTEP_LIMIT) || (fstep_q < -FSTEP_LIMIT), clk_i, rst_ni)
+  `TDR_ASSERT(insert_lands_inside,
+              tau_insert_q |-> (tau_q >= -LANDING_FAR) && (tau_q < -LANDING_NEAR), clk_i, rst_ni)
+  `TDR_ASSERT(drop_lands_inside, tau_drop_q |-> (tau_q >= LANDING_NEAR) && (tau_q < LANDING_FAR),
+              clk_i, rst_ni)
   `TDR_ASSERT_NEVER(slip_needs_valid, slip_o.valid && !valid_o, clk_i, rst_ni)
   `TDR_ASSERT_NEVER(erase_only_inserted, (erase_o != '0) && !(slip_o.valid && !slip_o.drop), clk_i,
                     rst_ni)

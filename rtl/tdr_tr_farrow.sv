@@ -1,9 +1,9 @@
 // Cubic Farrow interpolator of timing recovery, one phase per beat
 //
 // The block is read at j + tau for output sample j, where tau is the Farrow
-// phase within one sample either side of mid-window. Taps reach two samples
-// into the blocks on either side, so the block is held for one beat until
-// the next one has arrived.
+// phase within one and a half samples either side of mid-window. Taps reach
+// three samples into the blocks on either side, so the block is held for one
+// beat until the next one has arrived.
 module tdr_tr_farrow
   import tdr_pkg::*;
 #(
@@ -25,7 +25,8 @@ module tdr_tr_farrow
   `include "tdr_assert.svh"
 
   localparam int SAMPLES = 2 * SYM_PER_CLK;
-  localparam int REACH = 2;
+  localparam int REACH = 3;
+  localparam int SHIFT_W = 2;
   localparam int WINDOW = REACH + SAMPLES + REACH;
   localparam int FARROW_TAPS = 4;
   localparam int FRAC_BITS = 7;
@@ -77,14 +78,14 @@ module tdr_tr_farrow
   end
 
   // Stage 3: taps and weights
-  logic late;
+  logic [SHIFT_W-1:0] shift;
   weight_t [COPIES-1:0][FARROW_TAPS-1:0] weight;
   sample_t [PARTS-1:0][WINDOW-1:0] window;
   sample_t [PARTS-1:0][SAMPLES-1:0][FARROW_TAPS-1:0] tap_d;
   sample_t [PARTS-1:0][SAMPLES-1:0][FARROW_TAPS-1:0] tap_q;
 
-  // A negative phase reads one sample earlier with the fraction above it
-  assign late = !tau_i[TAU_W-1];
+  // Whole-sample part of the phase, tau >>> 18 offset by two
+  assign shift = {~tau_i[TAU_W-1], tau_i[TAU_FRAC]};
 
   tdr_fe_lagrange #(
       .FRAC_BITS(FRAC_BITS),
@@ -102,7 +103,7 @@ module tdr_tr_farrow
       window[c] = {block[c][REACH-1:0], hold_q[c], tail_q[c]};
       for (int j = 0; j < SAMPLES; j++) begin
         for (int i = 0; i < FARROW_TAPS; i++) begin
-          tap_d[c][j][i] = late ? window[c][j+i+1] : window[c][j+i];
+          tap_d[c][j][i] = window[c][j+i+int'(shift)];
         end
       end
     end
@@ -158,6 +159,10 @@ module tdr_tr_farrow
   end
 
   assign block_o = out_q;
+
+  if (TAU_W != TAU_FRAC + SHIFT_W) begin : g_bad_tau
+    $error("tdr_tr_farrow: the phase must have exactly two whole-sample bits");
+  end
 
   `TDR_ASSERT_KNOWN(block_known, block_o, clk_i, rst_ni)
 

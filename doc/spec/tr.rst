@@ -3,14 +3,15 @@ Timing recovery (tdr_tr)
 
 Timing recovery turns the front end's samples into T/2 samples aligned to
 the symbols. A cubic Farrow interpolator reads the input at a fractional
-offset, the Farrow phase, that stays inside a two-sample window. A Gardner
+offset, the Farrow phase, that stays inside a three-sample window. A Gardner
 detector summed over the whole output block drives a PI loop. The
 proportional path moves the Farrow phase and the integral path moves the
 24-bit synthesizer word, so the fast loop closes inside tr and only the
-frequency goes round the ADC. A slow third path feeds the Farrow phase's
-distance from mid-window into the synthesizer word, which keeps the phase
-centred through a Doppler ramp. At acquisition a feed-forward block
-estimate presets the Farrow phase.
+frequency goes round the ADC. Whatever frequency the synthesizer cannot
+reach is applied to the Farrow phase instead. A slow third path feeds the
+Farrow phase's distance from mid-window into the synthesizer word, which
+keeps the phase centred through a Doppler ramp. At acquisition a
+feed-forward block estimate presets the Farrow phase.
 
 Arithmetic follows the front end's conventions (``>>>`` is a floor shift,
 ``sat_w`` a signed clip to w bits). L2N is log2(N).
@@ -63,26 +64,28 @@ As in fe, beat b is the block on ``x_i``/``y_i`` in cycle b, counted from
 the first cycle after reset or clear, every register resets to zero unless
 stated, and the result of stage k is held in cycle b + k. The blocks before
 beat 0 count as zero, and beat -1 (on the outputs in cycle 5) already reads
-the first samples of beat 0, so its detector output enters the loop. Beat b leaves on
-``x_o``/``y_o`` with its erase mask and slip report in cycle b + 6, so
-``tr_latency(N)`` is 6. A load in cycle c changes the active settings from
-cycle c + 1.
+the first samples of beat 0, so its detector output enters the loop. Beat
+b leaves on ``x_o``/``y_o`` with its erase mask and slip report in cycle
+b + 6, so ``tr_latency(N)`` is 6. A load in cycle c changes the active
+settings from cycle c + 1.
 
 ``valid_o`` is low for the first ``fe_latency(N) + tr_latency(N)`` = 17
-cycles after reset or clear and high from then on, which is the cycle in
-which the first ADC block taken after reset leaves tr.
+cycles after reset or clear, which is the cycle in which the first ADC block
+taken after reset leaves tr. Once it rises it stays high until the next
+reset or clear, so the valid beats form one unbroken run.
 
 Farrow interpolator
 -------------------
 
 The Farrow phase ``tau`` [20] is in units of 2^-18 sample and lies in
-[-2^18, 2^18), one sample either side of mid-window. Output sample j of the
-beat (0 to 2N-1) is the input at position ``j + tau``. With
-``f = tau >>> 18`` (-1 or 0) and ``u = (tau >> 11) & 127``, the interpolator
-evaluates the cubic Lagrange polynomial through the inputs ``s[j + f - 1]``
-to ``s[j + f + 2]`` at ``mu = u/128``, with the weight table of fe at
-U = 128. Taps reach two samples into the previous and the next block. The
-real and imaginary parts of both polarizations use the same weights.
+[-3 * 2^17, 3 * 2^17), one and a half samples either side of mid-window.
+Output sample j of the beat (0 to 2N-1) is the input at position
+``j + tau``. With ``f = tau >>> 18`` (-2 to 1) and
+``u = (tau >> 11) & 127``, the interpolator evaluates the cubic Lagrange
+polynomial through the inputs ``s[j + f - 1]`` to ``s[j + f + 2]`` at
+``mu = u/128``, with the weight table of fe at U = 128. Taps reach three
+samples into the previous and the next block. The real and imaginary parts
+of both polarizations use the same weights.
 
 .. list-table::
    :header-rows: 1
@@ -137,21 +140,44 @@ In cycle b + 12 three values are registered from E (``pstep`` and
 In cycle b + 13 the Farrow phase and the frequency sum are updated. The
 recentring term ``centre`` is registered every cycle from the ``tau`` and
 ``kc_shift`` of that cycle, so ``fsum`` sees the phase of one cycle
-earlier:
+earlier. The frequency step ``fstep`` (below) is the one held in the
+cycle:
 
 .. code-block:: text
 
-    t       = tau - pstep
-    tau    <= t >= 2^18 ? t - 2^19 : t < -2^18 ? t + 2^19 : t
+    step    = clip(pstep + fstep, -65536, 65536)
+    t       = tau - step
+    tau    <= t >= 3 * 2^17 ? t - 2^19 : t < -3 * 2^17 ? t + 2^19 : t
     centre <= (tau << 16) >>> kc_shift                    [36]
     fsum   <= istep - centre                              [49]   (0 while held)
 
-A wrap down (t at or above 2^18) is an insert and a wrap up is a drop. The
-flag is held beside ``tau``. In cycle b + 14 the frequency integrator
-``acc`` [41] (16 fraction bits below the word LSB) takes
-``acc <= sat_41(acc + fsum)``, and in cycle b + 15 the word register takes
-``word <= clip(2^23 + (acc >>> 16), 0, 2^24 - 1)``. The word resets to
-2^23.
+A wrap down (t at or above 3 * 2^17) is an insert and a wrap up (t below
+-3 * 2^17) is a drop. The flag is held beside ``tau``. In cycle b + 14 the
+frequency integrator ``acc`` [41] (16 fraction bits below the word LSB)
+takes ``acc <= sat_41(acc + fsum)``, and in cycle b + 15 the word register
+takes ``word <= clip(2^23 + (acc >>> 16), 0, 2^24 - 1)``. The word resets
+to 2^23.
+
+The integrator has twice the range of the word. The part that the
+synthesizer cannot take goes to the Farrow phase as a steady step per beat,
+so the loop follows a symbol rate up to twice the synthesizer range and
+slips exactly once per symbol of drift beyond it. ``fstep`` is registered
+every cycle from the ``acc`` held in that cycle, and as zero while the loop
+is held:
+
+.. code-block:: text
+
+    e      = acc >>> 16                                   [25]
+    over   = e > 2^23 - 1 ? e - (2^23 - 1) : e < -2^23 ? e + 2^23 : 0
+    fstep <= (over << L2N) >>> 13                         [18]
+
+A word LSB moves the sampling phase by 2N * 2^-32 sample per beat, which is
+``N * 2^-13`` in units of ``tau``, so ``fstep`` is the phase step of the
+excess ``over``. It reaches 2^(10 + L2N) at the end of the integrator
+range (8192 at N = 8, 1953 ppm beyond the synthesizer). Without this path
+the proportional step alone would have to follow the excess, and above
+about 300 ppm at N = 8 the phase would slide through whole symbols without
+a wrap, so the data would lose symbols that no slip reports.
 
 The value of ``tau`` written at the end of cycle b + 13 is first used by
 beat b + 12. The loop delay, from the beat that sees a phase to the
@@ -163,12 +189,23 @@ Slips
 
 A wrap of ``tau`` moves the read position by exactly two samples, one
 symbol, so the interpolated stream itself is continuous. The beat that
-first uses a wrapped ``tau`` carries the slip at lane 0:
+first uses a wrapped ``tau`` carries the slip at lane 0, and its index s is
+that of lane 0. The directions are those of ctl:
 
-* insert (tau went past +1 sample): output lane 0 repeats the symbol of
-  the previous beat's last lane. ``erase_o[0]`` is set on that beat.
-* drop (tau went below -1 sample): one input symbol is never output.
-  Output lane 0 holds the symbol that would have been in lane 1.
+* insert at s (tau reached +1.5 samples): lane 0 holds an inserted symbol,
+  a repeat of the previous beat's last lane, and every later transmitted
+  symbol leaves one index later. ``erase_o[0]`` is set on that beat.
+* drop at s (tau went below -1.5 samples): one transmitted symbol is
+  removed just before lane 0, so lane 0 holds the symbol that followed it
+  and every later symbol leaves one index earlier.
+
+The window is one sample wider than the two-sample wrap, which gives the
+wraps a hysteresis of one sample. Because ``|step|`` is at most 2^16, an
+insert lands ``tau`` in [-2^17, -2^16) and a drop in [2^16, 2^17), a quarter
+to half a sample on the near side of mid-window. Another wrap needs more
+than a sample of travel, at least five beats even at the largest step, so
+noise on the phase near an edge gives one slip per wrap and never an
+insert and a drop in quick succession. A preset write is not a wrap.
 
 ``slip_o`` is ``{valid: 1, drop, lane: 0}`` in the cycle the slip beat is on
 the outputs, and the status pulses ``slip_drop`` and ``slip_insert`` are
@@ -200,9 +237,10 @@ set in that cycle, ``tau`` is written at the end of it with
 
 ``tau = sign_extend_16(-z) << 3``
 
-taking priority over the loop update, and no slip is flagged. arg(X)/2pi is
-the lateness of the input in symbols, so -z << 3 moves the read position by
-twice that in samples. A new ``acquire_i`` restarts the window and drops an
+taking priority over the loop update, and no slip is flagged. The preset
+lies in [-2^18, 2^18), inside the window. arg(X)/2pi is the lateness of the
+input in symbols, so -z << 3 moves the read position by twice that in
+samples. A new ``acquire_i`` restarts the window and drops an
 angle still in the CORDIC.
 
 While the preset is on its way the loop is held, because its integrator
@@ -214,9 +252,9 @@ one. A hold flag is set at the end of a cycle c with ``acquire_i`` high and
 time. While the flag is set the counter counts down by one per cycle, and
 the flag is cleared at the end of the cycle in which the counter holds 1,
 so the flag is held in cycles c + 1 to c + 58. While the flag is set, the
-``pstep`` and ``istep`` registered in that cycle are zero and ``fsum`` is
-registered as zero, so ``tau`` and ``acc`` stand still. ``avg`` and the
-lock logic keep running.
+``pstep``, ``istep``, ``fsum`` and ``fstep`` registered in that cycle are
+zero, so ``tau`` and ``acc`` stand still. ``avg`` and the lock logic keep
+running.
 
 CORDIC, one step per cycle, widths 24 bits:
 
@@ -321,8 +359,8 @@ about 180 beats, which is 11,500 symbols at N = 64.
 The Farrow travel is the problem at N = 64. While the integrator follows a
 frequency change dw (in word LSB), the phase moves by ``(g_p / k_i) * dw``
 samples, 2^-18 sample per LSB at N = 64, which is 0.82 sample for a 50 ppm
-change (214,748 LSB) against a window of one sample each way. The
-recentring term adds ``k_c = 2^(18 - kc_shift)`` word LSB per beat and
+change (214,748 LSB) against a window of one and a half samples each way.
+The recentring term adds ``k_c = 2^(18 - kc_shift)`` word LSB per beat and
 sample of phase offset to the integrator, so in a ramp of r LSB per beat
 the phase settles at ``r / k_c`` instead of drifting. The reset value
 ``kc_shift = 3 + L2N`` gives k_c = 512 at N = 64, so a ramp across
@@ -362,10 +400,11 @@ three runs per row (two in the last), with acquisition started at beat 20.
 
 The largest excursions come from the pull-in of the start offset, and the
 ramp itself holds the phase at ``r / k_c`` (0.27 sample in the faster
-ramp). The RMS sampling error after lock is 0.007 to 0.013 symbol. Two of
-the eight runs slipped once during pull-in, before ``locked`` was set. The
-pull-in at the end of the ramp can still bring the phase within 0.05
-sample of the window edge at N = 64, so the margin there is small. A
+ramp). The RMS sampling error after lock is 0.007 to 0.013 symbol. These
+runs were made with the wrap at one sample each way, and two of the eight
+slipped once during pull-in, before ``locked`` was set. The phase does not
+depend on where the wrap lies as long as none occurs, so against the
+present window the same excursions keep at least 0.54 sample of margin. A
 frequency preset from the phase drift of the block estimate would remove
-most of that travel. At N = 8 the same ramp stays within -0.06 to +0.23
-sample.
+most of the pull-in travel. At N = 8 the same ramp stays within -0.06 to
++0.23 sample.
