@@ -31,7 +31,7 @@ UNIT_SIM_LIST := $(TDR_ROOT)/rtl/tdr_sim.f
 UNIT_TR_TESTS ?= steady late early events
 UNIT_EQ_TESTS ?= cma switch clear mixed singular
 UNIT_RUNS ?= 8:1 4:2 64:3
-UNIT_RANDOM_SEED ?= 5
+UNIT_RANDOM_SEED ?= 7
 UNIT_OUT := $(TDR_ROOT)/build/model/unit
 
 .PHONY: model-lib model-lib-double model-selftest test-model test-model-selftest test-model-ber \
@@ -67,7 +67,7 @@ test-model-selftest: $(MODEL_SELFTEST)
 	$(MODEL_SELFTEST)
 
 test-model-ber: $(MODEL_LIB_DOUBLE)
-	python3 $(TDR_ROOT)/dv/tests/test_awgn_ber.py
+	TDR_MODEL_LIB=$(MODEL_LIB_DOUBLE) python3 $(TDR_ROOT)/dv/tests/test_awgn_ber.py
 
 # One simulation per line of the run list; a run that cannot start fails
 # $(1) unit, $(2) tests

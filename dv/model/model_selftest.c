@@ -177,6 +177,241 @@ static void check_eq_converges(void)
   tdr_eq_free(eq);
 }
 
+/*
+ * A clear in clock c0 drops every beat inside a unit. Every clock carries a
+ * valid beat with lane 0 erased. The beats that entered in c0 - L + 1 to c0
+ * must leave invalid with no erasure, and the ones around them valid.
+ */
+typedef struct {
+  int latency;
+  int seen_valid[256];
+  uint64_t seen_erase[256];
+} drop_probe_t;
+
+static void drop_probe_check(const drop_probe_t *probe, const char *unit, int clear_clock)
+{
+  char what[80];
+  int wrong = 0;
+  for (int clock = clear_clock - 2; clock <= clear_clock + probe->latency + 2; clock++) {
+    int entered = clock - probe->latency;
+    int dropped = entered > clear_clock - probe->latency && entered <= clear_clock;
+    int expected = !dropped;
+    if (probe->seen_valid[clock] != expected || (dropped && probe->seen_erase[clock] != 0)) {
+      wrong++;
+    }
+  }
+  snprintf(what, sizeof(what), "%s drops the beats inside it at a clear", unit);
+  check(wrong == 0, what, wrong, 0);
+}
+
+static void check_clear_drops(void)
+{
+  int n = 8;
+  int clear_clock = 120;
+  int clocks = 200;
+  tdr_pend_t pend;
+  memset(&pend, 0, sizeof(pend));
+  tdr_gen_cfg_default(&pend.cfg);
+  pend.format = TDR_FMT_PM_QPSK;
+  tdr_link_cfg_t link;
+  tdr_link_cfg_default(&link);
+  tdr_side_t side;
+  tdr_side_clear(&side);
+  side.valid = 1;
+  side.acq = TDR_ACQ_UP;
+  drop_probe_t probe;
+
+  tdr_eq_t *eq = tdr_eq_new(n);
+  static tdr_eq_in_t eq_in;
+  static tdr_eq_out_t eq_out;
+  memset(&eq_in, 0, sizeof(eq_in));
+  memset(&probe, 0, sizeof(probe));
+  probe.latency = tdr_eq_latency(n);
+  eq_in.pend = pend;
+  eq_in.side = side;
+  eq_in.erase = 1;
+  for (int clock = 0; clock < clocks; clock++) {
+    eq_in.pend.force = clock == 0;
+    eq_in.clear = clock == clear_clock;
+    tdr_eq_step(eq, &eq_in, &eq_out);
+    probe.seen_valid[clock + 1] = eq_out.data.side.valid;
+    probe.seen_erase[clock + 1] = eq_out.data.erase;
+  }
+  drop_probe_check(&probe, "eq", clear_clock);
+  tdr_eq_free(eq);
+
+  tdr_pal_t *pal = tdr_pal_new(n);
+  static tdr_pal_in_t pal_in;
+  static tdr_pal_out_t pal_out;
+  memset(&pal_in, 0, sizeof(pal_in));
+  memset(&probe, 0, sizeof(probe));
+  probe.latency = tdr_pal_latency(n);
+  pal_in.pend = pend;
+  pal_in.link = link;
+  pal_in.data.side = side;
+  pal_in.data.erase = 1;
+  for (int clock = 0; clock < clocks; clock++) {
+    pal_in.pend.force = clock == 0;
+    pal_in.clear = clock == clear_clock;
+    tdr_pal_step(pal, &pal_in, &pal_out);
+    probe.seen_valid[clock + 1] = pal_out.data.side.valid;
+    probe.seen_erase[clock + 1] = pal_out.data.erase;
+  }
+  drop_probe_check(&probe, "pal", clear_clock);
+  tdr_pal_free(pal);
+
+  tdr_foe_t *foe = tdr_foe_new(n);
+  static tdr_foe_in_t foe_in;
+  static tdr_foe_out_t foe_out;
+  memset(&foe_in, 0, sizeof(foe_in));
+  memset(&probe, 0, sizeof(probe));
+  probe.latency = tdr_foe_latency(n);
+  foe_in.pend = pend;
+  foe_in.link = link;
+  foe_in.data.side = side;
+  foe_in.data.erase = 1;
+  for (int clock = 0; clock < clocks; clock++) {
+    foe_in.pend.force = clock == 0;
+    foe_in.clear = clock == clear_clock;
+    tdr_foe_step(foe, &foe_in, &foe_out);
+    probe.seen_valid[clock + 1] = foe_out.data.side.valid;
+    probe.seen_erase[clock + 1] = foe_out.data.erase;
+  }
+  drop_probe_check(&probe, "foe", clear_clock);
+  tdr_foe_free(foe);
+
+  tdr_cpe_t *cpe = tdr_cpe_new(n);
+  static tdr_cpe_in_t cpe_in;
+  static tdr_cpe_out_t cpe_out;
+  memset(&cpe_in, 0, sizeof(cpe_in));
+  memset(&probe, 0, sizeof(probe));
+  probe.latency = tdr_cpe_latency(n);
+  cpe_in.pend = pend;
+  cpe_in.link = link;
+  cpe_in.data.side = side;
+  cpe_in.data.erase = 1;
+  for (int clock = 0; clock < clocks; clock++) {
+    cpe_in.pend.force = clock == 0;
+    cpe_in.clear = clock == clear_clock;
+    tdr_cpe_step(cpe, &cpe_in, &cpe_out);
+    probe.seen_valid[clock + 1] = cpe_out.data.side.valid;
+    probe.seen_erase[clock + 1] = cpe_out.data.erase;
+  }
+  drop_probe_check(&probe, "cpe", clear_clock);
+  tdr_cpe_free(cpe);
+
+  tdr_det_t *det = tdr_det_new(n);
+  static tdr_det_in_t det_in;
+  static tdr_det_out_t det_out;
+  memset(&det_in, 0, sizeof(det_in));
+  memset(&probe, 0, sizeof(probe));
+  probe.latency = tdr_det_latency(n);
+  det_in.pend = pend;
+  det_in.data.side = side;
+  det_in.data.erase = 1;
+  for (int clock = 0; clock < clocks; clock++) {
+    det_in.pend.force = clock == 0;
+    det_in.clear = clock == clear_clock;
+    tdr_det_step(det, &det_in, &det_out);
+    probe.seen_valid[clock + 1] = det_out.data.side.valid;
+    probe.seen_erase[clock + 1] = det_out.data.erase;
+  }
+  drop_probe_check(&probe, "det", clear_clock);
+  tdr_det_free(det);
+
+  tdr_dif_t *dif = tdr_dif_new(n);
+  static tdr_dif_in_t dif_in;
+  static tdr_dif_out_t dif_out;
+  memset(&dif_in, 0, sizeof(dif_in));
+  memset(&probe, 0, sizeof(probe));
+  probe.latency = tdr_dif_latency(n);
+  dif_in.pend = pend;
+  dif_in.data.side = side;
+  dif_in.data.erase = 1;
+  for (int clock = 0; clock < clocks; clock++) {
+    dif_in.pend.force = clock == 0;
+    dif_in.clear = clock == clear_clock;
+    tdr_dif_step(dif, &dif_in, &dif_out);
+    probe.seen_valid[clock + 1] = dif_out.axis.tvalid;
+    probe.seen_erase[clock + 1] = dif_out.erased;
+  }
+  drop_probe_check(&probe, "dif", clear_clock);
+  tdr_dif_free(dif);
+}
+
+/* Reset counts as a hold cycle: a snapshot asked in cycle 0 completes at once */
+static void check_eq_reset_hold(void)
+{
+  int n = 8;
+  tdr_eq_t *eq = tdr_eq_new(n);
+  static tdr_eq_in_t in;
+  static tdr_eq_out_t out;
+  memset(&in, 0, sizeof(in));
+  tdr_gen_cfg_default(&in.pend.cfg);
+  in.pend.force = 1;
+  in.side.acq = TDR_ACQ_RESET;
+  in.snapshot = 1;
+  tdr_eq_step(eq, &in, &out);
+  check(out.snapshot_done == 1, "eq snapshot done in cycle 1 after reset", out.snapshot_done, 1);
+  check(out.taps[0][4].re == 16384 && out.taps[3][4].re == 16384 && out.taps[0][0].re == 0,
+        "eq snapshot after reset holds the initial taps", out.taps[0][4].re, 16384);
+  tdr_eq_free(eq);
+}
+
+/*
+ * ctl forces the reset set in cycle 1. After a soft restart it stays in
+ * ACQ_RESET in the clock of clear_o, even with tr_valid_i high, and leaves on
+ * the first valid beat after it.
+ */
+static void check_ctl_restart(void)
+{
+  int n = 8;
+  tdr_gen_cfg_t shadow;
+  tdr_gen_cfg_reset(&shadow, n);
+  tdr_ctl_t *ctl = tdr_ctl_new(n, &shadow);
+  tdr_ctl_in_t in;
+  memset(&in, 0, sizeof(in));
+  in.shadow = shadow;
+  tdr_link_cfg_default(&in.link);
+  in.tr_valid = 1;
+  int acquire_clock = -1;
+  int clear_clock = -1;
+  int left_in_clear = 0;
+  int force_clock = -1;
+  unsigned pend_length_0 = 1;
+  for (int clock = 0; clock < 40; clock++) {
+    const tdr_ctl_out_t *out = tdr_ctl_output(ctl);
+    if (out->cfg_force && force_clock < 0) {
+      force_clock = clock;
+    }
+    if (clock == 0) {
+      pend_length_0 = out->cfg_pend.frame_len;
+    }
+    if (out->acquire && clock > 10) {
+      acquire_clock = clock;
+    }
+    in.cmd.soft_restart = clock == 10;
+    /* tr keeps its valid high up to the clear and raises it 3 clocks after */
+    in.tr_valid = clear_clock < 0 || clock > clear_clock + 3;
+    int in_clear = out->clear;
+    if (in_clear) {
+      clear_clock = clock;
+      in.tr_valid = 1;
+    }
+    tdr_ctl_step(ctl, &in);
+    if (in_clear && tdr_ctl_output(ctl)->acq != TDR_ACQ_RESET) {
+      left_in_clear = 1;
+    }
+  }
+  check(force_clock == 1 && pend_length_0 == 0,
+        "reset force in cycle 1, with an all-zero pending set in cycle 0", force_clock, 1);
+  check(clear_clock == 11, "ctl clear_o in the clock after the restart", clear_clock, 11);
+  check(!left_in_clear, "ctl stays in ACQ_RESET in the clock of clear_o", left_in_clear, 0);
+  check(acquire_clock == clear_clock + 5, "acquire_o after the first valid beat after the clear",
+        acquire_clock, clear_clock + 5);
+  tdr_ctl_free(ctl);
+}
+
 /* A silent input reaches loss of signal after los_hold beats */
 static void check_chain_idle(void)
 {
@@ -341,6 +576,9 @@ int main(void)
   check_fourth_power();
   check_formats();
   check_eq_converges();
+  check_eq_reset_hold();
+  check_clear_drops();
+  check_ctl_restart();
   check_chain_idle();
   check_ctl_frames();
   check_register_resets();

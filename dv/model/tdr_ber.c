@@ -75,9 +75,9 @@ int tdr_ber_run(int format, double esn0_db, long symbols, uint64_t seed, int sym
   pend.cfg.format = (tdr_format_t)format;
   /*
    * A block of 2^12 beats keeps the frequency estimate still enough for these
-   * windows. At the reset value of 2^8 beats its jitter alone costs several dB
-   * in PM-16-QAM. Only a third of the 16-QAM points carry the phase estimate,
-   * so that window is longer.
+   * windows. At the reset value of 2^8 beats its jitter costs PM-16-QAM about
+   * 0.1 dB more, which leaves too little of the tolerance. Only a third of the
+   * 16-QAM points carry the phase estimate, so that window is longer.
    */
   pend.cfg.foe.block_log2 = BER_FOE_BLOCK_LOG2;
   if (qam) {

@@ -49,6 +49,8 @@ struct tdr_cpe {
 
   int lock_count;
   tdr_pipe_t pipe;
+  tdr_drop_t drop;
+  int64_t clear_clock;
 };
 
 void tdr_cpe_reset(tdr_cpe_t *cpe)
@@ -67,6 +69,8 @@ void tdr_cpe_reset(tdr_cpe_t *cpe)
   memset(cpe->quarter, 0, sizeof(cpe->quarter));
   cpe->lock_count = 0;
   tdr_pipe_clear(&cpe->pipe);
+  cpe->drop.left = 0;
+  cpe->clear_clock = -1;
 }
 
 tdr_cpe_t *tdr_cpe_new(int sym_per_clk)
@@ -78,6 +82,7 @@ tdr_cpe_t *tdr_cpe_new(int sym_per_clk)
   cpe->pal_latency = tdr_pal_latency(sym_per_clk);
   cpe->foe_latency = tdr_foe_latency(sym_per_clk);
   tdr_pipe_init(&cpe->pipe, sizeof(cpe_beat_t), CPE_UNWRAP_TO_OUT - 1);
+  tdr_drop_init(&cpe->drop, cpe->latency);
   tdr_cpe_reset(cpe);
   return cpe;
 }
@@ -248,6 +253,7 @@ void tdr_cpe_step(tdr_cpe_t *cpe, const tdr_cpe_in_t *in, tdr_cpe_out_t *out)
 
   /* A clear turns every beat that has entered stale */
   if (in->clear) {
+    cpe->clear_clock = c;
     memset(cpe->v, 0, sizeof(cpe->v));
     for (int i = 0; i < CPE_BEATS; i++) {
       cpe_entry_t *stored = &cpe->entry[i];
@@ -260,6 +266,12 @@ void tdr_cpe_step(tdr_cpe_t *cpe, const tdr_cpe_in_t *in, tdr_cpe_out_t *out)
   /* Output three clocks after the unwrap */
   cpe_beat_t leaving;
   tdr_pipe_step(&cpe->pipe, &result, &leaving);
+  if (tdr_drop_step(&cpe->drop, in->clear)) {
+    leaving.side.valid = 0;
+    leaving.erase = 0;
+    leaving.slip[0] = 0;
+    leaving.slip[1] = 0;
+  }
   /* The lock flag is registered from the beats that left before this one */
   if (in->clear) {
     cpe->lock_count = 0;
@@ -288,7 +300,7 @@ void tdr_cpe_step(tdr_cpe_t *cpe, const tdr_cpe_in_t *in, tdr_cpe_out_t *out)
       out->phase_x[u] = cpe->total[0][cpe_slot(position)];
       out->phase_y[u] = position_y >= 0 ? cpe->total[1][cpe_slot(position_y)] : 0;
     }
-    out->phase_valid = cpe->entry[eq_clock % CPE_BEATS].beat.side.valid;
+    out->phase_valid = cpe->entry[eq_clock % CPE_BEATS].beat.side.valid && eq_clock > cpe->clear_clock;
   }
 
   /* D through one register, clipped to the largest delay */

@@ -49,9 +49,8 @@ struct tdr_ctl {
   int flight_ending;
   int y_pending;
   unsigned y_frame;
-  int force_next;
-  int clear_next;
-  int acquire_next;
+  /* The shadow set is taken at the edge that ends cycle 0 */
+  int reset_load;
 };
 
 static void ctl_clear_stream(tdr_ctl_t *ctl)
@@ -77,19 +76,14 @@ void tdr_ctl_reset(tdr_ctl_t *ctl, const tdr_gen_cfg_t *shadow)
   ctl_clear_stream(ctl);
   ctl->flip_timer = 0;
   ctl->anchored = 0;
-  ctl->pending = *shadow;
-  ctl->active = *shadow;
+  memset(&ctl->pending, 0, sizeof(ctl->pending));
+  memset(&ctl->active, 0, sizeof(ctl->active));
   ctl->arm_pending = 0;
   ctl->arm_frame = 0;
   ctl->in_flight = 0;
   ctl->flight_ending = -1;
   ctl->y_pending = 0;
-  ctl->force_next = 0;
-  ctl->clear_next = 0;
-  ctl->acquire_next = 0;
-  /* The reset set is forced in the first clock after reset */
-  ctl->out.cfg_pend = *shadow;
-  ctl->out.cfg_force = 1;
+  ctl->reset_load = 1;
 }
 
 tdr_ctl_t *tdr_ctl_new(int sym_per_clk, const tdr_gen_cfg_t *shadow)
@@ -234,11 +228,8 @@ void tdr_ctl_step(tdr_ctl_t *ctl, const tdr_ctl_in_t *in)
   } else {
     switch (state) {
       case TDR_ACQ_RESET:
-        /*
-         * Taken as written (tr_valid_i, not a valid beat), so the clock that
-         * carries clear_o after a restart can already leave ACQ_RESET.
-         */
-        if (in->tr_valid && !in->fe_los) {
+        /* A valid beat, so the clock that carries clear_o never leaves */
+        if (valid && !in->fe_los) {
           acq = TDR_ACQ_TIMING;
           next.acquire = 1;
         }
@@ -410,6 +401,15 @@ void tdr_ctl_step(tdr_ctl_t *ctl, const tdr_ctl_in_t *in)
   }
 
   /* Forces */
+  if (ctl->reset_load) {
+    next.cfg_pend = in->shadow;
+    ctl->pending = in->shadow;
+    ctl->active = in->shadow;
+    ctl->x.length = in->shadow.frame_len;
+    ctl->y.length = in->shadow.frame_len;
+    next.cfg_force = 1;
+    ctl->reset_load = 0;
+  }
   if (load_now) {
     if (state == TDR_ACQ_UP || ctl->in_flight) {
       next.arm_refused = 1;
@@ -435,6 +435,8 @@ void tdr_ctl_step(tdr_ctl_t *ctl, const tdr_ctl_in_t *in)
   next.sym_count = index;
   if (restart) {
     ctl_clear_stream(ctl);
+    tdr_side_clear(&next.side);
+    next.sym_count = 0;
     next.clear = 1;
   }
   ctl->acq = acq;

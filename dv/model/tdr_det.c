@@ -19,6 +19,7 @@ struct tdr_det {
   tdr_cplx_t carry_y;
   tdr_pipe_t dec_pipe;
   tdr_pipe_t evm_pipe;
+  tdr_drop_t drop;
 };
 
 static int det_ceil_log4(int n)
@@ -38,6 +39,7 @@ void tdr_det_reset(tdr_det_t *det)
   memset(&det->carry_y, 0, sizeof(det->carry_y));
   tdr_pipe_clear(&det->dec_pipe);
   tdr_pipe_clear(&det->evm_pipe);
+  det->drop.left = 0;
 }
 
 tdr_det_t *tdr_det_new(int sym_per_clk)
@@ -47,6 +49,7 @@ tdr_det_t *tdr_det_new(int sym_per_clk)
   det->evm_delay = 2 + det_ceil_log4(sym_per_clk);
   tdr_pipe_init(&det->dec_pipe, sizeof(det_beat_t), tdr_det_latency(sym_per_clk) - 1);
   tdr_pipe_init(&det->evm_pipe, sizeof(uint32_t) * 4, det->evm_delay);
+  tdr_drop_init(&det->drop, tdr_det_latency(sym_per_clk));
   tdr_det_reset(det);
   return det;
 }
@@ -282,14 +285,23 @@ void tdr_det_step(tdr_det_t *det, const tdr_det_in_t *in, tdr_det_out_t *out)
     det->carry_x = beat->x[n - 1];
     det->carry_y = beat->y[n - 1];
   }
-  /* A clear resets the pair phase only, and the beats in flight go on */
   if (in->clear) {
     det->pair_phase = 0;
+    memset(&det->carry_x, 0, sizeof(det->carry_x));
+    memset(&det->carry_y, 0, sizeof(det->carry_y));
   }
 
   /* Beat c leaves in cycle c+3, its EVM 1 + ceil(log4 N) clocks after */
   det_beat_t leaving;
   tdr_pipe_step(&det->dec_pipe, &result, &leaving);
+
+  /* Dropped beats add nothing to the sums */
+  if (tdr_drop_step(&det->drop, in->clear)) {
+    leaving.dec.side.valid = 0;
+    leaving.dec.erase = 0;
+    memset(leaving.error, 0, sizeof(leaving.error));
+    memset(leaving.ref, 0, sizeof(leaving.ref));
+  }
   uint32_t evm_in[4] = {leaving.error[0], leaving.ref[0], leaving.error[1], leaving.ref[1]};
   uint32_t evm_out[4];
   tdr_pipe_step(&det->evm_pipe, evm_in, evm_out);

@@ -15,6 +15,7 @@ struct tdr_dif {
   /* Last three lanes of the stream, index 0 the latest */
   dif_lane_t back[DIF_BACK];
   tdr_pipe_t pipe;
+  tdr_drop_t drop;
 };
 
 typedef struct {
@@ -37,6 +38,7 @@ void tdr_dif_reset(tdr_dif_t *dif)
   tdr_gen_track_reset(&dif->track);
   dif_clear_state(dif);
   tdr_pipe_clear(&dif->pipe);
+  dif->drop.left = 0;
 }
 
 tdr_dif_t *tdr_dif_new(int sym_per_clk)
@@ -44,6 +46,7 @@ tdr_dif_t *tdr_dif_new(int sym_per_clk)
   tdr_dif_t *dif = calloc(1, sizeof(*dif));
   dif->n = sym_per_clk;
   tdr_pipe_init(&dif->pipe, sizeof(dif_beat_t), tdr_dif_latency(sym_per_clk) - 1);
+  tdr_drop_init(&dif->drop, tdr_dif_latency(sym_per_clk));
   tdr_dif_reset(dif);
   return dif;
 }
@@ -163,7 +166,6 @@ void tdr_dif_step(tdr_dif_t *dif, const tdr_dif_in_t *in, tdr_dif_out_t *out)
     }
   }
 
-  /* A clear resets the references only, and the beats in flight go on */
   if (in->clear) {
     dif_clear_state(dif);
   }
@@ -174,4 +176,9 @@ void tdr_dif_step(tdr_dif_t *dif, const tdr_dif_in_t *in, tdr_dif_out_t *out)
   out->axis = leaving.axis;
   out->overrun = leaving.overrun;
   out->erased = leaving.erased;
+  if (tdr_drop_step(&dif->drop, in->clear)) {
+    out->axis.tvalid = 0;
+    out->overrun = 0;
+    out->erased = 0;
+  }
 }

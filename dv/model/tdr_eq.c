@@ -9,6 +9,8 @@
 #define EQ_SINGULAR_LIMIT 4096
 #define EQ_SINGULAR_RUN 8
 #define EQ_FILTER_IDLE 65535
+#define EQ_QAM_RADIUS 43254
+#define EQ_WEIGHT_MAX 65535
 #define EQ_TEST_DELAY 4
 #define EQ_GRADIENT_DELAY 18
 
@@ -18,6 +20,7 @@ enum { XX = 0, XY = 1, YX = 2, YY = 3 };
 typedef struct {
   int rule[2];
   tdr_num_t radius[2];
+  int qam[2];
   int flag;
 } lane_info_t;
 
@@ -87,6 +90,7 @@ struct tdr_eq {
   int snapshot_done;
 
   tdr_pipe_t out_pipe;
+  tdr_drop_t drop;
 };
 
 static void eq_initial_taps(tap_acc_t master)
@@ -126,7 +130,8 @@ void tdr_eq_reset(tdr_eq_t *eq)
   eq->step2_valid = 0;
   eq->step2_shift = 0;
   eq->step3_valid = 0;
-  eq->hold_q = 0;
+  /* Reset counts as a hold cycle, so the edge that ends cycle 0 restarts */
+  eq->hold_q = 1;
   memset(eq->test_valid, 0, sizeof(eq->test_valid));
   memset(eq->test_small, 0, sizeof(eq->test_small));
   eq->small_count = 0;
@@ -137,6 +142,7 @@ void tdr_eq_reset(tdr_eq_t *eq)
   eq->singular = 0;
   eq->snapshot_done = 0;
   tdr_pipe_clear(&eq->out_pipe);
+  eq->drop.left = 0;
 }
 
 tdr_eq_t *tdr_eq_new(int sym_per_clk)
@@ -152,6 +158,7 @@ tdr_eq_t *tdr_eq_new(int sym_per_clk)
   eq->rows = calloc((size_t)eq->row_count, sizeof(eq_row_t));
   /* Beat c is filtered in the call for cycle c+1 and leaves in cycle c+7 */
   tdr_pipe_init(&eq->out_pipe, sizeof(eq_out_beat_t), tdr_eq_latency(sym_per_clk) - 2);
+  tdr_drop_init(&eq->drop, tdr_eq_latency(sym_per_clk));
   tdr_eq_reset(eq);
   return eq;
 }
@@ -268,9 +275,9 @@ static void eq_dd_error(tdr_cplx_t y, uint16_t phase, tdr_acc_t error[2])
   error[1] = 16 * (tdr_acc_t)back.im;
 }
 
-/* Gradient of one history row, and lane 0's modulus errors */
+/* Gradient of one history row, and the convergence weights of lane 0 */
 static void eq_row_gradient(const tdr_eq_t *eq, const eq_row_t *row, tap_acc_t gradient,
-                            tdr_acc_t modulus[2])
+                            tdr_acc_t weight[2])
 {
   memset(gradient, 0, sizeof(tap_acc_t));
   for (int u = 0; u < eq->lanes; u++) {
@@ -280,7 +287,13 @@ static void eq_row_gradient(const tdr_eq_t *eq, const eq_row_t *row, tap_acc_t g
       int rule = row->info[u].rule[out];
       tdr_acc_t d = eq_modulus_error(y, rule == RULE_NONE ? RULE_CMA : rule, row->info[u].radius[out]);
       if (u == 0) {
-        modulus[out] = d;
+        /* The 16-QAM formats weigh the ring distance, whatever the rule */
+        if (row->info[u].qam[out]) {
+          tdr_acc_t ring = 3 * eq_abs(eq_modulus_error(y, RULE_RDE, 0));
+          weight[out] = ring > EQ_WEIGHT_MAX ? EQ_WEIGHT_MAX : ring;
+        } else {
+          weight[out] = eq_abs(d);
+        }
       }
       if (!row->info[u].flag || rule == RULE_NONE || (rule == RULE_DD && !row->phase_valid)) {
         error[out][0] = 0;
@@ -358,8 +371,10 @@ void tdr_eq_step(tdr_eq_t *eq, const tdr_eq_in_t *in, tdr_eq_out_t *out)
   for (int u = 0; u < eq->lanes; u++) {
     int lane = eq->lane_index[u];
     for (int o = 0; o < 2; o++) {
-      info[u].rule[o] = eq_rule(tdr_gen_format(&eq->track[o], lane), in->side.acq);
-      info[u].radius[o] = (tdr_num_t)tdr_gen_cfg(&eq->track[o], lane)->eq.radius;
+      tdr_format_t format = tdr_gen_format(&eq->track[o], lane);
+      info[u].rule[o] = eq_rule(format, in->side.acq);
+      info[u].qam[o] = format == TDR_FMT_PM_16QAM || format == TDR_FMT_SP_128QAM;
+      info[u].radius[o] = info[u].qam[o] ? EQ_QAM_RADIUS : (tdr_num_t)tdr_gen_cfg(&eq->track[o], lane)->eq.radius;
     }
     info[u].flag = in->side.valid && !((in->erase >> lane) & 1);
   }
@@ -424,12 +439,12 @@ void tdr_eq_step(tdr_eq_t *eq, const tdr_eq_in_t *in, tdr_eq_out_t *out)
   tap_acc_t gradient;
   memset(gradient, 0, sizeof(gradient));
   int lane0_counts = 0;
-  tdr_acc_t modulus[2] = {0, 0};
+  tdr_acc_t weight[2] = {0, 0};
   int64_t c = t - eq->return_delay - EQ_GRADIENT_DELAY;
   const eq_row_t *old_row = c >= 0 ? &eq->rows[c % eq->row_count] : NULL;
   int gate = old_row != NULL && old_row->beat == c && eq->last_disrupt < c;
   if (gate) {
-    eq_row_gradient(eq, old_row, gradient, modulus);
+    eq_row_gradient(eq, old_row, gradient, weight);
     int rule0 = old_row->info[0].rule[0];
     lane0_counts = old_row->info[0].flag && rule0 != RULE_NONE &&
                    !(rule0 == RULE_DD && !old_row->phase_valid);
@@ -530,7 +545,7 @@ void tdr_eq_step(tdr_eq_t *eq, const tdr_eq_in_t *in, tdr_eq_out_t *out)
     eq->counter = (eq->counter + 1) & EQ_COUNTER_MASK;
 
     if (lane0_counts) {
-      tdr_acc_t sample = TDR_SHR(eq_abs(modulus[0]) + eq_abs(modulus[1]), 1);
+      tdr_acc_t sample = TDR_SHR(weight[0] + weight[1], 1);
       eq->filtered = eq->filtered + TDR_SHR(sample - eq->filtered, 6);
     }
   }
@@ -557,6 +572,10 @@ void tdr_eq_step(tdr_eq_t *eq, const tdr_eq_in_t *in, tdr_eq_out_t *out)
   memcpy(out->data.y, leaving.y, sizeof(leaving.y));
   out->data.erase = leaving.erase;
   out->data.side = leaving.side;
+  if (tdr_drop_step(&eq->drop, in->clear)) {
+    out->data.side.valid = 0;
+    out->data.erase = 0;
+  }
   memcpy(out->taps, eq->taps_out, sizeof(eq->taps_out));
   out->converged = eq->converged;
   out->singular = eq->singular;

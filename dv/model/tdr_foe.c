@@ -39,6 +39,9 @@ struct tdr_foe {
   tdr_acc_t estimate;
   int lock_run;
   int locked;
+  /* Lock flag after the last block and the one before, for the update rule */
+  int64_t lock_clock;
+  int locked_before;
   int64_t lo;
   foe_update_t queue[FOE_QUEUE];
 
@@ -50,6 +53,7 @@ struct tdr_foe {
   uint16_t base;
 
   tdr_pipe_t pipe;
+  tdr_drop_t drop;
 };
 
 static void foe_clear_estimate(tdr_foe_t *foe)
@@ -62,6 +66,8 @@ static void foe_clear_estimate(tdr_foe_t *foe)
   foe->estimate = 0;
   foe->lock_run = 0;
   foe->locked = 0;
+  foe->lock_clock = -2;
+  foe->locked_before = 0;
   foe->lo = 0;
   memset(foe->queue, 0, sizeof(foe->queue));
   foe->freq = 0;
@@ -77,6 +83,7 @@ void tdr_foe_reset(tdr_foe_t *foe)
   tdr_gen_track_reset(&foe->track);
   foe_clear_estimate(foe);
   tdr_pipe_clear(&foe->pipe);
+  foe->drop.left = 0;
 }
 
 tdr_foe_t *tdr_foe_new(int sym_per_clk)
@@ -88,6 +95,7 @@ tdr_foe_t *tdr_foe_new(int sym_per_clk)
   }
   foe->update_delay = 26 + (foe->log2n + 2) / 2;
   tdr_pipe_init(&foe->pipe, sizeof(foe_beat_t), tdr_foe_latency(sym_per_clk) - 1);
+  tdr_drop_init(&foe->drop, tdr_foe_latency(sym_per_clk));
   tdr_foe_reset(foe);
   return foe;
 }
@@ -130,17 +138,36 @@ static uint16_t foe_phase(tdr_acc_t value)
 }
 
 /* New estimate from a block average; 0 when the block is dropped */
-static int foe_block(tdr_foe_t *foe, tdr_acc_t mean_re, tdr_acc_t mean_im, int lo_enable,
-                     unsigned lo_shift)
+static int foe_block(tdr_foe_t *foe, int64_t clock, tdr_acc_t mean_re, tdr_acc_t mean_im,
+                     int lo_enable, unsigned lo_shift)
 {
   if (mean_re == 0 && mean_im == 0) {
     return 0;
   }
+
+  /*
+   * The lock count of a block is registered one clock after its estimate, so
+   * an update one clock after the previous one sees the flag from before it.
+   */
+  int locked = foe->lock_clock <= clock - 2 ? foe->locked : foe->locked_before;
+
   tdr_acc_t angle = tdr_cordic_angle(mean_re, mean_im);
-  tdr_acc_t d = foe_wrap_signed(angle - 4 * foe->estimate);
-  tdr_acc_t next = foe->estimate + TDR_SHR(d, 2);
-  next = next > FOE_LIMIT ? FOE_LIMIT : (next < -FOE_LIMIT ? -FOE_LIMIT : next);
+  tdr_acc_t next;
+  if (locked) {
+    /* A quarter of the way to the nearest alias, rounded */
+#ifdef TDR_MODEL_DOUBLE
+    tdr_acc_t d = foe_wrap_signed(angle - 4 * foe->estimate);
+#else
+    tdr_acc_t d = foe_wrap_signed(angle + 8 - 4 * foe->estimate);
+#endif
+    next = foe->estimate + TDR_SHR(d, 4);
+    next = next > FOE_LIMIT ? FOE_LIMIT : (next < -FOE_LIMIT ? -FOE_LIMIT : next);
+  } else {
+    next = TDR_SHR(foe_wrap_signed(angle), 2);
+  }
   tdr_acc_t change = next - foe->estimate;
+  foe->locked_before = foe->locked;
+  foe->lock_clock = clock;
   if (change <= FOE_LOCK_STEP && change >= -FOE_LOCK_STEP) {
     foe->lock_run = tdr_min(foe->lock_run + 1, FOE_LOCK_BLOCKS);
   } else {
@@ -231,7 +258,7 @@ void tdr_foe_step(tdr_foe_t *foe, const tdr_foe_in_t *in, tdr_foe_out_t *out)
     if (foe->block_count >= ((int64_t)1 << foe->block_log2)) {
       tdr_acc_t mean_re = TDR_SHR(foe->block_re, foe->block_log2);
       tdr_acc_t mean_im = TDR_SHR(foe->block_im, foe->block_log2);
-      if (foe_block(foe, mean_re, mean_im, (int)cfg->foe.lo_enable, cfg->foe.lo_shift)) {
+      if (foe_block(foe, c, mean_re, mean_im, (int)cfg->foe.lo_enable, cfg->foe.lo_shift)) {
         foe_update_t *slot = &foe->queue[(c + foe->update_delay) % FOE_QUEUE];
         slot->valid = 1;
         slot->clock = c + foe->update_delay;
@@ -257,6 +284,10 @@ void tdr_foe_step(tdr_foe_t *foe, const tdr_foe_in_t *in, tdr_foe_out_t *out)
   memcpy(out->data.y, leaving.y, sizeof(leaving.y));
   out->data.erase = leaving.erase;
   out->data.side = leaving.side;
+  if (tdr_drop_step(&foe->drop, in->clear)) {
+    out->data.side.valid = 0;
+    out->data.erase = 0;
+  }
   memcpy(out->ramp_x, leaving.ramp_x, sizeof(leaving.ramp_x));
   memcpy(out->ramp_y, leaving.ramp_y, sizeof(leaving.ramp_y));
   out->lo_offset = (int)(int16_t)(uint16_t)(((uint64_t)foe->lo_out >> 16) & 0xffff);

@@ -190,8 +190,9 @@ typedef struct {
  * Units. Every step function is one clock: it takes what the unit's input
  * ports carry in that clock and returns what its output ports carry after the
  * edge, so a unit's output appears <unit>_latency(N) calls after its input.
- * clear is the synchronous datapath clear. All units start in their reset
- * state; tdr_<unit>_reset returns them there.
+ * clear is the synchronous datapath clear: every beat inside the unit leaves
+ * invalid, and the state returns to reset with the generations kept. All
+ * units start in their reset state; tdr_<unit>_reset returns them there.
  */
 
 /* tdr_fe */

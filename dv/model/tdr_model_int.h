@@ -88,6 +88,34 @@ void tdr_pipe_free(tdr_pipe_t *pipe);
 
 void tdr_side_clear(tdr_side_t *side);
 
+/*
+ * A clear drops every beat inside a unit: each beat that entered at or before
+ * the clear clock leaves invalid. tdr_drop_step is called once per clock and
+ * says whether the beat leaving after this edge is one of them.
+ */
+typedef struct {
+  int latency;
+  int left;
+} tdr_drop_t;
+
+static inline void tdr_drop_init(tdr_drop_t *drop, int latency)
+{
+  drop->latency = latency;
+  drop->left = 0;
+}
+
+static inline int tdr_drop_step(tdr_drop_t *drop, int clear)
+{
+  if (clear) {
+    drop->left = drop->latency;
+  }
+  if (drop->left > 0) {
+    drop->left--;
+    return 1;
+  }
+  return 0;
+}
+
 /* Bits of a generation that a unit uses, with its boundary in the beat */
 typedef struct {
   tdr_format_t format_old;

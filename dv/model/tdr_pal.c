@@ -30,6 +30,8 @@ struct tdr_pal {
   int lead_count;
   int64_t lead_sum[2][2];
   int lead_pulse[PAL_LEAD_DELAY + 1];
+
+  tdr_drop_t drop;
 };
 
 void tdr_pal_reset(tdr_pal_t *pal)
@@ -45,6 +47,7 @@ void tdr_pal_reset(tdr_pal_t *pal)
   for (int i = 0; i < PAL_BEATS; i++) {
     pal->entry[i].clock = -1;
   }
+  pal->drop.left = 0;
 }
 
 tdr_pal_t *tdr_pal_new(int sym_per_clk)
@@ -52,6 +55,7 @@ tdr_pal_t *tdr_pal_new(int sym_per_clk)
   tdr_pal_t *pal = calloc(1, sizeof(*pal));
   pal->n = sym_per_clk;
   pal->latency = tdr_pal_latency(sym_per_clk);
+  tdr_drop_init(&pal->drop, pal->latency);
   tdr_pal_reset(pal);
   return pal;
 }
@@ -134,6 +138,11 @@ void tdr_pal_step(tdr_pal_t *pal, const tdr_pal_in_t *in, tdr_pal_out_t *out)
       }
       out->data.erase |= (uint64_t)erased << k;
     }
+  }
+
+  if (tdr_drop_step(&pal->drop, in->clear)) {
+    out->data.side.valid = 0;
+    out->data.erase = 0;
   }
 
   /* Lead test on lane 0: the square of conj(u) * v for both hypotheses */

@@ -5,6 +5,9 @@
 #define TR_FIRST_VALID 17
 #define TR_TAU_ONE (1 << 18)
 #define TR_TAU_WRAP (1 << 19)
+/* Wraps at 1.5 samples either side, which leaves a sample of hysteresis */
+#define TR_TAU_EDGE (3 << 17)
+#define TR_STEP_MAX 65536
 #define TR_FARROW_STEPS 128
 #define TR_WORD_CENTER (1 << 23)
 #define TR_WORD_MAX ((1 << 24) - 1)
@@ -54,6 +57,7 @@ struct tdr_tr {
   int flag;
   tdr_acc_t pstep;
   tdr_acc_t istep;
+  tdr_acc_t fstep;
   tdr_acc_t avg;
   tdr_acc_t fsum;
   tdr_acc_t centre;
@@ -146,6 +150,7 @@ static void tr_clear_state(tdr_tr_t *tr)
   tr->flag = SLIP_NONE;
   tr->pstep = 0;
   tr->istep = 0;
+  tr->fstep = 0;
   tr->avg = 0;
   tr->fsum = 0;
   tr->centre = 0;
@@ -357,13 +362,13 @@ void tdr_tr_step(tdr_tr_t *tr, const tdr_tr_in_t *in, tdr_tr_out_t *out)
     istep = 0;
   }
 
-  tdr_acc_t moved = tr->tau - tr->pstep;
+  tdr_acc_t moved = tr->tau - tr_clip(tr->pstep + tr->fstep, -TR_STEP_MAX, TR_STEP_MAX);
   int flag = SLIP_NONE;
   tdr_acc_t tau = moved;
-  if (moved >= TR_TAU_ONE) {
+  if (moved >= TR_TAU_EDGE) {
     tau = moved - TR_TAU_WRAP;
     flag = SLIP_INSERT;
-  } else if (moved < -TR_TAU_ONE) {
+  } else if (moved < -TR_TAU_EDGE) {
     tau = moved + TR_TAU_WRAP;
     flag = SLIP_DROP;
   }
@@ -371,6 +376,17 @@ void tdr_tr_step(tdr_tr_t *tr, const tdr_tr_in_t *in, tdr_tr_out_t *out)
   tdr_acc_t fsum = tr->hold ? 0 : tr->istep - tr->centre;
   tdr_acc_t centre = TDR_SHR(tr->tau * (tdr_acc_t)65536, cfg.kc_shift);
   tdr_acc_t acc = (tdr_acc_t)TDR_SAT(tr->acc + tr->fsum, TR_ACC_W);
+
+  /* The part of the integrator beyond the word's range steps the Farrow phase */
+  tdr_acc_t excess = TDR_SHR(tr->acc, 16);
+  if (excess > TR_WORD_CENTER - 1) {
+    excess -= TR_WORD_CENTER - 1;
+  } else if (excess < -TR_WORD_CENTER) {
+    excess += TR_WORD_CENTER;
+  } else {
+    excess = 0;
+  }
+  tdr_acc_t fstep = tr->hold ? 0 : TDR_SHR(excess * (tdr_acc_t)tr->n, 13);
   int64_t word = (int64_t)tr_clip(TR_WORD_CENTER + TDR_SHR(tr->acc, 16), 0, TR_WORD_MAX);
 
   /* Lock from the average of beat t-13 */
@@ -437,6 +453,7 @@ void tdr_tr_step(tdr_tr_t *tr, const tdr_tr_in_t *in, tdr_tr_out_t *out)
   tr->flag = flag;
   tr->pstep = pstep;
   tr->istep = istep;
+  tr->fstep = fstep;
   tr->avg = avg;
   tr->fsum = fsum;
   tr->centre = centre;

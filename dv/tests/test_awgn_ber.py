@@ -119,15 +119,20 @@ def crossing(esn0_db, ber, target=TARGET_BER):
 
 
 def model_library():
-    build = ROOT / "build" / "model"
-    library = build / "libtdr_model_double.so"
-    if not library.exists() or os.environ.get("TDR_MODEL_REBUILD"):
+    # The make target names the library it built. Run alone, the test brings
+    # the default build up to date first, so a stale library is never loaded.
+    given = os.environ.get("TDR_MODEL_LIB")
+    if given:
+        library = pathlib.Path(given)
+    else:
+        library = ROOT / "build" / "model" / "libtdr_model_double.so"
         subprocess.run(
             ["make", "-f", str(ROOT / "dv" / "model" / "model.mk"), f"TDR_ROOT={ROOT}",
              "model-lib-double"],
             cwd=ROOT,
             check=True,
         )
+    assert library.exists(), f"model library {library} is missing"
     lib = ctypes.CDLL(str(library))
     lib.tdr_ber_run.restype = ctypes.c_int
     lib.tdr_ber_run.argtypes = [
