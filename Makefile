@@ -21,7 +21,7 @@ UNITS := fe tr eq pal foe cpe det dif ctl mon csr
 unit_params = $(if $(filter csr,$(1)),,SYM_PER_CLK=$(2))
 
 # Units laid out by make pnr, and the size of each (8 unless set below)
-PNR_UNITS ?= det dif pal
+PNR_UNITS ?= dif csr ctl mon pal det
 PNR_SIZE_eq := 4
 pnr_size = $(or $(PNR_SIZE_$(1)),$(UNIT_SIZE))
 
@@ -121,3 +121,10 @@ pnr-%:
 
 clean:
 	rm -rf $(BUILD)
+
+# Proofs of the D4 decision, with the same properties run in the simulator.
+# Not part of all or CI.
+.PHONY: formal
+
+formal:
+	$(MAKE) --no-print-directory -C $(TDR_ROOT) -f dv/formal/formal.mk formal

@@ -21,7 +21,7 @@ export ADDITIONAL_LIBS += $(ASAP7_MACRO_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-# Floorplan and placement
+# Floorplan and placement, with the unit's own settings after them
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
@@ -33,3 +33,5 @@ export PRE_CTS_TCL = $(TDR_ROOT)/syn/time_resets.tcl
 
 # Nets left without wires are listed for the summary
 export POST_DETAIL_ROUTE_TCL = $(TDR_ROOT)/syn/check_routed.tcl
+
+-include $(TDR_ROOT)/syn/units/$(TDR_UNIT).mk
