@@ -1,0 +1,220 @@
+#!/usr/bin/env python3
+"""Draw RTL lines for mutation testing and add them to mutants.tsv."""
+
+import argparse
+import hashlib
+import pathlib
+import re
+import subprocess
+import tempfile
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+COLUMNS = ("id", "file", "line", "old", "new", "test", "waiver")
+
+HEADER = """\
+# Mutants: deliberate one-line test bugs. Each is applied to a copy of the
+# RTL in build/mutants/<id>/ by run_mutants.py, never to the product. The test
+# column names the dv/dv.mk target (with its variables) that must fail on the
+# mutant. A waiver holds the reason a surviving mutant is accepted.
+"""
+
+UNITS = ("fe", "tr", "eq", "pal", "foe", "cpe", "det", "dif", "ctl", "mon", "csr")
+CONTROL_UNITS = ("ctl", "csr", "mon")
+CONTROL_WORDS = re.compile(
+    r"state|valid|count|cfg|commit|frame|lock|slip|acq|erase|enable|load|clear|force"
+    r"|mark|timeout|hold|flag|mode|select|swap|pointer|ptr|addr|we_|ce_|ready|pend|arm"
+)
+SKIPPED_STARTS = (
+    "module", "endmodule", "input", "output", "logic", "localparam", "parameter",
+    "typedef", "import", "function", "endfunction", "always_ff", "always_comb",
+    "begin", "end", "else", "case", "endcase", "default", "for ", "`", "genvar",
+    ")", "(", "#(",
+)
+CHECK_WORDS = ("assert", "assume", "cover", "$error", "$display", "$fatal")
+ELABORATION_WORDS = ("rst_ni", ": g_", "_latency(")
+
+# Fixed operator list: name, pattern, replacement. The first match in the
+# line is replaced. Spaced operators only, because the formatter spaces
+# binary operators and packs index arithmetic, and " <= " is never touched
+# since it is also the nonblocking assignment.
+OPERATORS = (
+    ("eq-to-ne", r" == ", " != "),
+    ("ne-to-eq", r" != ", " == "),
+    ("and-to-or", r" && ", " || "),
+    ("or-to-and", r" \|\| ", " && "),
+    ("lt-to-le", r" < ", " <= "),
+    ("gt-to-ge", r" > ", " >= "),
+    ("ge-to-gt", r" >= ", " > "),
+    ("add-to-sub", r" \+ ", " - "),
+    ("sub-to-add", r" - ", " + "),
+    ("drop-not", r"!(?!=)", ""),
+    ("band-to-bor", r" & ", " | "),
+    ("bor-to-band", r" \| ", " & "),
+    ("one-to-zero", r"1'b1", "1'b0"),
+    ("zero-to-one", r"1'b0", "1'b1"),
+    ("ashr-to-lshr", r" >>> ", " >> "),
+    ("xor-to-xnor", r" \^ ", " ~^ "),
+)
+
+
+def unit_of(path):
+    match = re.fullmatch(r"tdr_([a-z]+)(_[a-z0-9_]+)?\.sv", path.name)
+    if match and match.group(1) in UNITS and not path.name.endswith("_pkg.sv"):
+        return match.group(1)
+    return None
+
+
+def code_of(text):
+    return text.split("//", 1)[0].rstrip()
+
+
+def operators_for(code):
+    return [(name, pattern, replacement) for name, pattern, replacement in OPERATORS
+            if re.search(pattern, code)]
+
+
+def lines_of(path):
+    """Yield (number, code) for the lines of logic that a fault can change.
+
+    Elaboration-time text is left out: parameters and their continuation
+    lines, functions that return an int or build a parameter, generate
+    conditions and parameter overrides. Reset branches, comments and
+    assertions are left out too.
+    """
+    source = path.read_text()
+    constant_functions = set(re.findall(r"localparam[^;=]*=\s*(\w+)\s*\(", source))
+    skipping = None
+    statement = ""
+    for number, text in enumerate(source.splitlines(), start=1):
+        code = code_of(text)
+        stripped = code.strip()
+        if not stripped:
+            continue
+        if skipping == "function":
+            if stripped.startswith("endfunction"):
+                skipping = None
+            continue
+        function = re.match(r"function\s+automatic\s+(\w+)\s+(\w+)", stripped)
+        if function and (function.group(1) in ("int", "integer")
+                         or function.group(2) in constant_functions):
+            skipping = "function"
+            continue
+        if skipping == "assertion":
+            skipping = None if stripped.endswith(")") or stripped.endswith(";") else skipping
+            continue
+        if stripped.startswith("`TDR_"):
+            skipping = None if stripped.endswith(")") else "assertion"
+            continue
+        if skipping == "reset":
+            if stripped.startswith("end"):
+                skipping = None
+            continue
+        if re.match(r"(end else )?if \(!rst_ni\)", stripped):
+            skipping = "reset"
+            continue
+        if not statement:
+            statement = stripped
+        ends = stripped.endswith((";", "begin", "end", "else", ")", ","))
+        elaboration = statement.startswith(("localparam", "parameter", "typedef"))
+        if ends:
+            statement = ""
+        if elaboration or stripped.startswith(SKIPPED_STARTS):
+            continue
+        if any(word in stripped for word in CHECK_WORDS + ELABORATION_WORDS):
+            continue
+        if re.match(r"\.[A-Z][A-Z0-9_]*\s*\(", stripped):
+            continue
+        if operators_for(code):
+            yield number, code
+
+
+def candidates():
+    control = []
+    datapath = []
+    for path in sorted((ROOT / "rtl").glob("tdr_*.sv")):
+        unit = unit_of(path)
+        if unit is None:
+            continue
+        for number, code in lines_of(path):
+            key = "%s:%d" % (path.relative_to(ROOT), number)
+            if unit in CONTROL_UNITS or CONTROL_WORDS.search(code):
+                control.append(key)
+            else:
+                datapath.append(key)
+    return control, datapath
+
+
+def shuffled(items, seed):
+    # A random source derived from the seed makes the same RTL give the same draw
+    if not items:
+        return []
+    with tempfile.NamedTemporaryFile() as source:
+        block = seed.encode()
+        for _ in range(4096):
+            block = hashlib.sha256(block).digest()
+            source.write(block)
+        source.flush()
+        result = subprocess.run(["shuf", "--random-source=" + source.name],
+                                input="\n".join(items) + "\n", capture_output=True,
+                                text=True, check=True)
+    return result.stdout.split()
+
+
+def read_table(table=TABLE):
+    rows = []
+    if table.exists():
+        for text in table.read_text().splitlines():
+            if text.startswith("#") or not text.strip():
+                continue
+            fields = text.split("\t")
+            if fields[0] == "id":
+                continue
+            rows.append(dict(zip(COLUMNS, fields + [""] * (len(COLUMNS) - len(fields)))))
+    return rows
+
+
+def write_table(rows, table):
+    lines = [HEADER.rstrip("\n"), "\t".join(COLUMNS)]
+    for row in rows:
+        lines.append("\t".join(row[column] for column in COLUMNS))
+    table.write_text("\n".join(lines) + "\n")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--count", type=int, default=30, help="rows to add (even)")
+    parser.add_argument("--seed", default="tdr-mutants", help="random source seed")
+    parser.add_argument("--table", type=pathlib.Path, default=TABLE, help="table to extend")
+    arguments = parser.parse_args()
+
+    # Rows already drawn stay, so a later draw only adds rows. Half of the
+    # new lines come from control logic, half from the datapath.
+    rows = read_table(arguments.table)
+    taken = {"%s:%s" % (row["file"], row["line"]) for row in rows}
+    control, datapath = candidates()
+    half = arguments.count // 2
+    draws = []
+    for pool, name in ((control, "control"), (datapath, "datapath")):
+        fresh = [key for key in shuffled(pool, arguments.seed + name) if key not in taken]
+        draws += fresh[:half]
+        if len(fresh) < half:
+            print("only %d %s lines are left to draw" % (len(fresh), name))
+
+    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
+    for key in draws:
+        file_name, number = key.rsplit(":", 1)
+        text = (ROOT / file_name).read_text().splitlines()[int(number) - 1]
+        code = code_of(text)
+        choices = operators_for(code)
+        _, pattern, replacement = choices[next_id % len(choices)]
+        mutated = re.sub(pattern, replacement, code, count=1) + text[len(code):]
+        rows.append({"id": "M%02d" % next_id, "file": file_name, "line": number,
+                     "old": text.strip(), "new": mutated.strip(), "test": "", "waiver": ""})
+        next_id += 1
+    write_table(rows, arguments.table)
+    print("%d rows added, %d in the table" % (len(draws), len(rows)))
+
+
+if __name__ == "__main__":
+    main()
