@@ -6,13 +6,13 @@
 module tdr_gen_track #(
     parameter type cfg_t = logic
 ) (
-    input  logic          clk_i,
-    input  logic          rst_ni,
-    input  cfg_t          pend_i,
-    input  logic          force_i,
+    input  logic           clk_i,
+    input  logic           rst_ni,
+    input  cfg_t           pend_i,
+    input  logic           force_i,
     input  tdr_pkg::mark_t commit_i,
-    output cfg_t          old_o,
-    output cfg_t          new_o,
+    output cfg_t           old_o,
+    output cfg_t           new_o,
     output tdr_pkg::mark_t bound_o
 );
 
@@ -26,8 +26,8 @@ module tdr_gen_track #(
     end
   end
 
-  assign old_o = active_q;
-  assign new_o = (force_i || commit_i.valid) ? pend_i : active_q;
+  assign old_o   = active_q;
+  assign new_o   = (force_i || commit_i.valid) ? pend_i : active_q;
   assign bound_o = force_i ? '{valid: 1'b1, lane: '0} : commit_i;
 
 endmodule

@@ -115,15 +115,13 @@ package tdr_pkg;
   } tr_cfg_t;
 
   typedef struct packed {
-    logic [3:0] mu_shift;
-    logic [3:0] block_log2;
+    logic [3:0]  mu_shift;
+    logic [3:0]  block_log2;
     logic [15:0] radius;
     logic [15:0] converge_threshold;
   } eq_cfg_t;
 
-  typedef struct packed {
-    logic [15:0] ppm_hold;
-  } pal_cfg_t;
+  typedef struct packed {logic [15:0] ppm_hold;} pal_cfg_t;
 
   typedef struct packed {
     logic [3:0] block_log2;
@@ -276,17 +274,17 @@ package tdr_pkg;
   /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic int total_latency(int sym_per_clk);
-    return fe_latency(sym_per_clk) + tr_latency(sym_per_clk) + ctl_latency(sym_per_clk)
-         + eq_latency(sym_per_clk) + pal_latency(sym_per_clk) + foe_latency(sym_per_clk)
-         + cpe_latency(sym_per_clk) + det_latency(sym_per_clk) + dif_latency(sym_per_clk);
+    return fe_latency(sym_per_clk) + tr_latency(sym_per_clk) + ctl_latency(sym_per_clk) +
+        eq_latency(sym_per_clk) + pal_latency(sym_per_clk) + foe_latency(sym_per_clk) +
+        cpe_latency(sym_per_clk) + det_latency(sym_per_clk) + dif_latency(sym_per_clk);
   endfunction
 
   // Clocks from a beat leaving eq to the return of its carrier phase from
   // cpe, even so that the eq history splits into two one-port banks
   function automatic int return_delay(int sym_per_clk);
     int beats;
-    beats = pal_latency(sym_per_clk) + foe_latency(sym_per_clk) + cpe_latency(sym_per_clk)
-          + (MAX_POL_DELAY + sym_per_clk - 1) / sym_per_clk + ROTATE_LATENCY + 2;
+    beats = pal_latency(sym_per_clk) + foe_latency(sym_per_clk) + cpe_latency(sym_per_clk) +
+        (MAX_POL_DELAY + sym_per_clk - 1) / sym_per_clk + ROTATE_LATENCY + 2;
     return beats + (beats % 2);
   endfunction
 

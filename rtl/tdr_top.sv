@@ -20,14 +20,14 @@ module tdr_top
     input adc_t [2*SYM_PER_CLK-1:0] adc_yq_i,
 
     // AXI4-Stream to the FEC framer, no back-pressure
-    output logic                                m_axis_tvalid_o,
+    output logic                              m_axis_tvalid_o,
     output logic [SYM_PER_CLK*AXIS_SYM_W-1:0] m_axis_tdata_o,
-    output logic [AXIS_USER_W-1:0]             m_axis_tuser_o,
+    output logic [           AXIS_USER_W-1:0] m_axis_tuser_o,
 
     // Frame starts from the FEC framer
-    input logic                   frame_valid_i,
-    input logic [FRAME_NUM_W-1:0] frame_number_i,
-    input lane_t                  frame_lane_i,
+    input logic                    frame_valid_i,
+    input logic  [FRAME_NUM_W-1:0] frame_number_i,
+    input lane_t                   frame_lane_i,
 
     // Synthesizer and LO controls
     output logic        [SYNTH_W-1:0] synth_freq_o,
@@ -186,27 +186,27 @@ module tdr_top
   tdr_eq #(
       .SYM_PER_CLK(N)
   ) u_eq (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .clear_i        (clear),
-      .x_i            (eq_in_x),
-      .y_i            (eq_in_y),
-      .erase_i        (eq_in_erase),
-      .side_i         (eq_in_side),
-      .format_pend_i  (pend_cfg.format),
-      .cfg_pend_i     (pend_cfg.eq),
-      .cfg_force_i    (cfg_force),
-      .pol_swap_i     (pol_swap),
-      .phase_x_i      (return_x),
-      .phase_y_i      (return_y),
-      .phase_valid_i  (return_valid),
-      .snapshot_i     (snapshot),
-      .x_o            (eq_x),
-      .y_o            (eq_y),
-      .erase_o        (eq_erase),
-      .side_o         (eq_side),
-      .taps_o         (taps),
-      .stat_o         (eq_stat)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .clear_i      (clear),
+      .x_i          (eq_in_x),
+      .y_i          (eq_in_y),
+      .erase_i      (eq_in_erase),
+      .side_i       (eq_in_side),
+      .format_pend_i(pend_cfg.format),
+      .cfg_pend_i   (pend_cfg.eq),
+      .cfg_force_i  (cfg_force),
+      .pol_swap_i   (pol_swap),
+      .phase_x_i    (return_x),
+      .phase_y_i    (return_y),
+      .phase_valid_i(return_valid),
+      .snapshot_i   (snapshot),
+      .x_o          (eq_x),
+      .y_o          (eq_y),
+      .erase_o      (eq_erase),
+      .side_o       (eq_side),
+      .taps_o       (taps),
+      .stat_o       (eq_stat)
   );
 
   tdr_pal #(
@@ -377,27 +377,27 @@ module tdr_top
   );
 
   tdr_csr u_csr (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_n),
-      .psel_i      (psel_i),
-      .penable_i   (penable_i),
-      .pwrite_i    (pwrite_i),
-      .paddr_i     (paddr_i),
-      .pwdata_i    (pwdata_i),
-      .pstrb_i     (pstrb_i),
-      .pprot_i     (pprot_i),
-      .prdata_o    (prdata_o),
-      .pready_o    (pready_o),
-      .pslverr_o   (pslverr_o),
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .psel_i         (psel_i),
+      .penable_i      (penable_i),
+      .pwrite_i       (pwrite_i),
+      .paddr_i        (paddr_i),
+      .pwdata_i       (pwdata_i),
+      .pstrb_i        (pstrb_i),
+      .pprot_i        (pprot_i),
+      .prdata_o       (prdata_o),
+      .pready_o       (pready_o),
+      .pslverr_o      (pslverr_o),
       .total_latency_i(16'(total_latency(N))),
-      .sym_per_clk_i(8'(N)),
-      .shadow_o    (shadow_cfg),
-      .link_o      (link_cfg),
-      .cmd_o       (ctl_cmd),
-      .ctl_status_i(ctl_status),
-      .mon_req_o   (mon_req),
-      .mon_rsp_i   (mon_rsp),
-      .irq_o       (irq_o)
+      .sym_per_clk_i  (8'(N)),
+      .shadow_o       (shadow_cfg),
+      .link_o         (link_cfg),
+      .cmd_o          (ctl_cmd),
+      .ctl_status_i   (ctl_status),
+      .mon_req_o      (mon_req),
+      .mon_rsp_i      (mon_rsp),
+      .irq_o          (irq_o)
   );
 
 endmodule
