@@ -102,3 +102,12 @@ tool-versions:
 .PHONY: tool-versions
 
 .DEFAULT_GOAL := $(tools_default_goal)
+
+# Every tool the checks call, so that CI fails early and plainly
+.PHONY: check-tools
+check-tools:
+	@missing=0; \
+	for tool in verilator slang verible-verilog-format $(POPPY) $(GATESYN); do \
+	  command -v $$tool > /dev/null || { echo "error: $$tool is not on PATH" >&2; missing=1; }; \
+	done; \
+	test $$missing -eq 0
