@@ -104,7 +104,7 @@ with the component width and the threshold as parameters, so that
 ``make formal`` can prove them against a brute-force search of the lattice.
 A bounded proof of depth 3, which reaches every state of the two-stage
 pipeline, shows for every input and both QPSK and 16-QAM levels that the
-output has even parity, follows the tie rule above and carries the margin
+output has even parity, follows the tie rule above and gives the symbol margin
 above, with 6-bit components and thresholds 7 and 4. The nearest-point
 property is proved over all 256 points with 3-bit components (threshold 2)
 and over the minimum of each parity class with 4-bit components
