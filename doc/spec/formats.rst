@@ -114,8 +114,9 @@ example, after a PM-QPSK symbol in quadrants (3, 1) the first PM-16-QAM symbol
 is differenced against x in quadrant 3 and y in quadrant 1.
 
 The references step on every symbol that the receiver outputs, erased ones
-included, and in PM-2-PPM-QPSK once per pair. An inserted symbol at a timing
-slip therefore costs about two symbol errors, and a dropped one costs one.
+included, and in PM-2-PPM-QPSK once per pair. A timing slip therefore costs
+a few symbol errors at most (pal.rst gives the count for an insert and a
+drop).
 
 PM-QPSK
 -------

@@ -91,6 +91,23 @@ and the mark's own pair is erased by tr's erase bit on the x half. After a
 drop the y half of pair ``s - D`` was the dropped symbol, so pal erases that
 pair. Every other pair stays aligned.
 
+Note that the two erased pairs are not alike. The pair erased at an insert
+(position s, which also carries the slip mark) holds no transmitted symbol.
+The pair erased at a drop (position ``s - D``, no slip mark) holds the
+transmitted x symbol of its position with a y half that belongs to the next
+pair, so it still takes one place in the transmitted sequence. A bit checker
+on the output must therefore skip only a symbol that has both the erased and
+the slip bit in a beat without the overrun bit, and count every other erased
+symbol as a transmitted one that is not compared.
+
+After the differential decoder an insert normally costs no symbol error. The
+erased pair reads the same y symbol as the pair before it, and its x half is
+tr's repeat of that pair's x, so both decide to the quadrants the decoder
+already holds. A drop costs up to two errors. The y half of pair
+``s - D + 1`` is decoded against the erased pair, which already holds that
+same y symbol, and the x half of pair s against the x symbol before the
+dropped one. With D = 0 only the second one remains.
+
 Example at D = 8, a drop marked at s = 100: pairs 93 to 99 read y from 100 to
 106 (one behind the normal 101 to 107), pair 92 is erased, and from pair 100
 on y is read at n + 8 again. The received y symbol at 100 carries transmitted
