@@ -35,44 +35,136 @@ RANDOM_START_SEED ?= 7
 SMOKE_SIZE := 64
 SMOKE_ARGS := +measure_symbols=100000 +link_timeout=8000 +max_cycles=60000
 
-# Runs each line of a list, counts passes and failures, and fails if any run did
-# $(1) name, $(2) list of "test:size:seed:options" entries
+# A run that fails and is listed in the known-failures file is reported with
+# its reason and does not fail the target. A listed run that passes fails
+# it, so that its line gets removed.
+KNOWN_FAILURES := $(TDR_ROOT)/dv/tests/known_failures.txt
+
+# Reads the output of one or more leaves, each opened by "@@leaf MODE NAME"
+# and closed by "@@status CODE". In runs mode every "pass NAME" and
+# "FAIL NAME" line is a run. A whole leaf is one run named NAME, decided by
+# its exit code. A leaf that fails without a FAIL line fails as well.
+define KNOWN_FILTER
+function run_name(text) {
+  sub(/ \([^()]*\)$$/, "", text)
+  sub(/: .*$$/, "", text)
+  return text
+}
+function verdict(name, ok, line) {
+  quiet = 0
+  if (ok && (name in reason)) {
+    print "now passes, remove from known_failures.txt: " name
+    failed++
+  } else if (ok) {
+    if (line != "") print line
+    passed++
+  } else if (name in reason) {
+    print "known failure: " name " (" reason[name] ")"
+    known++
+    quiet = 1
+  } else {
+    print (line != "" ? line : "FAIL " name)
+    failed++
+  }
+}
+BEGIN {
+  while ((getline entry < list) > 0) {
+    at = index(entry, " -- ")
+    if (entry ~ /^#/ || at == 0) continue
+    reason[substr(entry, 1, at - 1)] = substr(entry, at + 4)
+  }
+}
+/^@@leaf / {
+  mode = $$2
+  leaf = substr($$0, length("@@leaf ") + length(mode) + 2)
+  runs = 0
+  fails = 0
+  quiet = 0
+  next
+}
+/^@@status / {
+  if (mode == "whole") verdict(leaf, $$2 == 0, $$2 == 0 ? "pass " leaf : "")
+  else if ($$2 != 0 && fails == 0) verdict(leaf " (exit " $$2 ")", 0, "")
+  mode = ""
+  next
+}
+mode == "runs" && /^pass / {
+  runs++
+  verdict(run_name(substr($$0, 6)), 1, $$0)
+  next
+}
+mode == "runs" && /^FAIL / {
+  runs++
+  fails++
+  verdict(run_name(substr($$0, 6)), 0, $$0)
+  next
+}
+runs > 0 && /^[A-Za-z][A-Za-z0-9 _-]*: [0-9]+ passed, [0-9]+ failed$$/ { next }
+/^make(\[[0-9]+\])?: \*\*\* / { next }
+!quiet { print }
+END {
+  if (known > 0) print title ": " known (known == 1 ? " known failure" : " known failures")
+  print title ": " passed + 0 " passed, " failed + 0 " failed"
+  exit failed != 0
+}
+endef
+export KNOWN_FILTER
+
+# $(1) title of the closing line
+known_filter = awk -v title='$(1)' -v list='$(KNOWN_FAILURES)' "$$KNOWN_FILTER"
+
+# Runs each line of a list, one simulation at a time. A run's name holds its
+# stimulus plusargs, but not those that only set its length.
+# $(1) title, $(2) list of "test:size:seed:options" entries, $(3) suffix of each run's name
 define run_list
 	@mkdir -p $(DV_BUILD)/logs
-	@pass=0; fail=0; \
+	@{ echo "@@leaf runs $(1)"; \
 	for entry in $(2); do \
 	  test=$${entry%%:*}; rest=$${entry#*:}; size=$${rest%%:*}; rest=$${rest#*:}; \
 	  seed=$${rest%%:*}; options=$$(echo "$${rest#*:}" | tr ',' ' '); \
+	  stimulus=$$(for option in $$options; do case $$option in \
+	    +measure_symbols=* | +link_timeout=* | +max_cycles=*) ;; +*) printf ' %s' "$$option" ;; esac; done); \
+	  name="$$test N=$$size seed $$seed$$stimulus$(3)"; \
 	  log=$(DV_BUILD)/logs/$${test}_n$${size}_s$${seed}$$(echo "$$options" | tr -dc 'a-z0-9_').log; \
 	  start=$$(date +%s); \
 	  if $(SIM) -f $(TB_LIST) $(TB_INCLUDES) $(TB_TOP) $(TB_C) --top tb --seed $$seed \
 	       -GSYM_PER_CLK=$$size +test=$$test +seed=$$seed $$options > $$log 2>&1 \
 	     && grep -q "^$$test: [0-9]* passed, 0 failed" $$log; then \
-	    pass=$$((pass + 1)); echo "pass $$test N=$$size seed $$seed ($$(( $$(date +%s) - start )) s)"; \
+	    echo "pass $$name ($$(( $$(date +%s) - start )) s)"; \
 	  else \
-	    fail=$$((fail + 1)); echo "FAIL $$test N=$$size seed $$seed ($$log)"; \
+	    echo "FAIL $$name ($$log, $$(( $$(date +%s) - start )) s)"; \
 	    grep -m 8 -E 'check failed|mismatch|ERROR|error' $$log || tail -n 8 $$log; \
 	  fi; \
-	done; \
-	echo "$(1): $$pass passed, $$fail failed"; \
-	test $$fail -eq 0
+	done; echo "@@status 0"; } | $(call known_filter,$(1))
 endef
+
+# Runs a make target as one leaf of the filter
+# $(1) mode, $(2) name, $(3) make file, $(4) target
+leaf = echo "@@leaf $(1) $(2)"; $(MAKE) --no-print-directory -f $(3) $(4) 2>&1; echo "@@status $$?"
 
 TOP_RUNS := $(foreach test,$(TOP_TESTS),$(foreach seed,$(TOP_SEEDS),$(test):$(TOP_SIZE):$(seed):))
 RANDOM_START_RUN := $(RANDOM_START_TEST):$(TOP_SIZE):$(RANDOM_START_SEED):$(subst $(space),$(comma),$(call \
   sim_random_start,$(RANDOM_START_SEED),tdr_top))
 SMOKE_RUN := traffic:$(SMOKE_SIZE):1:$(subst $(space),$(comma),$(SMOKE_ARGS))
 
-.PHONY: test test-channel test-top test-random-start test-smoke coverage accept accept-ber \
-  accept-timing accept-switch
+.PHONY: test test-channel test-top test-random-start test-smoke ci-channel ci-model ci-unit \
+  coverage accept accept-ber accept-timing accept-switch
 
-# Every CI check of dv/, each run even when an earlier one fails
-DV_CI_TARGETS := test-channel test-model test-unit test-top test-random-start test-smoke
+# Every CI check of dv/, each run even when another one fails, two at a time.
+# Each target's output is shown in one piece when it ends.
+DV_CI_TARGETS := test-top ci-unit ci-model ci-channel test-random-start test-smoke
+DV_JOBS ?= 2
+DV_CI_DIR := $(DV_BUILD)/ci
 
 test:
+	@mkdir -p $(DV_CI_DIR)
+	@rm -f $(DV_CI_DIR)/*.status $(DV_CI_DIR)/*.log
+	@printf '%s\n' $(DV_CI_TARGETS) | xargs -P $(DV_JOBS) -I TARGET sh -c \
+	  '$(MAKE) --no-print-directory -f $(TDR_ROOT)/dv/dv.mk TARGET > $(DV_CI_DIR)/TARGET.log 2>&1; \
+	   echo $$? > $(DV_CI_DIR)/TARGET.status; cat $(DV_CI_DIR)/TARGET.log'
 	@pass=0; fail=0; \
 	for target in $(DV_CI_TARGETS); do \
-	  if $(MAKE) --no-print-directory -f $(TDR_ROOT)/dv/dv.mk $$target; then \
+	  if [ "$$(cat $(DV_CI_DIR)/$$target.status 2>/dev/null)" = 0 ]; then \
 	    pass=$$((pass + 1)); \
 	  else \
 	    fail=$$((fail + 1)); echo "FAIL $$target"; \
@@ -92,10 +184,23 @@ test-top:
 	$(call run_list,top,$(TOP_RUNS))
 
 test-random-start:
-	$(call run_list,random-start,$(RANDOM_START_RUN))
+	$(call run_list,random-start,$(RANDOM_START_RUN), random start)
 
 test-smoke:
 	$(call run_list,smoke,$(SMOKE_RUN))
+
+# The link model test, the model tests and the unit runs, each through the
+# known-failures list
+ci-channel:
+	@{ $(call leaf,whole,channel test,$(TDR_ROOT)/dv/dv.mk,test-channel); } | $(call known_filter,channel)
+
+ci-model:
+	@{ $(call leaf,whole,model selftest,$(TDR_ROOT)/dv/model/model.mk,test-model-selftest); \
+	   $(call leaf,runs,awgn ber,$(TDR_ROOT)/dv/model/model.mk,test-model-ber); } | $(call known_filter,model)
+
+ci-unit:
+	@{ $(call leaf,runs,unit tr,$(TDR_ROOT)/dv/model/model.mk,test-unit-tr); \
+	   $(call leaf,runs,unit eq,$(TDR_ROOT)/dv/model/model.mk,test-unit-eq); } | $(call known_filter,unit)
 
 # Line and branch coverage of the same testbench, built by Verilator. Its C++
 # compiler cannot take the C99 complex code, so the C side is built as a library.

@@ -240,6 +240,15 @@ static void mirror_field(const char *name, uint32_t field) {
 }
 
 /*
+ * D must be 0 or 8 to 32. csr judges the whole word that the write would
+ * leave, bits above the field included, and refuses it with PSLVERR.
+ */
+static int legal_word(int row, uint32_t word) {
+  if (!strcmp(regs[row].name, "LINK_POL_DELAY")) return word == 0 || (word >= 8 && word <= 32);
+  return 1;
+}
+
+/*
  * A completed write, in the clock that it reaches ctl (the second access
  * clock). Returns the PSLVERR the map predicts.
  */
@@ -249,9 +258,11 @@ int tb_reg_write(int addr, int data, int strobe) {
   if (row < 0) return 0;
   uint32_t lanes = byte_mask(strobe) & regs[row].mask;
   uint32_t written = (uint32_t)data & lanes;
+  uint32_t word = (value[row] & ~byte_mask(strobe)) | ((uint32_t)data & byte_mask(strobe));
 
   switch (regs[row].access) {
     case ACCESS_RW:
+      if (!legal_word(row, word)) return 1;
       value[row] = (value[row] & ~lanes) | written;
       mirror_field(regs[row].name, value[row]);
       break;

@@ -2,7 +2,10 @@
 
 `include "tdr_assert.svh"
 
+// Every testbench of the project has the top module tb, whatever its file name
+/* verilator lint_off DECLFILENAME */
 module tb;
+  /* verilator lint_on DECLFILENAME */
   import tdr_pkg::*;
 
   parameter int SYM_PER_CLK = 8;
@@ -15,6 +18,7 @@ module tb;
   // User word fields
   localparam int USER_OVERRUN = 0;
   localparam int USER_NOT_LOCKED = 1;
+  localparam int USER_SEARCH = 2;
 
   // Symbol word fields
   localparam int SYM_FRAME = 12;
@@ -32,10 +36,12 @@ module tb;
   // Forced slips: rate offset beyond the synthesizer range, and the longest wait
   localparam real SLIP_RATE_PPM = 2300.0;
   localparam real SLIP_SLEW_PPM = 0.02;
-  localparam int SLIP_TIMEOUT = 40000;
+  localparam longint SLIP_TIMEOUT = 40000;
 
-  // Longest wait for a soft restart to reach the output
-  localparam int RESTART_WAIT = 2 * total_latency(SYM_PER_CLK) + 64;
+  // Clocks from the ADC input to the output, and the longest wait for a soft
+  // restart to reach the output
+  localparam longint LATENCY = longint'(total_latency(SYM_PER_CLK));
+  localparam longint RESTART_WAIT = 2 * LATENCY + 64;
 
   // Longest APB transfer outside reset, in clocks
   localparam int APB_TIMEOUT = 64;
@@ -45,6 +51,7 @@ module tb;
 
   typedef bit [LANE_BITS-1:0] lane_bits_t;
   typedef bit [DATA_BITS-1:0] data_bits_t;
+  typedef logic [APB_DATA_W/8-1:0] strobe_t;
 
   // Link, framer and chain model
   import "DPI-C" function int tb_link_open(
@@ -124,8 +131,8 @@ module tb;
   );
 
   // DUT ports
-  logic clk = 1'b0;
-  logic rst_n = 1'b1;
+  bit clk;
+  logic rst_n;
   adc_t [SAMPLES-1:0] adc_xi;
   adc_t [SAMPLES-1:0] adc_xq;
   adc_t [SAMPLES-1:0] adc_yi;
@@ -133,18 +140,18 @@ module tb;
   logic m_axis_tvalid;
   logic [N*AXIS_SYM_W-1:0] m_axis_tdata;
   logic [AXIS_USER_W-1:0] m_axis_tuser;
-  logic frame_valid = 1'b0;
-  logic [FRAME_NUM_W-1:0] frame_number = '0;
-  lane_t frame_lane = '0;
+  logic frame_valid;
+  logic [FRAME_NUM_W-1:0] frame_number;
+  lane_t frame_lane;
   logic [SYNTH_W-1:0] synth_freq;
   logic signed [LO_W-1:0] lo_offset;
-  logic psel = 1'b0;
-  logic penable = 1'b0;
-  logic pwrite = 1'b0;
-  logic [APB_ADDR_W-1:0] paddr = '0;
-  logic [APB_DATA_W-1:0] pwdata = '0;
-  logic [APB_DATA_W/8-1:0] pstrb = '0;
-  logic [2:0] pprot = '0;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [APB_ADDR_W-1:0] paddr;
+  logic [APB_DATA_W-1:0] pwdata;
+  logic [APB_DATA_W/8-1:0] pstrb;
+  logic [2:0] pprot;
   logic [APB_DATA_W-1:0] prdata;
   logic pready;
   logic pslverr;
@@ -195,6 +202,7 @@ module tb;
   int passed;
   int failed;
   int restart_quiet;
+  longint command_cycle;
   int reset_hold;
   longint link_timeout;
   longint measure_symbols;
@@ -235,7 +243,10 @@ module tb;
     $finish;
   endtask
 
-  // Clock-by-clock link: outputs of this clock, then the inputs for it
+  // Clock-by-clock link: outputs of this clock, then the inputs for it. The
+  // run state is updated with blocking assignments on purpose, because the
+  // test tasks woken by clock_done read it in the same time step.
+  /* verilator lint_off BLKSEQ */
   always @(negedge clk) begin
     data_bits_t tdata_wide;
     lane_bits_t xi, xq, yi, yq;
@@ -287,6 +298,7 @@ module tb;
     end
     ->clock_done;
   end
+  /* verilator lint_on BLKSEQ */
 
   task automatic count_beat();
     if (!m_axis_tvalid) return;
@@ -331,9 +343,9 @@ module tb;
   endfunction
 
   // Bits above the format's count must be zero when no commit splits the beat
-  function automatic bit unused_bits_set(input beat_t beat, input logic [AXIS_USER_W-1:0] user);
+  function automatic bit unused_bits_set(input beat_t beat, input logic [2:0] format);
     int count;
-    case (user[5:3])
+    case (format)
       3'd0: count = 4;
       3'd1: count = 8;
       3'd2: count = 3;
@@ -357,8 +369,8 @@ module tb;
                                m_axis_tdata), clk, rst_n)
   `TDR_ASSERT(OverrunMarked, m_axis_tvalid && m_axis_tuser[USER_OVERRUN] |-> lane_flag(
                              m_axis_tdata, SYM_SLIP), clk, rst_n)
-  `TDR_ASSERT(UnusedBitsZero, m_axis_tvalid |-> !unused_bits_set(m_axis_tdata, m_axis_tuser), clk,
-              rst_n)
+  `TDR_ASSERT(UnusedBitsZero, m_axis_tvalid |-> !unused_bits_set(m_axis_tdata, m_axis_tuser[5:3]),
+              clk, rst_n)
   `TDR_ASSERT(SideOutputsKnown, !$isunknown({synth_freq, lo_offset, irq}), clk, rst_n)
   `TDR_ASSERT(ApbReadyKnown, psel |-> !$isunknown({pready, pslverr}), clk, rst_n)
   `TDR_ASSERT(ApbErrorWithReady, pslverr |-> pready, clk, rst_n)
@@ -370,7 +382,7 @@ module tb;
 
   // APB master. A write reaches the register mirror in the clock that csr
   // hands it to ctl, before the model steps that clock.
-  task automatic apb_access(input bit write, input int addr, input int wdata, input int strobe,
+  task automatic apb_access(input bit write, input int addr, input int wdata, input strobe_t strobe,
                             output int rdata, output bit error);
     int waited;
     @(clock_done);
@@ -379,7 +391,7 @@ module tb;
     pwrite <= write;
     paddr <= APB_ADDR_W'(addr);
     pwdata <= wdata;
-    pstrb <= write ? 4'(strobe) : 4'h0;
+    pstrb <= write ? strobe : '0;
     @(clock_done);
     penable <= 1'b1;
     waited = 0;
@@ -396,7 +408,7 @@ module tb;
     penable <= 1'b0;
   endtask
 
-  task automatic reg_write(input string name, input int data, input int strobe = 'hf);
+  task automatic reg_write(input string name, input int data, input strobe_t strobe = '1);
     int addr;
     bit error;
     addr = tb_reg_addr(name);
@@ -405,17 +417,21 @@ module tb;
     check(!error, $sformatf("write of %s ends without PSLVERR", name));
   endtask
 
-  // The mirror takes the write in the second access clock, as csr does
-  task automatic apb_write_mirrored(input int addr, input int data, input int strobe,
+  // The mirror takes the write in the second access clock, as csr does. The
+  // model steps that clock at the next falling edge, so the clock is noted too.
+  task automatic apb_write_mirrored(input int addr, input int data, input strobe_t strobe,
                                     output bit error);
+    /* verilator lint_off UNUSEDSIGNAL */
     int rdata;
+    /* verilator lint_on UNUSEDSIGNAL */
     bit expected;
     fork
       apb_access(1'b1, addr, data, strobe, rdata, error);
       begin
         @(clock_done);
         @(clock_done);
-        expected = bit'(tb_reg_write(addr, data, strobe));
+        expected = bit'(tb_reg_write(addr, data, int'(strobe)));
+        command_cycle = cycle + 1;
       end
     join
     check(error == expected, $sformatf(
@@ -427,11 +443,11 @@ module tb;
     bit error;
     addr = tb_reg_addr(name);
     check(addr >= 0, $sformatf("register %s is in the map", name));
-    apb_access(1'b0, addr, 0, 0, data, error);
+    apb_access(1'b0, addr, 0, '0, data, error);
     check(!error, $sformatf("read of %s ends without PSLVERR", name));
   endtask
 
-  task automatic wait_cycles(input longint count);
+  task automatic wait_cycles(input int count);
     repeat (count) @(clock_done);
   endtask
 
@@ -472,16 +488,31 @@ module tb;
     end
   endtask
 
-  // Returns once a not-locked beat shows that the restart has reached the
-  // output, so that a following wait for the link does not see older beats
+  // Every beat inside the datapath at the clear is dropped, so the output is
+  // invalid for exactly the total latency, and the first new beat was tagged
+  // in ACQ_RESET. Returning there keeps a later wait for the link from seeing
+  // older beats.
   task automatic soft_restart();
-    longint start;
+    longint clear_cycle;
+    longint first_valid;
     reg_write("CTRL", 32'h8);
+    clear_cycle   = command_cycle + 1;
     restart_quiet = total_latency(N) + 64;
-    start = cycle;
-    while (!(m_axis_tvalid && m_axis_tuser[USER_NOT_LOCKED]) && cycle - start < RESTART_WAIT) begin
+    first_valid   = -1;
+    while (first_valid < 0 && cycle - clear_cycle < RESTART_WAIT) begin
       @(clock_done);
+      if (m_axis_tvalid) first_valid = cycle;
     end
+    check(first_valid - clear_cycle == LATENCY + 1, $sformatf(
+          "first valid beat %0d clocks after the clear in cycle %0d, expected %0d",
+          first_valid - clear_cycle,
+          clear_cycle,
+          LATENCY + 1
+          ));
+    check(m_axis_tvalid && m_axis_tuser[USER_NOT_LOCKED] && !m_axis_tuser[USER_SEARCH], $sformatf(
+          "the first beat after a soft restart is not locked and not searching, tuser 0x%02x",
+          m_axis_tuser
+          ));
   endtask
 
   // Cycles until the output says the link is up, or -1
@@ -513,7 +544,7 @@ module tb;
   // Bit errors against the transmitter over a window after frame sync
   task automatic measure(input longint symbols, output real ber, output real bits);
     tb_link_reset_counts();
-    wait_cycles((symbols + N - 1) / N);
+    wait_cycles(int'((symbols + longint'(N) - 1) / longint'(N)));
     ber  = tb_link_stat("ber");
     bits = tb_link_stat("bits");
   endtask
@@ -556,7 +587,7 @@ module tb;
   // at once would leave it on the window edge, where noise makes it wrap to
   // and fro. The rate then jumps to what the saturated synthesizer follows
   // and slews back to where it was.
-  task automatic force_slip(input int direction, output bit seen);
+  task automatic force_slip(input int direction);
     longint start;
     real rate;
     real synth_ppm;
@@ -565,6 +596,7 @@ module tb;
     int inserts;
     int count;
     int word;
+    bit seen;
     start = cycle;
     rate  = tb_link_stat("rate_ppm");
     reg_read("CNT_SLIP_DROP", drops);
@@ -581,7 +613,7 @@ module tb;
     synth_ppm = (real'(word) - 8388608.0) * 1e6 / 4294967296.0;
     drift_ppm = direction * SLIP_RATE_PPM - synth_ppm;
     if (drift_ppm < 0.0) drift_ppm = -drift_ppm;
-    if (drift_ppm > 1.0) wait_cycles(longint'(0.5e6 / drift_ppm / N));
+    if (drift_ppm > 1.0) wait_cycles(int'(0.5e6 / drift_ppm / N));
     set("rate_ppm", synth_ppm);
     set("rate_target_ppm", rate);
     set("rate_slew_ppm", SLIP_SLEW_PPM);
@@ -595,7 +627,7 @@ module tb;
     use_case_impairments(12.0);
     start_link();
     bring_up(link_timeout);
-    wait_cycles(4 * tb_link_stat("frame_len") / N);
+    wait_cycles(int'(4 * tb_link_stat("frame_len")) / N);
     measure(measure_symbols, ber, bits);
     $display("%s: BER %0.3e over %0.0f bits at Es/N0 12 dB", test_name, ber, bits);
     check(bits >= measure_symbols, "bits compared after frame sync");
@@ -642,7 +674,7 @@ module tb;
     set("esn0_db", 18.0);
     start_link();
     bring_up(link_timeout);
-    wait_cycles(4 * tb_link_stat("frame_len") / N);
+    wait_cycles(int'(4 * tb_link_stat("frame_len")) / N);
     tb_link_reset_counts();
     wait_cycles(2000);
     check(tb_link_stat("symbol_errors") == 0, "no symbol error before the step");
@@ -666,18 +698,17 @@ module tb;
     int  drops;
     int  inserts;
     real errors;
-    bit  seen;
     pol_delay = 16;
     set("esn0_db", 18.0);
     start_link();
     bring_up(link_timeout);
-    wait_cycles(4 * tb_link_stat("frame_len") / N);
+    wait_cycles(int'(4 * tb_link_stat("frame_len")) / N);
 
     tb_link_reset_counts();
-    force_slip(1, seen);
+    force_slip(1);
     wait_cycles(3000);
-    force_slip(-1, seen);
-    wait_cycles(3000 + 2 * tb_link_stat("frame_len") / N);
+    force_slip(-1);
+    wait_cycles(3000 + int'(2 * tb_link_stat("frame_len")) / N);
     errors = tb_link_stat("symbol_errors");
     reg_read("CNT_SLIP_DROP", drops);
     reg_read("CNT_SLIP_INSERT", inserts);
@@ -688,8 +719,9 @@ module tb;
     // Noise can make the Farrow phase wrap more than once near the window edge,
     // so every slip is checked for its marks and its cost rather than a count of one
     check(drops >= 1 && inserts >= 1, "slips counted in both directions");
-    check(drop_beats == drops, $sformatf("%0d overrun beats for %0d drops", drop_beats, drops));
-    check(erased_symbols >= inserts, $sformatf(
+    check(drop_beats == longint'(drops), $sformatf(
+          "%0d overrun beats for %0d drops", drop_beats, drops));
+    check(erased_symbols >= longint'(inserts), $sformatf(
           "%0d erased symbols for %0d inserts", erased_symbols, inserts));
     check(errors <= 8 * (drops + inserts), $sformatf(
           "%0.0f symbol errors for %0d slips, at most 8 each", errors, drops + inserts));
@@ -710,6 +742,8 @@ module tb;
     bit error;
     longint expected;
     int unchanged;
+    int illegal_delays[8] = '{1, 7, 33, 40, 63, 'h48, 'h108, 'h8000_0010};
+    int legal_delays[5] = '{8, 9, 31, 32, 0};
 
     link_running = 1'b1;
     check(tb_link_start() == 0, "link models start");
@@ -719,7 +753,7 @@ module tb;
 
     // A transfer started during reset must not complete before reset ends
     fork
-      apb_access(1'b0, tb_reg_addr("ID"), 0, 0, data, error);
+      apb_access(1'b0, tb_reg_addr("ID"), 0, '0, data, error);
       begin
         wait_cycles(6);
         @(clock_done);
@@ -732,16 +766,16 @@ module tb;
     // Setup phase in the first clock after the internal reset ends
     apply_reset(4);
     wait_cycles(RESET_RELEASE - 1);
-    apb_access(1'b0, tb_reg_addr("FRAME_LEN"), 0, 0, data, error);
+    apb_access(1'b0, tb_reg_addr("FRAME_LEN"), 0, '0, data, error);
     check(data == 16384 && !error, $sformatf("first read after reset gives %0d", data));
 
     count = tb_reg_count();
     for (int row = 0; row < count; row++) begin
       tb_reg_row(row, name, addr, access, reset, mask, is_volatile);
-      apb_access(1'b0, addr, 0, 0, data, error);
+      apb_access(1'b0, addr, 0, '0, data, error);
       check(!error, $sformatf("read of %s", name));
       expected = tb_reg_expect(addr);
-      if (expected >= 0 && !is_volatile) begin
+      if (expected >= 0 && is_volatile == 0) begin
         check(data == int'(expected), $sformatf(
               "%s reads 0x%08x, expected 0x%08x", name, data, int'(expected)));
       end
@@ -753,13 +787,13 @@ module tb;
         end
         ACCESS_RW: begin
           apb_write_mirrored(addr, 32'h5a5a5a5a & mask, 4'hf, error);
-          apb_access(1'b0, addr, 0, 0, data, error);
+          apb_access(1'b0, addr, 0, '0, data, error);
           check(data == (32'h5a5a5a5a & mask), $sformatf("%s holds a written value", name));
           apb_write_mirrored(addr, 32'hffffffff, 4'h1, error);
-          apb_access(1'b0, addr, 0, 0, data, error);
+          apb_access(1'b0, addr, 0, '0, data, error);
           check(data == int'(tb_reg_expect(addr)), $sformatf("%s honours PSTRB", name));
           apb_write_mirrored(addr, 32'hffffffff, 4'h0, error);
-          apb_access(1'b0, addr, 0, 0, unchanged, error);
+          apb_access(1'b0, addr, 0, '0, unchanged, error);
           check(unchanged == data, $sformatf("%s ignores a write with no strobe", name));
           apb_write_mirrored(addr, reset, 4'hf, error);
         end
@@ -796,16 +830,41 @@ module tb;
     // Holes, tap writes and the capture regions
     apb_write_mirrored(32'h00c, 1, 4'hf, error);
     check(error, "write to a hole ends with PSLVERR");
-    apb_access(1'b0, 32'h0300, 0, 0, data, error);
+    apb_access(1'b0, 32'h0300, 0, '0, data, error);
     check(error, "read outside every region ends with PSLVERR");
-    apb_access(1'b0, 32'h0700, 0, 0, data, error);
+    apb_access(1'b0, 32'h0700, 0, '0, data, error);
     check(error, "capture control is reserved");
-    apb_access(1'b0, 32'h8000, 0, 0, data, error);
+    apb_access(1'b0, 32'h8000, 0, '0, data, error);
     check(error, "capture data is reserved");
     apb_write_mirrored(32'h0600, 1, 4'hf, error);
     check(error, "write to a tap word ends with PSLVERR");
-    apb_access(1'b0, tb_reg_addr("ID") | 2, 0, 0, data, error);
+    apb_access(1'b0, tb_reg_addr("ID") | 2, 0, '0, data, error);
     check(data == 32'h54445201, "the two low address bits are ignored");
+
+    // D outside 0 and 8 to 32 is refused and changes nothing
+    addr = tb_reg_addr("LINK_POL_DELAY");
+    reg_write("LINK_POL_DELAY", 12);
+    foreach (illegal_delays[i]) begin
+      apb_write_mirrored(addr, illegal_delays[i], 4'hf, error);
+      check(error, $sformatf("LINK_POL_DELAY refuses 0x%0h", illegal_delays[i]));
+      reg_read("LINK_POL_DELAY", data);
+      check(data == 12, $sformatf(
+            "a refused word 0x%0h leaves LINK_POL_DELAY at 12, reads %0d", illegal_delays[i], data
+            ));
+    end
+    apb_write_mirrored(addr, 'h3f, 4'h0, error);
+    check(!error, "a write of LINK_POL_DELAY with no strobe is not refused");
+    apb_write_mirrored(addr, 'h3f20, 4'he, error);
+    check(error, "LINK_POL_DELAY refuses a nonzero strobed upper byte");
+    apb_write_mirrored(addr, 'hff00_0020, 4'h1, error);
+    check(!error, "LINK_POL_DELAY takes a D of 32 with the upper strobes low");
+    reg_read("LINK_POL_DELAY", data);
+    check(data == 32, $sformatf("LINK_POL_DELAY reads %0d after a byte write of 32", data));
+    foreach (legal_delays[i]) begin
+      reg_write("LINK_POL_DELAY", legal_delays[i]);
+      reg_read("LINK_POL_DELAY", data);
+      check(data == legal_delays[i], $sformatf("LINK_POL_DELAY takes %0d", legal_delays[i]));
+    end
 
     // Interrupt enable drives irq_o from a sticky cause
     reg_write("IRQ_ENABLE", 32'hfff);
@@ -835,7 +894,7 @@ module tb;
 
     apply_reset(5);
     wait_cycles(RESET_RELEASE - 1);
-    apb_access(1'b0, tb_reg_addr("FRAME_LEN"), 0, 0, data, error);
+    apb_access(1'b0, tb_reg_addr("FRAME_LEN"), 0, '0, data, error);
     check(data == 16384 && !error, "register access in the first clock after reset");
     program_link();
     bring_up(link_timeout);
@@ -846,14 +905,17 @@ module tb;
     reg_read("STATUS", data);
     check(data[3] == 1'b0, "soft restart takes the link down");
     bring_up(link_timeout);
-    wait_cycles(2 * tb_link_stat("frame_len") / N);
+    wait_cycles(int'(2 * tb_link_stat("frame_len")) / N);
     check_frames();
     check_model();
   endtask
 
   // Loss of signal and reacquisition
   task automatic test_los();
+    // Status words are read whole and only some flags are tested
+    /* verilator lint_off UNUSEDSIGNAL */
     int data;
+    /* verilator lint_on UNUSEDSIGNAL */
     set("esn0_db", 14.0);
     start_link();
     bring_up(link_timeout);
@@ -878,11 +940,10 @@ module tb;
 
   // Format switches through every ordered pair, each armed two frames ahead
   task automatic test_switch();
-    int order[21] = '{0, 1, 0, 2, 0, 3, 0, 4, 1, 2, 1, 3, 1, 4, 2, 3, 2, 4, 3, 4, 0};
-    int data;
-    int frame;
-    int slips;
-    bit slipped;
+    int  order  [21] = '{0, 1, 0, 2, 0, 3, 0, 4, 1, 2, 1, 3, 1, 4, 2, 3, 2, 4, 3, 4, 0};
+    int  data;
+    int  frame;
+    int  slips;
     real errors;
     if (!$value$plusargs("slips=%d", slips)) slips = 0;
 
@@ -894,7 +955,7 @@ module tb;
     wait_cycles(4 * frame_len / N);
     for (int step = 1; step < 21; step++) begin
       reg_read("FRAME", data);
-      frame = (data[15:0] + 2) & 16'hffff;
+      frame = (data + 2) & 'hffff;
       reg_write("FORMAT", order[step]);
       reg_write("ARM_FRAME", frame);
       check(tb_link_arm(frame, order[step], frame_len) == 0, "transmitter arms the switch");
@@ -902,7 +963,7 @@ module tb;
       reg_read("STATUS", data);
       check(data[5] || data[6], $sformatf("switch %0d to %0d is pending", order[step-1], order[step]
             ));
-      if (slips != 0) force_slip((step % 2 != 0) ? 1 : -1, slipped);
+      if (slips != 0) force_slip((step % 2 != 0) ? 1 : -1);
       tb_link_reset_counts();
       wait_cycles(3 * frame_len / N);
       errors = tb_link_stat("ber");
@@ -979,7 +1040,7 @@ module tb;
   task automatic arm_switch(input int format, output int frame);
     int data;
     reg_read("FRAME", data);
-    frame = (data[15:0] + 2) & 16'hffff;
+    frame = (data + 2) & 'hffff;
     reg_write("FORMAT", format);
     reg_write("ARM_FRAME", frame);
     reg_write("CTRL", 32'h1);
@@ -988,7 +1049,10 @@ module tb;
   // Soft restart or loss of signal while the commit token is in flight
   task automatic test_inflight();
     string cause;
+    // Status words are read whole and only some flags are tested
+    /* verilator lint_off UNUSEDSIGNAL */
     int data;
+    /* verilator lint_on UNUSEDSIGNAL */
     int frame;
     int waited;
     if (!$value$plusargs("cause=%s", cause)) cause = "restart";
@@ -1034,7 +1098,6 @@ module tb;
   task automatic test_late_report();
     int  mismatches;
     real seen;
-    bit  slipped;
     report_delay = 200;
     if (!$test$plusargs("frame_len=")) frame_len = 4096;
     set("esn0_db", 18.0);
@@ -1047,7 +1110,7 @@ module tb;
     for (int slip = 0; slip < 4; slip++) begin
       seen = tb_link_stat("frames_found");
       while (tb_link_stat("frames_found") == seen) @(clock_done);
-      force_slip((slip % 2 == 0) ? 1 : -1, slipped);
+      force_slip((slip % 2 == 0) ? 1 : -1);
       wait_cycles(2 * frame_len / N);
     end
     reg_read("CNT_REPORT_MISMATCH", mismatches);
@@ -1060,7 +1123,10 @@ module tb;
 
   // Re-arm before insertion replaces, during flight is refused, after exit is accepted
   task automatic test_rearm();
+    // Status words are read whole and only some flags are tested
+    /* verilator lint_off UNUSEDSIGNAL */
     int data;
+    /* verilator lint_on UNUSEDSIGNAL */
     int frame;
     int second;
     set("esn0_db", 24.0);
@@ -1108,6 +1174,18 @@ module tb;
   endtask
 
   initial begin
+    rst_n = 1'b1;
+    frame_valid = 1'b0;
+    frame_number = '0;
+    frame_lane = '0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    pprot = '0;
+
     if (!$value$plusargs("test=%s", test_name)) test_name = "traffic";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
@@ -1122,7 +1200,7 @@ module tb;
 
     // Reset starts with an edge so that the asynchronous reset acts before the first clock
     #1 rst_n = 1'b0;
-    void'($urandom(seed));
+    void'($urandom(int'(seed)));
     cycle  = 0;
     adc_xi = '0;
     adc_xq = '0;
