@@ -46,7 +46,7 @@ static void schedule(chan_framer_t *framer, uint64_t now, uint64_t beat_cycle, u
 static void compare(chan_framer_t *framer, const chan_out_sym_t *sym) {
   if (sym->slip_drop) framer->cur_index++;
   uint64_t index = framer->cur_index++;
-  if (!sym->locked) return;
+  if (!sym->locked || (sym->tdata & CHAN_SYM_ERASED)) return;
 
   uint8_t sent = 0;
   int format = 0;
@@ -149,7 +149,9 @@ void chan_framer_beat(chan_framer_t *framer, uint64_t cycle, int valid, const ui
 
   for (int lane = 0; lane < framer->sym_per_clk; lane++) {
     uint16_t value = tdata[lane];
-    if (value & CHAN_SYM_ERASED) continue;
+    /* Only an inserted symbol has no transmitted index. The pair that pal
+       erases at a drop holds a transmitted x symbol and keeps its place. */
+    if ((value & CHAN_SYM_ERASED) && (value & CHAN_SYM_SLIP) && !(tuser & CHAN_USER_OVERRUN)) continue;
     chan_out_sym_t *sym = &framer->ring[framer->pushed % CHAN_FRAMER_RING];
     sym->tdata = value;
     sym->format = (uint8_t)(lane < commit_lane ? framer->format_now : beat_format);

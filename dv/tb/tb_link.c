@@ -49,7 +49,7 @@ static tb_link_t tb;
 /* Register reset values, as the model states them */
 static void ctl_defaults(void) {
   memset(&tb.ctl, 0, sizeof(tb.ctl));
-  tdr_gen_cfg_default(&tb.ctl.shadow);
+  tdr_gen_cfg_reset(&tb.ctl.shadow, tb.sym_per_clk);
   tdr_link_cfg_default(&tb.ctl.link);
   tb.link_reg = tb.ctl.link;
 }

@@ -35,7 +35,7 @@ module tb;
 
   // Forced slips: rate offset beyond the synthesizer range, and the longest wait
   localparam real SLIP_RATE_PPM = 2300.0;
-  localparam real SLIP_SLEW_PPM = 0.02;
+  localparam real SLIP_RAMP_PPM = 0.05;
   localparam longint SLIP_TIMEOUT = 40000;
 
   // Clocks from the ADC input to the output, and the longest wait for a soft
@@ -601,9 +601,10 @@ module tb;
     rate  = tb_link_stat("rate_ppm");
     reg_read("CNT_SLIP_DROP", drops);
     reg_read("CNT_SLIP_INSERT", inserts);
-    set("rate_ppm", direction * SLIP_RATE_PPM);
+    set("rate_target_ppm", direction * SLIP_RATE_PPM);
+    set("rate_slew_ppm", SLIP_RAMP_PPM);
     seen = 1'b0;
-    while (!seen && cycle - start < SLIP_TIMEOUT) begin
+    while (!seen && cycle - start < SLIP_TIMEOUT + longint'(SLIP_RATE_PPM / SLIP_RAMP_PPM / N)) begin
       reg_read(direction > 0 ? "CNT_SLIP_DROP" : "CNT_SLIP_INSERT", count);
       seen = count != (direction > 0 ? drops : inserts);
     end
@@ -611,12 +612,11 @@ module tb;
           "a forced slip (%0d) is counted within %0d cycles", direction, SLIP_TIMEOUT));
     reg_read("SYNTH_WORD", word);
     synth_ppm = (real'(word) - 8388608.0) * 1e6 / 4294967296.0;
-    drift_ppm = direction * SLIP_RATE_PPM - synth_ppm;
+    drift_ppm = tb_link_stat("rate_ppm") - synth_ppm;
     if (drift_ppm < 0.0) drift_ppm = -drift_ppm;
     if (drift_ppm > 1.0) wait_cycles(int'(0.5e6 / drift_ppm / N));
-    set("rate_ppm", synth_ppm);
     set("rate_target_ppm", rate);
-    set("rate_slew_ppm", SLIP_SLEW_PPM);
+    set("rate_slew_ppm", SLIP_RAMP_PPM);
     while (tb_link_stat("rate_ppm") != rate && cycle - start < 4 * SLIP_TIMEOUT) @(clock_done);
   endtask
 
