@@ -32,13 +32,13 @@ FORMAT_SOURCES := $(RTL_SOURCES) $(MACRO_MODELS)
 include $(TDR_ROOT)/syn/asap7.mk
 include $(TDR_ROOT)/tools/tools.mk
 
-.PHONY: all lint lint-verilator lint-slang lint-format format elab test coverage \
+.PHONY: all lint lint-verilator lint-testbench lint-slang lint-format format elab test coverage \
   mutants synth synth-units pnr clean
 
 all: lint test elab
 
 # Lint
-lint: lint-verilator lint-slang lint-format
+lint: lint-verilator lint-testbench lint-slang lint-format
 
 lint-verilator:
 	for size in $(LINT_SIZES); do \
@@ -46,6 +46,11 @@ lint-verilator:
 	  verilator --lint-only -Wall $(TDR_ROOT)/rtl/lint.vlt -f $(TDR_ROOT)/rtl/tdr_sim.f \
 	    --top-module tdr_top -GSYM_PER_CLK=$$size || exit 1; \
 	done
+
+# The testbench too, at the size CI simulates
+lint-testbench:
+	verilator --lint-only -Wall --timing $(TDR_ROOT)/rtl/lint.vlt -f $(TDR_ROOT)/rtl/tdr_sim.f \
+	  $(TDR_ROOT)/dv/tb/tb_top.sv --top-module tb -GSYM_PER_CLK=$(ELAB_SIZE)
 
 lint-slang:
 	for size in $(LINT_SIZES); do \
