@@ -6,8 +6,8 @@ started, by working concrete cases through it: operations that meet on the
 same state, errors and resets in mid-operation, mode changes and the budgets.
 A second reading of the plan added the cases R-1 to R-6. Each row below gives
 the failing case, its severity, how the design answers it and the test or run
-that covers it. "To come" means the test does not exist yet and is listed in
-the test plan.
+that covers it, by its top-level test name (``dv/dv.mk``) or make target.
+"To come" means the test does not exist yet and is listed in the test plan.
 
 .. list-table::
    :header-rows: 1
@@ -34,14 +34,14 @@ the test plan.
      - The pending set is one generation. A new arm replaces it only before
        the token is inserted and is refused from insertion until the token
        has left dif.
-     - to come: re-arm before insertion, in flight and after exit
+     - ``rearm`` (re-arm before insertion); in flight and after exit to come
    * - DR-03
      - A slip on a delayed link misaligns D symbol pairs after pal, up to 32
        wrong 4D symbols, and the inserted x symbol is not marked.
      - high
      - pal moves the leading polarization's read point by one for the D
        symbols after a slip mark, so exactly one 4D symbol is erased.
-     - to come: slips both ways on D = 8, 16 and 32 links
+     - ``slips`` (both ways on a D = 16 link); D = 8 and 32 to come
    * - DR-04
      - The PPM pair phase is unknown after a slip and at a switch into PPM,
        because the violation counts need PPM symbols and a hold time.
@@ -66,7 +66,7 @@ the test plan.
      - Reset, restart and loss of signal cancel an arm that was not yet
        inserted. Load-now applies the shadow set while the link is down, and
        arms are refused until the first framer report after acquisition.
-     - to come: outage with a far-end format change, restart mid-traffic
+     - ``restart``, ``los``; an outage with a far-end format change to come
    * - DR-07
      - In 128-SP-QAM a pi/2 ambiguity in one polarization puts the decisions
        on the odd D4 coset half of the time.
@@ -131,7 +131,7 @@ the test plan.
      - The specification says which slips are counted in which format. The
        invisible case is a known issue, and the differential code bounds its
        errors.
-     - to come: pi/2 rotation in one polarization in every format
+     - ``rotation`` (PM-QPSK); the other formats to come
    * - R-1
      - Nothing recentres the Farrow phase, so a +/-50 ppm ramp moves it by
        about 0.64 symbol and drops a symbol.
@@ -146,7 +146,8 @@ the test plan.
      - After foe and cpe lock on a trial assignment the output carries a
        search flag that the framer obeys. The flip timer starts there, and
        link up follows the first report.
-     - to come: acquisition with a framer that ignores unflagged beats
+     - every top-level test, whose framer model ignores beats without the
+       search flag
    * - R-3
      - A framer report that arrives after a slip re-anchors the frame
        prediction and erases that slip's correction, so the token goes one
@@ -154,14 +155,14 @@ the test plan.
      - high
      - ctl keeps recent slips over the longest report delay and applies those
        after the reported start before predicting.
-     - to come: late report after a slip
+     - ``late_report``
    * - R-4
      - A restart or loss of signal while the token is in cpe leaves eq on the
        new generation and det and dif on the old one.
      - high
      - A switch counts as committed once its token is inserted. A restart
        after that loads the generation into every unit at once.
-     - to come: restart and loss of signal with the token in flight
+     - ``inflight`` (fails today in PM-16-QAM, see the README)
    * - R-5
      - With an odd D one PPM pair phase cannot serve both equalizer outputs,
        because y's pairs start on the other parity.
