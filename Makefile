@@ -35,7 +35,7 @@ include $(TDR_ROOT)/tools/tools.mk
 .PHONY: all lint lint-verilator lint-testbench lint-slang lint-format format elab test coverage \
   mutants synth synth-units pnr clean
 
-all: lint test elab
+all: lint test elab formal
 
 # Lint
 lint: lint-verilator lint-testbench lint-slang lint-format
