@@ -423,50 +423,42 @@ module tdr_det
     end
   end
 
-  // Output registers, with what the EVM needs beside them
-  logic    [N-1:0][1:0] powered_out_q;
-  logic    [N-1:0]      counted_out_q;
-  format_e [N-1:0]      format_out_q;
-  sym_t    [N-1:0]      x_out_q;
-  sym_t    [N-1:0]      y_out_q;
+  // Output registers
+  format_e [N-1:0] format_out_q;
 
   always_ff @(posedge clk_i) begin
-    dec_o         <= decision_d;
-    powered_out_q <= powered_q;
-    format_out_q  <= format_late_q;
-    x_out_q       <= x_late_q;
-    y_out_q       <= y_late_q;
+    dec_o        <= decision_d;
+    format_out_q <= format_late_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      erase_o       <= '0;
-      side_o        <= '0;
-      counted_out_q <= '0;
+      erase_o <= '0;
+      side_o  <= '0;
     end else if (clear_i) begin
-      erase_o       <= '0;
-      side_o        <= '0;
-      counted_out_q <= '0;
+      erase_o <= '0;
+      side_o  <= '0;
     end else begin
-      erase_o       <= erase_late_q;
-      side_o        <= side_late_q;
-      counted_out_q <= counted_q;
+      erase_o <= erase_late_q;
+      side_o  <= side_late_q;
     end
   end
 
-  // EVM sums
+  // EVM sums. The EVM takes the decision beside dec_o and registers its own
+  // copy, because a register at its inputs in this module misses the budget
+  // that synthesis gives the pins of a kept module.
   tdr_det_evm #(
       .SYM_PER_CLK(N)
   ) u_evm (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .clear_i  (clear_i),
-      .dec_i    (dec_o),
-      .format_i (format_out_q),
-      .powered_i(powered_out_q),
-      .counted_i(counted_out_q),
-      .x_i      (x_out_q),
-      .y_i      (y_out_q),
+      .dec_i    (decision_d),
+      .format_i (format_late_q),
+      .powered_i(powered_q),
+      .counted_i(counted_q),
+      .x_i      (x_late_q),
+      .y_i      (y_late_q),
       .evm_o    (evm_o)
   );
 

@@ -1,4 +1,5 @@
-// EVM sums of the detector, per polarization over the lanes of one beat
+// EVM sums of the detector, per polarization over the lanes of one beat. The
+// inputs are the decision stage, a clock ahead of the detector's dec_o.
 module tdr_det_evm
   import tdr_pkg::*;
 #(
@@ -32,6 +33,34 @@ module tdr_det_evm
   typedef logic signed [ERROR_W-1:0] error_t;
   typedef logic [SUM_W-1:0] sum_t;
 
+  // Decision stage copy
+  logic    [N-1:0][BITS_W-1:0] label_q;
+  format_e [N-1:0]             format_q;
+  logic    [N-1:0][       1:0] powered_q;
+  logic    [N-1:0]             counted_q;
+  sym_t    [N-1:0]             x_q;
+  sym_t    [N-1:0]             y_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < N; k++) begin
+      label_q[k] <= dec_i[k].label;
+    end
+    format_q  <= format_i;
+    powered_q <= powered_i;
+    x_q       <= x_i;
+    y_q       <= y_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counted_q <= '0;
+    end else if (clear_i) begin
+      counted_q <= '0;
+    end else begin
+      counted_q <= counted_i;
+    end
+  end
+
   // Decided points and errors
   point_t [N-1:0][COMPONENTS-1:0] point;
   error_t [N-1:0][COMPONENTS-1:0] error;
@@ -41,19 +70,19 @@ module tdr_det_evm
       logic signed [     SYM_W-1:0] value [COMPONENTS];
       logic        [COMPONENTS-1:0] sign;
       logic        [COMPONENTS-1:0] outer;
-      value = '{x_i[k].re, x_i[k].im, y_i[k].re, y_i[k].im};
-      sign  = {dec_i[k].label[5:4], dec_i[k].label[1:0]};
-      outer = {dec_i[k].label[7:6], dec_i[k].label[3:2]};
+      value = '{x_q[k].re, x_q[k].im, y_q[k].re, y_q[k].im};
+      sign  = {label_q[k][5:4], label_q[k][1:0]};
+      outer = {label_q[k][7:6], label_q[k][3:2]};
       for (int c = 0; c < COMPONENTS; c++) begin
         point_t level;
-        unique case (format_i[k])
+        unique case (format_q[k])
           FMT_PM_16QAM, FMT_SP_128QAM: begin
             level = outer[c] ? point_t'(QAM_OUTER) : point_t'(QAM_INNER);
           end
           FMT_PPM_QPSK: begin
             // The lane's own signs, because the label holds those of the powered slot
             sign[c] = value[c][SYM_W-1];
-            level   = powered_i[k][c/2] ? point_t'(PPM_AMPLITUDE) : '0;
+            level   = powered_q[k][c/2] ? point_t'(PPM_AMPLITUDE) : '0;
           end
           default: begin
             level = point_t'(QPSK_AMPLITUDE);
@@ -80,7 +109,7 @@ module tdr_det_evm
     end else if (clear_i) begin
       counted_late_q <= '0;
     end else begin
-      counted_late_q <= counted_i;
+      counted_late_q <= counted_q;
     end
   end
 

@@ -275,36 +275,63 @@ module tdr_tr
   // Farrow phase with wrap
   logic signed [FSTEP_W-1:0] fstep_q;
   logic signed [STEP_W-1:0] step_sum;
-  logic signed [PSTEP_W-1:0] step;
-  logic signed [TAU_W:0] tau_next;
   logic signed [TAU_W-1:0] tau_d;
   logic insert_d;
   logic drop_d;
 
-  assign step_sum = STEP_W'(pstep_q) + STEP_W'(fstep_q);
+  // The phase is stepped for the plain sum and for either clipped step at
+  // once, and the clip of the step only selects among them, so the clip and
+  // the window test are not in series.
+  localparam int STEP_PLAIN = 0;
+  localparam int STEP_HIGH = 1;
+  localparam int STEP_LOW = 2;
+  localparam int STEP_CHOICES = 3;
 
-  always_comb begin
-    if (step_sum > STEP_W'(PSTEP_LIMIT)) begin
-      step = PSTEP_W'(PSTEP_LIMIT);
-    end else if (step_sum < -STEP_W'(PSTEP_LIMIT)) begin
-      step = -PSTEP_W'(PSTEP_LIMIT);
-    end else begin
-      step = PSTEP_W'(step_sum);
+  logic [STEP_CHOICES-1:0][TAU_W:0] tau_choice;
+  logic [STEP_CHOICES-1:0][TAU_W-1:0] tau_wrapped;
+  logic [STEP_CHOICES-1:0] insert_choice;
+  logic [STEP_CHOICES-1:0] drop_choice;
+  logic step_high;
+  logic step_low;
+
+  assign step_sum = STEP_W'(pstep_q) + STEP_W'(fstep_q);
+  assign step_high = step_sum > STEP_W'(PSTEP_LIMIT);
+  assign step_low = step_sum < -STEP_W'(PSTEP_LIMIT);
+
+  assign tau_choice[STEP_PLAIN] = (TAU_W + 1)'(tau_q) - (TAU_W + 1)'(pstep_q)
+      - (TAU_W + 1)'(fstep_q);
+  assign tau_choice[STEP_HIGH] = (TAU_W + 1)'(tau_q) - (TAU_W + 1)'(PSTEP_LIMIT);
+  assign tau_choice[STEP_LOW] = (TAU_W + 1)'(tau_q) + (TAU_W + 1)'(PSTEP_LIMIT);
+
+  for (genvar c = 0; c < STEP_CHOICES; c++) begin : g_tau_choice
+    always_comb begin
+      insert_choice[c] = 1'b0;
+      drop_choice[c]   = 1'b0;
+      if ($signed(tau_choice[c]) >= (TAU_W + 1)'(WINDOW_HIGH)) begin
+        tau_wrapped[c]   = TAU_W'(tau_choice[c] - WINDOW_SPAN);
+        insert_choice[c] = 1'b1;
+      end else if ($signed(tau_choice[c]) < (TAU_W + 1)'(WINDOW_LOW)) begin
+        tau_wrapped[c] = TAU_W'(tau_choice[c] + WINDOW_SPAN);
+        drop_choice[c] = 1'b1;
+      end else begin
+        tau_wrapped[c] = TAU_W'(tau_choice[c]);
+      end
     end
   end
 
   always_comb begin
-    tau_next = (TAU_W + 1)'(tau_q) - (TAU_W + 1)'(step);
-    insert_d = 1'b0;
-    drop_d   = 1'b0;
-    if (tau_next >= (TAU_W + 1)'(WINDOW_HIGH)) begin
-      tau_d = TAU_W'(tau_next - WINDOW_SPAN);
-      insert_d = 1'b1;
-    end else if (tau_next < (TAU_W + 1)'(WINDOW_LOW)) begin
-      tau_d  = TAU_W'(tau_next + WINDOW_SPAN);
-      drop_d = 1'b1;
+    if (step_high) begin
+      tau_d    = tau_wrapped[STEP_HIGH];
+      insert_d = insert_choice[STEP_HIGH];
+      drop_d   = drop_choice[STEP_HIGH];
+    end else if (step_low) begin
+      tau_d    = tau_wrapped[STEP_LOW];
+      insert_d = insert_choice[STEP_LOW];
+      drop_d   = drop_choice[STEP_LOW];
     end else begin
-      tau_d = TAU_W'(tau_next);
+      tau_d    = tau_wrapped[STEP_PLAIN];
+      insert_d = insert_choice[STEP_PLAIN];
+      drop_d   = drop_choice[STEP_PLAIN];
     end
 
     // The preset replaces the loop's step in the beat it lands
@@ -333,8 +360,7 @@ module tdr_tr
 
   // Frequency integrator and synthesizer word
   logic signed [KC_W-1:0] centre_q;
-  logic signed [FSUM_W-1:0] fsum_q;
-  logic signed [FSUM_W:0] acc_next;
+  logic signed [FSUM_W-1:0] fsum;
   logic signed [ACC_W-1:0] acc_d;
   logic signed [ACC_W-1:0] acc_q;
   logic signed [OVER_W-1:0] word_offset;
@@ -342,7 +368,6 @@ module tdr_tr
   logic [SYNTH_W-1:0] word_d;
   logic [SYNTH_W-1:0] word_q;
 
-  assign acc_next = (FSUM_W + 1)'(acc_q) + (FSUM_W + 1)'(fsum_q);
   assign word_offset = OVER_W'(acc_q >>> ACC_FRAC);
 
   // The word takes what the synthesizer can, the rest moves the phase
@@ -359,26 +384,99 @@ module tdr_tr
     end
   end
 
+  // Both integrator adds are split in two halves, and the upper half is
+  // formed for either carry. fsum is registered in that form and resolved
+  // at the accumulator, because synthesis otherwise merges the halves back
+  // into one carry chain. The bounds are checked on both upper candidates.
+  localparam int FSUM_LOW_W = FSUM_W / 2;
+  localparam int FSUM_HIGH_W = FSUM_W - FSUM_LOW_W;
+  localparam int SUM_W = FSUM_W + 1;
+  localparam int SUM_LOW_W = SUM_W / 2;
+  localparam int SUM_HIGH_W = SUM_W - SUM_LOW_W;
+  localparam int GUARD_W = SUM_W - ACC_W + 1;
+
+  // istep - centre
+  logic signed [FSUM_W-1:0] istep_wide;
+  logic signed [FSUM_W-1:0] centre_wide;
+  logic [FSUM_LOW_W:0] fsum_low;
+  logic [FSUM_HIGH_W-1:0] fsum_high_borrow;
+  logic [FSUM_HIGH_W-1:0] fsum_high_plain;
+
+  assign istep_wide = FSUM_W'(istep_q);
+  assign centre_wide = FSUM_W'(centre_q);
+  assign fsum_low = {1'b0, istep_wide[FSUM_LOW_W-1:0]} + {1'b0, ~centre_wide[FSUM_LOW_W-1:0]}
+      + (FSUM_LOW_W + 1)'(1);
+  assign fsum_high_borrow = istep_wide[FSUM_W-1:FSUM_LOW_W] + ~centre_wide[FSUM_W-1:FSUM_LOW_W];
+  assign fsum_high_plain = istep_wide[FSUM_W-1:FSUM_LOW_W] - centre_wide[FSUM_W-1:FSUM_LOW_W];
+
+  logic [FSUM_LOW_W-1:0] fsum_low_q;
+  logic fsum_carry_q;
+  logic [FSUM_HIGH_W-1:0] fsum_plain_q;
+  logic [FSUM_HIGH_W-1:0] fsum_borrow_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fsum_low_q <= '0;
+      fsum_carry_q <= 1'b0;
+      fsum_plain_q <= '0;
+      fsum_borrow_q <= '0;
+    end else if (clear_i || hold_q) begin
+      fsum_low_q <= '0;
+      fsum_carry_q <= 1'b0;
+      fsum_plain_q <= '0;
+      fsum_borrow_q <= '0;
+    end else begin
+      fsum_low_q <= fsum_low[FSUM_LOW_W-1:0];
+      fsum_carry_q <= fsum_low[FSUM_LOW_W];
+      fsum_plain_q <= fsum_high_plain;
+      fsum_borrow_q <= fsum_high_borrow;
+    end
+  end
+
+  assign fsum = {fsum_carry_q ? fsum_plain_q : fsum_borrow_q, fsum_low_q};
+
+  // acc + fsum with saturation
+  logic signed [SUM_W-1:0] acc_wide;
+  logic signed [SUM_W-1:0] fsum_wide;
+  logic [SUM_LOW_W:0] sum_low;
+  logic [SUM_HIGH_W-1:0] sum_high[2];
+  logic [1:0] sum_above;
+  logic [1:0] sum_below;
+  logic sum_carry;
+
+  assign acc_wide  = SUM_W'(acc_q);
+  assign fsum_wide = SUM_W'(fsum);
+  assign sum_low   = {1'b0, acc_wide[SUM_LOW_W-1:0]} + {1'b0, fsum_wide[SUM_LOW_W-1:0]};
+  assign sum_carry = sum_low[SUM_LOW_W];
+
+  for (genvar c = 0; c < 2; c++) begin : g_acc_high
+    logic [GUARD_W-1:0] guard;
+
+    assign sum_high[c] = acc_wide[SUM_W-1:SUM_LOW_W] + fsum_wide[SUM_W-1:SUM_LOW_W]
+        + SUM_HIGH_W'(c);
+    assign guard = sum_high[c][SUM_HIGH_W-1-:GUARD_W];
+    assign sum_above[c] = !guard[GUARD_W-1] && (guard != '0);
+    assign sum_below[c] = guard[GUARD_W-1] && (guard != '1);
+  end
+
   always_comb begin
-    if (acc_next > ACC_MAX) begin
+    if (sum_above[sum_carry]) begin
       acc_d = ACC_W'(ACC_MAX);
-    end else if (acc_next < ACC_MIN) begin
+    end else if (sum_below[sum_carry]) begin
       acc_d = ACC_W'(ACC_MIN);
     end else begin
-      acc_d = ACC_W'(acc_next);
+      acc_d = ACC_W'({sum_high[sum_carry], sum_low[SUM_LOW_W-1:0]});
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       centre_q <= '0;
-      fsum_q <= '0;
       acc_q <= '0;
       word_q <= WORD_NOMINAL;
       fstep_q <= '0;
     end else if (clear_i) begin
       centre_q <= '0;
-      fsum_q <= '0;
       acc_q <= '0;
       word_q <= WORD_NOMINAL;
       fstep_q <= '0;
@@ -387,10 +485,8 @@ module tdr_tr
       // path does not notice, so the shifter gets a stage of its own
       centre_q <= (KC_W'(tau_q) <<< KC_LEFT) >>> cfg_q.kc_shift;
       if (hold_q) begin
-        fsum_q  <= '0;
         fstep_q <= '0;
       end else begin
-        fsum_q  <= FSUM_W'(istep_q) - FSUM_W'(centre_q);
         fstep_q <= FSTEP_W'(over >>> (FSTEP_SHIFT - LOG2_N));
       end
       acc_q  <= acc_d;
