@@ -175,10 +175,12 @@ module tdr_det_d4
   end
 
   // Assertions
-  // The stages hold no reset, so a check waits for known operands instead.
-  `TDR_ASSERT(a_even_parity, $isunknown({even_i, sign_o, outer_o})
-              || !even_i || !(^(sign_o ^ outer_o)), clk_i, 1'b1)
-  `TDR_ASSERT(a_margin_order, $isunknown({first_margin, second_margin})
-              || (second_margin >= first_margin), clk_i, 1'b1)
+  // The stages hold no reset, so a check waits for known operands and starts
+  // two clocks after the first edge, when a random start state has left both
+  // stages.
+  `TDR_ASSERT(a_even_parity, 1'b1 ##2 ($isunknown({even_i, sign_o, outer_o})
+                             || !even_i || !(^(sign_o ^ outer_o))), clk_i, 1'b1)
+  `TDR_ASSERT(a_margin_order, 1'b1 ##2 ($isunknown({first_margin, second_margin})
+                              || (second_margin >= first_margin)), clk_i, 1'b1)
 
 endmodule
