@@ -102,7 +102,7 @@ figures are not claimed here.
 | tr and eq unit testbenches at N = 4, 8 and 64 | bit exact with the model | bit exact | `make test` (unit) |
 | D4 decision: even parity and nearest point | proved at 3-bit components over all 256 points, parity and tie rule at 6 bits, bounded depth 3 (covers the two-stage pipeline) | proved | `make formal` |
 | full-size synthesis, N = 64, slow corner | 8.72 million cells, 1.63 mm2 | | `make synth` |
-| worst estimated setup slack at 400 MHz, N = 64 | tr -58 ps, det -20 ps, every other unit met | 0 | `make synth` |
+| worst estimated setup slack at 400 MHz, N = 64 | every unit met, tr with 8 ps and det with 168 ps to spare | 0 | `make synth` (per unit, `make synth-full-tr`, `make synth-full-det`) |
 | unit synthesis at N = 8 | eq 654k, fe 174k, cpe 159k, tr 143k, foe 101k, det 28k, pal 19k, ctl 6.7k, mon 6.2k, csr 1.8k, dif 1.4k cells | | `make synth-units` |
 | layout at N = 8, slow and fast corners: dif, csr, ctl, mon, pal, det | every net routed, no router DRC violation, setup slack +292 to +1667 ps, hold slack +6.9 to +28 ps, each routed netlist proved equal to its RTL | no violation | `make pnr` |
 
@@ -140,13 +140,11 @@ Design and verification issues:
 - A pi/2 rotation of one polarization cannot be seen by the blind
   fourth-power estimator in PM-QPSK, PM-16-QAM and PM-2-PPM-QPSK, so it is
   not counted there. The differential code keeps its cost to a symbol or two.
-- From a random start state the assertions of det's 4D decision fire at the
-  first clock edge, because its stages hold no reset (known failure
-  `restart ... random start`). Every data check of that run passes.
-- Timing at 400 MHz: tr's frequency integrator (-58 ps) and det's path into
-  the EVM sums (-20 ps) miss at N = 64 by the synthesis estimate. Before
-  layout buffering the single-multiply stages of fe, tr, eq and foe show -130
-  to -370 ps at N = 8.
+- Timing at 400 MHz rests on the synthesis estimate of layout. Before layout
+  buffering the single-multiply stages of fe, tr, eq and foe show -130 to
+  -370 ps at N = 8, and these units have not been laid out. The estimate
+  moves by tens of picoseconds from run to run, and tr has only 8 ps to
+  spare at N = 64.
 - At N = 64 the pull-in of the timing loop from a +/-50 ppm start can bring
   the Farrow phase close to the window edge, and a carrier offset drifting
   faster than the frequency estimator's block rate near Rs/8 can lock foe on
