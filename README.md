@@ -86,9 +86,9 @@ acceptance runs in `dv/dv.mk` (`accept-ber`, `accept-timing`,
 
 Every figure below names the make target that measured it. Simulation
 figures are from the fixed seeds of that target. The acceptance runs of the
-use cases (`make -f dv/dv.mk accept-ber accept-timing accept-switch`) were not
-run yet, so the requirements' BER, timing-lock and format-switch acceptance
-figures are not claimed here.
+use cases `accept-ber` and `accept-switch` (`dv/dv.mk`) were not run yet, and
+`accept-timing` was run once, so the requirements' BER and format-switch
+acceptance figures and the timing-lock time are not claimed here.
 
 | figure | result | target | make target |
 |---|---|---|---|
@@ -99,6 +99,7 @@ figures are not claimed here.
 | pi/2 rotation of one polarization, PM-QPSK | 1 symbol error | at most 4 | `make test` (top, rotation) |
 | four forced timing slips on a D = 16 link | 6 symbol errors, every frame mark kept | a few per slip | `make test` (top, slips) |
 | carrier offset drifting through the Rs/8 edge, N = 8 | tracked to -0.139 Rs, BER 8e-5 | no alias | `make test` (top, offset_edge) |
+| timing at N = 64 from a random sampling phase, symbol rate ramping across +/-50 ppm, 3 seeds | no slip in 10^6 symbols, output bit exact | no slip | `make -f dv/dv.mk accept-timing` |
 | tr and eq unit testbenches at N = 4, 8 and 64 | bit exact with the model | bit exact | `make test` (unit) |
 | D4 decision: even parity and nearest point | proved at 3-bit components over all 256 points, parity and tie rule at 6 bits, bounded depth 3 (covers the two-stage pipeline) | proved | `make formal` |
 | full-size synthesis, N = 64, slow corner | 8.72 million cells, 1.63 mm2 | | `make synth` |
@@ -123,10 +124,12 @@ The checks that CI does not run yet, with the reason:
 
 Design and verification issues:
 
-- The use-case acceptance runs (BER crossing within 0.3 dB for each format,
-  timing lock within 16,384 symbols with RMS error 0.02 symbol and no slip in
-  10^6 symbols at N = 64, the 20 ordered format switches) have not been run on
-  the RTL. The timing-loop figures exist only from a model of tr.
+- The use-case acceptance runs for the BER crossing within 0.3 dB of each
+  format and for the 20 ordered format switches have not been run on the RTL.
+  The timing acceptance run shows no slip, but its lock time is read at the
+  first status poll, so it does not measure the 16,384-symbol target, and the
+  RMS timing error (0.02 symbol) has no calibrated readout. The lock-time
+  figures exist only from a model of tr.
 - The formats other than PM-QPSK do not yet hold a link. After a switch to
   PM-16-QAM the link can leave link-up, and a PM-16-QAM link does not come
   back after a soft restart with the token in flight (known failures
@@ -153,8 +156,7 @@ Design and verification issues:
   misalign the pairs between them.
 - A framer report of a frame whose first symbol was dropped at a slip costs
   two report mismatches before the tracker is right again.
-- fe reports only the XI and YI lane gains, and the RMS timing error has no
-  calibrated readout yet.
+- fe reports only the XI and YI lane gains.
 
 Runs that fail today stay in the suite and are listed, each with its reason,
 in `dv/tests/known_failures.txt`. The test runner reports them as known
