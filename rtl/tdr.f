@@ -6,6 +6,7 @@ ${TDR_ROOT}/rtl/tdr_rst_sync.sv
 ${TDR_ROOT}/rtl/tdr_delay.sv
 ${TDR_ROOT}/rtl/tdr_ram_sp.sv
 ${TDR_ROOT}/rtl/tdr_gen_track.sv
+${TDR_ROOT}/rtl/tdr_lane_format.sv
 ${TDR_ROOT}/rtl/tdr_rotate_table.sv
 ${TDR_ROOT}/rtl/tdr_rotate.sv
 ${TDR_ROOT}/rtl/tdr_cpe_fourth.sv

@@ -29,7 +29,6 @@ module tdr_det
   `include "tdr_assert.svh"
 
   localparam int N = SYM_PER_CLK;
-  localparam int FORMAT_W = $bits(format_e);
   localparam int COMPONENTS = 4;
   localparam int MAGNITUDE_W = SYM_W + 1;
   localparam int MARGIN_W = SYM_W + 2;
@@ -60,30 +59,20 @@ module tdr_det
   endfunction
 
   // Per-lane generation
-  logic    [FORMAT_W-1:0] format_old;
-  logic    [FORMAT_W-1:0] format_new;
-  mark_t                  bound;
-  format_e [       N-1:0] lane_format;
+  mark_t           bound;
+  format_e [N-1:0] lane_format;
 
-  tdr_gen_track #(
-      .cfg_t(logic [FORMAT_W-1:0])
-  ) u_format_track (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .pend_i  (format_pend_i),
-      .force_i (cfg_force_i),
-      .commit_i(side_i.commit_x),
-      .old_o   (format_old),
-      .new_o   (format_new),
-      .bound_o (bound)
+  tdr_lane_format #(
+      .SYM_PER_CLK(N)
+  ) u_lane_format (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .format_pend_i(format_pend_i),
+      .force_i      (cfg_force_i),
+      .commit_i     (side_i.commit_x),
+      .format_o     (lane_format),
+      .bound_o      (bound)
   );
-
-  always_comb begin
-    for (int k = 0; k < N; k++) begin
-      lane_format[k] = (bound.valid && (k >= int'(bound.lane))) ? format_e'(format_new)
-                                                                 : format_e'(format_old);
-    end
-  end
 
   // PPM pair phase on the input beats
   logic         phase_q;
