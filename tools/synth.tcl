@@ -137,8 +137,18 @@ proc estimate_of {estimates module} {
   return [expr {[dict exists $estimates $module] ? [dict get $estimates $module] : 1e30}]
 }
 
+# The estimate reports each module on its own, so the whole takes the worst
+# of them, submodules included
+proc worst_estimate {estimates} {
+  set worst 1e30
+  dict for {module slack} $estimates {
+    set worst [expr {min($worst, $slack)}]
+  }
+  return $worst
+}
+
 set summary [open $out/summary.txt w]
-summary_line $summary $top [get_cells *] [estimate_of $estimates $top] [worst_slack -max]
+summary_line $summary $top [get_cells *] [worst_estimate $estimates] [worst_slack -max]
 
 set instances [env_or TDR_INSTANCES {}]
 foreach instance $instances {
