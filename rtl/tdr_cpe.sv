@@ -840,9 +840,15 @@ module tdr_cpe
   localparam int SLIP_STAGES = LATENCY - AT_PHASE;
   logic [SLIP_STAGES-1:0][1:0] slip_pipe_q;
   logic [1:0] slip_out;
+  logic carrier_slip;
   logic [LOCK_W-1:0] lock_count_q;
 
+  // A change of the joint lock counts as a slip of y but leaves the lock
+  // alone. On a wrong polarization assignment the pairs are 2D apart and the
+  // joint lock changes every few symbols, and the lock must still rise so
+  // that the search can time out and flip the assignment.
   assign slip_out = slip_pipe_q[SLIP_STAGES-1] | {turn_slip_q, 1'b0};
+  assign carrier_slip = |slip_pipe_q[SLIP_STAGES-1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -856,7 +862,7 @@ module tdr_cpe
       if (clear_i) begin
         lock_count_q <= '0;
       end else if (side_o.valid) begin
-        if (|slip_out) begin
+        if (carrier_slip) begin
           lock_count_q <= '0;
         end else if (lock_count_q != LOCK_W'(LOCK_BEATS)) begin
           lock_count_q <= lock_count_q + 1'b1;

@@ -292,8 +292,22 @@ Lock
 ----
 
 ``stat_o.locked`` is registered. It goes high in the clock after the 256th
-valid beat in a row without a counted slip has left cpe, and low in the clock
-after a valid beat with a slip leaves. Reset and clear restart the count.
+valid beat in a row without an unwrap slip has left cpe, and low in the clock
+after a valid beat with an unwrap slip leaves. Reset and clear restart the
+count. An unwrap slip is a step above ``slip_threshold`` in either
+polarization (Cycle slips). A change of the joint lock raises ``slip_y`` but
+leaves the count alone.
+
+The joint lock is kept out of the lock flag because of the polarization
+assignment. On a delayed link a wrong assignment makes pal pair symbols 2D
+apart, so the parity of the pairs is random and the joint lock changes every
+few symbols. If those changes cleared the count, cpe would never lock and the
+sequencer would stay in ACQ_CARRIER, because only the search timeout in
+ACQ_SEARCH flips the assignment in 128-SP-QAM. With the carrier phase alone
+deciding the lock, the search runs, finds no frame and flips. For example, a
+128-SP-QAM link at D = 16 whose first assignment is wrong locks its carrier,
+searches for ``link.flip_timeout`` clocks, flips and then comes up as a D = 0
+link does.
 
 Phase return
 ------------
