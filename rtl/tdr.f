@@ -2,13 +2,17 @@
 ${TDR_ROOT}/rtl/tdr_pkg.sv
 ${TDR_ROOT}/rtl/tdr_ctl_pkg.sv
 ${TDR_ROOT}/rtl/tdr_eq_pkg.sv
+${TDR_ROOT}/rtl/tdr_rotate_pkg.sv
 ${TDR_ROOT}/rtl/tdr_rst_sync.sv
 ${TDR_ROOT}/rtl/tdr_delay.sv
 ${TDR_ROOT}/rtl/tdr_ram_sp.sv
 ${TDR_ROOT}/rtl/tdr_gen_track.sv
 ${TDR_ROOT}/rtl/tdr_lane_format.sv
 ${TDR_ROOT}/rtl/tdr_rotate_table.sv
+${TDR_ROOT}/rtl/tdr_rotate_index.sv
+${TDR_ROOT}/rtl/tdr_rotate_lookup.sv
 ${TDR_ROOT}/rtl/tdr_rotate_coef.sv
+${TDR_ROOT}/rtl/tdr_rotate_indexed.sv
 ${TDR_ROOT}/rtl/tdr_rotate.sv
 ${TDR_ROOT}/rtl/tdr_cpe_fourth.sv
 ${TDR_ROOT}/rtl/tdr_cpe_angle.sv

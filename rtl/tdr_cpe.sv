@@ -12,6 +12,7 @@
 // parity dominates.
 module tdr_cpe
   import tdr_pkg::*;
+  import tdr_rotate_pkg::*;
 #(
     parameter int SYM_PER_CLK = 8
 ) (
@@ -510,9 +511,22 @@ module tdr_cpe
     assign coarse_d[lane] = coarse_valid_d[lane] ? quarter : '0;
   end
 
+  // The table addresses of the coarse derotation are folded here, a clock
+  // ahead of the table, so the table stage starts from a register
+  rotate_index_t [LANES-1:0] coarse_index_d;
+  rotate_index_t [LANES-1:0] coarse_index_q;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_coarse_index
+    tdr_rotate_index u_index (
+        .phase_i(phase_t'($signed(coarse_d[lane]))),
+        .index_o(coarse_index_d[lane])
+    );
+  end
+
   always_ff @(posedge clk_i) begin
     coarse_q <= coarse_d;
     coarse_valid_q <= coarse_valid_d;
+    coarse_index_q <= coarse_index_d;
   end
 
   // Look-ahead delay of the coarse stage
@@ -547,7 +561,6 @@ module tdr_cpe
 
   // Coarse derotation for the fine stage
   sym_t [LANES-1:0] early_symbols;
-  phase_t [LANES-1:0] coarse_phase;
   sym_t [LANES-1:0] derotated;
   logic [ROTATE_LATENCY-1:0][N-1:0] partition_q;
 
@@ -556,17 +569,13 @@ module tdr_cpe
     assign early_symbols[N+lane] = early_late[lane].data.y;
   end
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_coarse_phase
-    assign coarse_phase[lane] = phase_t'($signed(coarse_q[lane]));
-  end
-
-  tdr_rotate #(
+  tdr_rotate_indexed #(
       .LANES(LANES)
   ) u_coarse_rotate (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .data_i (early_symbols),
-      .phase_i(coarse_phase),
+      .index_i(coarse_index_q),
       .data_o (derotated)
   );
 
