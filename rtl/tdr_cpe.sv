@@ -47,21 +47,12 @@ module tdr_cpe
   localparam int N = SYM_PER_CLK;
   localparam int LANES = 2 * N;
   localparam int LANE_LOG2 = $clog2(N);
-  localparam int UPDATE_LANES = eq_update_lanes(N);
   localparam int LATENCY = cpe_latency(N);
 
-  // Look-ahead and window limits in symbols
+  // Look-ahead in symbols and window field width
   localparam int LOOK = 128;
   localparam int LOOK_BEATS = LOOK / N;
-  localparam int MAX_WINDOW = 256;
   localparam int WINDOW_W = 9;
-
-  // Widths
-  localparam int PREFIX_IN_W = SYM_W + LANE_LOG2;
-  localparam int SUM_W = 21;
-  localparam int COMPONENTS = 4;
-  localparam int LANE_SUM_W = COMPONENTS * SUM_W;
-  localparam int BEAT_SUM_W = N * LANE_SUM_W;
 
   // Stage offsets in clocks from the input
   localparam int FOURTH_LATENCY = 4;
@@ -90,14 +81,7 @@ module tdr_cpe
   localparam int AT_TURN = AT_ROTATED + 3 + PREFIX_LATENCY + JOINT_AHEAD;
   localparam int AT_SELECT = AT_TOTAL + 1;
 
-  // Read delays of the two window edges
-  localparam int LEAD_MAX = LOOK_BEATS + 1;
-  localparam int TRAIL_MAX = LOOK_BEATS + 2 + (MAX_WINDOW / 2 + 1) / N;
-  localparam int LEAD_W = $clog2(LEAD_MAX + 1);
-  localparam int TRAIL_W = $clog2(TRAIL_MAX + 1);
-
   // Phase return
-  localparam int Y_BEATS = MAX_POL_DELAY / N + 1;
   localparam int RETURN_EXTRA = return_delay(N) - pal_latency(N) - foe_latency(N) - AT_SELECT;
   localparam int AT_RETURN = AT_SELECT + RETURN_EXTRA;
   localparam int FRESH_TOP = (AT_RETURN > LATENCY) ? AT_RETURN : LATENCY;
@@ -109,13 +93,6 @@ module tdr_cpe
   if (RETURN_EXTRA < 1) begin : g_bad_return
     $error("return_delay is too short for cpe");
   end
-
-  typedef struct packed {
-    logic signed [SUM_W-1:0] y_im;
-    logic signed [SUM_W-1:0] y_re;
-    logic signed [SUM_W-1:0] x_im;
-    logic signed [SUM_W-1:0] x_re;
-  } lane_sum_t;
 
   typedef struct packed {
     logic   joint;
@@ -233,7 +210,7 @@ module tdr_cpe
     end
   end
 
-  // Fourth powers
+  // Lane formats and flags
   sym_t [LANES-1:0] symbols;
   format_e [LANES-1:0] lane_format;
   logic [LANES-1:0] keep;
@@ -241,7 +218,6 @@ module tdr_cpe
   logic [N-1:0] joint;
   logic [N-1:0] joint_grid;
   logic [N-1:0] pair_switched;
-  sym_t [LANES-1:0] power4;
 
   for (genvar lane = 0; lane < N; lane++) begin : g_input
     logic use_new;
@@ -260,99 +236,10 @@ module tdr_cpe
     assign pair_switched[lane] = lane_format[lane] == FMT_PS_QPSK;
   end
 
-  // Input register, so the squares start from a flop
-  sym_t [LANES-1:0] symbols_q;
-  format_e [LANES-1:0] lane_format_q;
-  logic [LANES-1:0] keep_q;
-
-  always_ff @(posedge clk_i) begin
-    symbols_q <= symbols;
-    lane_format_q <= lane_format;
-    keep_q <= keep;
-  end
-
-  tdr_cpe_fourth #(
-      .LANES(LANES)
-  ) u_fourth (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .data_i  (symbols_q),
-      .format_i(lane_format_q),
-      .keep_i  (keep_q),
-      .power4_o(power4)
-  );
-
-  // Prefix sums within the beat, one tree per component
-  logic signed [COMPONENTS-1:0][N-1:0][PREFIX_IN_W-1:0] prefix_in;
-  logic signed [COMPONENTS-1:0][N-1:0][PREFIX_IN_W-1:0] prefix;
-
-  for (genvar lane = 0; lane < N; lane++) begin : g_prefix_in
-    assign prefix_in[0][lane] = PREFIX_IN_W'(power4[lane].re);
-    assign prefix_in[1][lane] = PREFIX_IN_W'(power4[lane].im);
-    assign prefix_in[2][lane] = PREFIX_IN_W'(power4[N+lane].re);
-    assign prefix_in[3][lane] = PREFIX_IN_W'(power4[N+lane].im);
-  end
-
-  for (genvar component = 0; component < COMPONENTS; component++) begin : g_prefix
-    tdr_cpe_prefix #(
-        .LANES(N),
-        .WIDTH(PREFIX_IN_W)
-    ) u_prefix (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .data_i(prefix_in[component]),
-        .sum_o (prefix[component])
-    );
-  end
-
-  // Running prefix sums modulo 2^21, stale beats add nothing
-  logic signed [COMPONENTS-1:0][SUM_W-1:0] base_q;
-  lane_sum_t [N-1:0] running_d;
-  lane_sum_t [N-1:0] running_q;
-  logic gate;
-
-  assign gate = fresh_q[AT_GATE];
-
-  for (genvar lane = 0; lane < N; lane++) begin : g_running
-    logic signed [COMPONENTS-1:0][SUM_W-1:0] part;
-    for (genvar component = 0; component < COMPONENTS; component++) begin : g_component
-      assign part[component] = gate ? SUM_W'($signed(prefix[component][lane])) : '0;
-    end
-    assign running_d[lane].x_re = base_q[0] + part[0];
-    assign running_d[lane].x_im = base_q[1] + part[1];
-    assign running_d[lane].y_re = base_q[2] + part[2];
-    assign running_d[lane].y_im = base_q[3] + part[3];
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      base_q <= '0;
-      running_q <= '0;
-    end else if (clear_i) begin
-      base_q <= '0;
-      running_q <= '0;
-    end else begin
-      base_q <= {
-        running_d[N-1].y_im, running_d[N-1].y_re, running_d[N-1].x_im, running_d[N-1].x_re
-      };
-      running_q <= running_d;
-    end
-  end
-
-  // Window configuration of the beat about to be read
+  // Window of the beat about to be read
   cpe_cfg_t cfg_old;
   cpe_cfg_t cfg_new;
   mark_t cfg_bound;
-  logic [WINDOW_W-1:0] window;
-  logic [WINDOW_W-1:0] half;
-  logic [WINDOW_W-1:0] ahead;
-  logic [WINDOW_W-1:0] behind;
-  logic [LEAD_W-1:0] lead_delay_q;
-  logic [TRAIL_W-1:0] trail_delay_q;
-  logic [LANE_LOG2:0] ahead_lane_q;
-  logic [LANE_LOG2:0] behind_lane_q;
-  logic [LANE_LOG2:0] ahead_shift_q;
-  logic [LANE_LOG2:0] behind_shift_q;
 
   tdr_gen_track #(
       .cfg_t(cpe_cfg_t)
@@ -367,167 +254,28 @@ module tdr_cpe
       .bound_o (cfg_bound)
   );
 
-  // W symbols cover n - H to n + A, and the trailing read is at n - H - 1
-  assign window = (cfg_new.window == '0) ? WINDOW_W'(1) :
-      (cfg_new.window > WINDOW_W'(MAX_WINDOW)) ? WINDOW_W'(MAX_WINDOW) : cfg_new.window;
-  assign half = window >> 1;
-  assign ahead = window - half - 1'b1;
-  assign behind = half + 1'b1;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lead_delay_q   <= LEAD_W'(LEAD_MAX);
-      trail_delay_q  <= TRAIL_W'(LOOK_BEATS + 2);
-      ahead_lane_q   <= '0;
-      behind_lane_q  <= '0;
-      ahead_shift_q  <= '0;
-      behind_shift_q <= '0;
-    end else begin
-      lead_delay_q   <= LEAD_W'(LEAD_MAX - 32'(ahead >> LANE_LOG2));
-      trail_delay_q  <= TRAIL_W'(LOOK_BEATS + 2 + 32'(behind >> LANE_LOG2));
-      ahead_lane_q   <= (LANE_LOG2 + 1)'(ahead & WINDOW_W'(N - 1));
-      behind_lane_q  <= (LANE_LOG2 + 1)'(behind & WINDOW_W'(N - 1));
-      ahead_shift_q  <= ahead_lane_q;
-      behind_shift_q <= (LANE_LOG2 + 1)'(N) - behind_lane_q;
-    end
-  end
-
-  // Window edges
-  logic [BEAT_SUM_W-1:0] lead_newer;
-  logic [BEAT_SUM_W-1:0] lead_older;
-  logic [BEAT_SUM_W-1:0] trail_newer;
-  logic [BEAT_SUM_W-1:0] trail_older;
-
-  tdr_cpe_history #(
-      .WIDTH(BEAT_SUM_W),
-      .MAX_DELAY(LEAD_MAX)
-  ) u_lead (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(clear_i),
-      .data_i (running_q),
-      .delay_i(lead_delay_q),
-      .newer_o(lead_newer),
-      .older_o(lead_older)
-  );
-
-  tdr_cpe_history #(
-      .WIDTH(BEAT_SUM_W),
-      .MAX_DELAY(TRAIL_MAX)
-  ) u_trail (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(clear_i),
-      .data_i (running_q),
-      .delay_i(trail_delay_q),
-      .newer_o(trail_newer),
-      .older_o(trail_older)
-  );
-
-  // Line the edges up with the output lanes
-  lane_sum_t [2*N-1:0] lead_pair;
-  lane_sum_t [2*N-1:0] trail_pair;
-  lane_sum_t [  N-1:0] lead_q;
-  lane_sum_t [  N-1:0] trail_q;
-
-  assign lead_pair  = {lead_newer, lead_older};
-  assign trail_pair = {trail_newer, trail_older};
-
-  // Lane shifters written as selects of constant lanes, so no read can leave
-  // the pair
-  always_ff @(posedge clk_i) begin
-    for (int lane = 0; lane < N; lane++) begin
-      for (int shift = 0; shift < N; shift++) begin
-        if (ahead_shift_q == (LANE_LOG2 + 1)'(shift)) begin
-          lead_q[lane] <= lead_pair[lane+shift];
-        end
-        if (behind_shift_q == (LANE_LOG2 + 1)'(shift + 1)) begin
-          trail_q[lane] <= trail_pair[lane+shift+1];
-        end
-      end
-    end
-  end
-
-  // Window sums and their angles
-  phase_t [LANES-1:0] angle;
-  logic [LANES-1:0] nonzero;
-  logic [ANGLE_LATENCY-1:0][LANES-1:0] nonzero_q;
-
-  for (genvar lane = 0; lane < N; lane++) begin : g_angle
-    logic signed [SUM_W-1:0] x_re;
-    logic signed [SUM_W-1:0] x_im;
-    logic signed [SUM_W-1:0] y_re;
-    logic signed [SUM_W-1:0] y_im;
-
-    assign x_re = lead_q[lane].x_re - trail_q[lane].x_re;
-    assign x_im = lead_q[lane].x_im - trail_q[lane].x_im;
-    assign y_re = lead_q[lane].y_re - trail_q[lane].y_re;
-    assign y_im = lead_q[lane].y_im - trail_q[lane].y_im;
-    assign nonzero[lane] = x_re != '0 || x_im != '0;
-    assign nonzero[N+lane] = y_re != '0 || y_im != '0;
-
-    tdr_cpe_angle #(
-        .WIDTH(SUM_W)
-    ) u_x (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .re_i   (x_re),
-        .im_i   (x_im),
-        .angle_o(angle[lane])
-    );
-
-    tdr_cpe_angle #(
-        .WIDTH(SUM_W)
-    ) u_y (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .re_i   (y_re),
-        .im_i   (y_im),
-        .angle_o(angle[N+lane])
-    );
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      nonzero_q <= '0;
-    end else begin
-      nonzero_q <= {nonzero_q[ANGLE_LATENCY-2:0], nonzero};
-    end
-  end
-
-  // Coarse estimate: half a turn removes the pi of the QPSK fourth power
-  logic signed [LANES-1:0][COARSE_W-1:0] coarse_d;
-  logic [LANES-1:0] coarse_valid_d;
+  // Coarse stage
   logic signed [LANES-1:0][COARSE_W-1:0] coarse_q;
   logic [LANES-1:0] coarse_valid_q;
-
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_coarse
-    logic signed [ PHASE_W-1:0] centred;
-    logic signed [COARSE_W-1:0] quarter;
-
-    assign centred = $signed(angle[lane] + phase_t'(1 << (PHASE_W - 1)));
-    assign quarter = COARSE_W'(centred >>> 2);
-    assign coarse_valid_d[lane] = nonzero_q[ANGLE_LATENCY-1][lane] && fresh_q[AT_ANGLE];
-    assign coarse_d[lane] = coarse_valid_d[lane] ? quarter : '0;
-  end
-
-  // The table addresses of the coarse derotation are folded here, a clock
-  // ahead of the table, so the table stage starts from a register
-  rotate_index_t [LANES-1:0] coarse_index_d;
   rotate_index_t [LANES-1:0] coarse_index_q;
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_coarse_index
-    tdr_rotate_index u_index (
-        .phase_i(phase_t'($signed(coarse_d[lane]))),
-        .index_o(coarse_index_d[lane])
-    );
-  end
-
-  always_ff @(posedge clk_i) begin
-    coarse_q <= coarse_d;
-    coarse_valid_q <= coarse_valid_d;
-    coarse_index_q <= coarse_index_d;
-  end
+  tdr_cpe_coarse #(
+      .N(N),
+      .WINDOW_W(WINDOW_W)
+  ) u_coarse (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .clear_i (clear_i),
+      .data_i  (symbols),
+      .format_i(lane_format),
+      .keep_i  (keep),
+      .gate_i  (fresh_q[AT_GATE]),
+      .fresh_i (fresh_q[AT_ANGLE]),
+      .window_i(cfg_new.window),
+      .coarse_o(coarse_q),
+      .valid_o (coarse_valid_q),
+      .index_o (coarse_index_q)
+  );
 
   // Look-ahead delay of the coarse stage
   lane_early_t [N-1:0] early_in;
@@ -729,9 +477,14 @@ module tdr_cpe
   logic [ROTATE_LATENCY-1:0][N-1:0] joint_pipe_q;
   logic [ROTATE_LATENCY-1:0][N-1:0] grid_pipe_q;
 
+  phase_t [N-1:0] ramp_x_late;
+  phase_t [N-1:0] ramp_y_late;
+
   for (genvar lane = 0; lane < N; lane++) begin : g_late
     assign late_symbols[lane]   = data_late[lane].x;
     assign late_symbols[N+lane] = data_late[lane].y;
+    assign ramp_x_late[lane]    = data_late[lane].ramp_x;
+    assign ramp_y_late[lane]    = data_late[lane].ramp_y;
   end
 
   tdr_rotate #(
@@ -886,89 +639,29 @@ module tdr_cpe
           slip_y: side_o.valid && slip_out[1]
       };
 
-  // Total phase per lane, before the joint lock
-  phase_t [N-1:0] total_x_q;
-  phase_t [N-1:0] total_y_q;
-  logic   [N-1:0] pair_switched_q;
-
-  always_ff @(posedge clk_i) begin
-    for (int lane = 0; lane < N; lane++) begin
-      total_x_q[lane] <= data_late[lane].ramp_x + phase_q[lane];
-      total_y_q[lane] <= data_late[lane].ramp_y + phase_q[N+lane];
-      pair_switched_q[lane] <= data_late[lane].pair_switched;
-    end
-  end
-
-  // Recent beats, newest at the top, for the lookup D symbols back. In
-  // PS-QPSK x is looked up there too, so that both phases of the aligned
-  // pair come back together.
-  phase_t [Y_BEATS*N-1:0] x_recent_q;
-  phase_t [Y_BEATS*N-1:0] y_recent_q;
-  phase_t [(Y_BEATS+1)*N-1:0] x_window;
-  phase_t [(Y_BEATS+1)*N-1:0] y_window;
-  logic [DELAY_W-1:0] pol_delay_q;
-
-  if (Y_BEATS > 1) begin : g_y_shift
-    always_ff @(posedge clk_i) begin
-      x_recent_q <= {total_x_q, x_recent_q[Y_BEATS*N-1:N]};
-      y_recent_q <= {total_y_q, y_recent_q[Y_BEATS*N-1:N]};
-    end
-  end else begin : g_y_single
-    always_ff @(posedge clk_i) begin
-      x_recent_q <= total_x_q;
-      y_recent_q <= total_y_q;
-    end
-  end
-
-  assign x_window = {total_x_q, x_recent_q};
-  assign y_window = {total_y_q, y_recent_q};
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pol_delay_q <= '0;
-    end else begin
-      pol_delay_q <= (link_i.pol_delay > DELAY_W'(MAX_POL_DELAY)) ? DELAY_W'(MAX_POL_DELAY) :
-          link_i.pol_delay;
-    end
-  end
-
-  // Update lanes
-  phase_t [UPDATE_LANES-1:0] return_x_q;
-  phase_t [UPDATE_LANES-1:0] return_y_q;
-
-  always_ff @(posedge clk_i) begin
-    for (int update = 0; update < UPDATE_LANES; update++) begin
-      for (int delay = 0; delay <= MAX_POL_DELAY; delay++) begin
-        if (pol_delay_q == DELAY_W'(delay)) begin
-          return_x_q[update] <= pair_switched_q[update*N/UPDATE_LANES] ?
-              x_window[Y_BEATS*N+update*N/UPDATE_LANES-delay] :
-              total_x_q[update*N/UPDATE_LANES];
-          return_y_q[update] <= y_window[Y_BEATS*N+update*N/UPDATE_LANES-delay];
-        end
-      end
-    end
-  end
-
-  logic return_valid_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      return_valid_q <= 1'b0;
-    end else begin
-      return_valid_q <= side_total.valid;
-    end
-  end
-
+  // Phase return
+  logic [N-1:0] pair_switched_late;
   logic return_valid_late;
 
-  tdr_delay #(
-      .WIDTH(2 * UPDATE_LANES * PHASE_W + 1),
-      .DEPTH(RETURN_EXTRA)
-  ) u_return_delay (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .data_i({return_valid_q, return_x_q, return_y_q}),
-      .data_o({return_valid_late, phase_x_o, phase_y_o})
+  for (genvar lane = 0; lane < N; lane++) begin : g_return_in
+    assign pair_switched_late[lane] = data_late[lane].pair_switched;
+  end
+
+  tdr_cpe_return #(
+      .N    (N),
+      .EXTRA(RETURN_EXTRA)
+  ) u_return (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .ramp_x_i       (ramp_x_late),
+      .ramp_y_i       (ramp_y_late),
+      .phase_i        (phase_q),
+      .pair_switched_i(pair_switched_late),
+      .valid_i        (side_total.valid),
+      .pol_delay_i    (link_i.pol_delay),
+      .phase_x_o      (phase_x_o),
+      .phase_y_o      (phase_y_o),
+      .valid_o        (return_valid_late)
   );
 
   assign phase_valid_o = return_valid_late && fresh_q[AT_RETURN];

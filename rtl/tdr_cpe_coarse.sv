@@ -1,0 +1,125 @@
+// Coarse stage of cpe: Viterbi-and-Viterbi over a window across lanes and beats
+//
+// Each symbol's fourth power goes into the shared window machinery, and the
+// angle of each lane's window sum, turned by half a turn and divided by four,
+// is its coarse estimate. The table addresses of the coarse derotation are
+// folded from the estimate before it is registered, so the table read of the
+// next clock starts from a register.
+module tdr_cpe_coarse
+  import tdr_pkg::*;
+  import tdr_rotate_pkg::*;
+#(
+    parameter int N = 8,
+    parameter int WINDOW_W = 9
+) (
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  logic                                      clear_i,
+    input  sym_t          [     2*N-1:0]              data_i,
+    input  format_e       [     2*N-1:0]              format_i,
+    input  logic          [     2*N-1:0]              keep_i,
+    input  logic                                      gate_i,
+    input  logic                                      fresh_i,
+    input  logic          [WINDOW_W-1:0]              window_i,
+    output logic signed   [     2*N-1:0][PHASE_W-3:0] coarse_o,
+    output logic          [     2*N-1:0]              valid_o,
+    output rotate_index_t [     2*N-1:0]              index_o
+);
+
+  `include "tdr_assert.svh"
+
+  localparam int LANES = 2 * N;
+  localparam int COARSE_W = PHASE_W - 2;
+  localparam int SUM_W = 21;
+
+  // Input register, so the squares start from a flop
+  sym_t [LANES-1:0] data_q;
+  format_e [LANES-1:0] format_q;
+  logic [LANES-1:0] keep_q;
+  sym_t [LANES-1:0] power4;
+
+  always_ff @(posedge clk_i) begin
+    data_q   <= data_i;
+    format_q <= format_i;
+    keep_q   <= keep_i;
+  end
+
+  tdr_cpe_fourth #(
+      .LANES(LANES)
+  ) u_fourth (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .data_i  (data_q),
+      .format_i(format_q),
+      .keep_i  (keep_q),
+      .power4_o(power4)
+  );
+
+  // Window sums of the fourth powers and their angles
+  logic signed [3:0][N-1:0][SYM_W-1:0] window_in;
+  phase_t [LANES-1:0] angle;
+  logic [LANES-1:0] nonzero;
+
+  for (genvar lane = 0; lane < N; lane++) begin : g_window_in
+    assign window_in[0][lane] = power4[lane].re;
+    assign window_in[1][lane] = power4[lane].im;
+    assign window_in[2][lane] = power4[N+lane].re;
+    assign window_in[3][lane] = power4[N+lane].im;
+  end
+
+  tdr_cpe_window #(
+      .N       (N),
+      .WINDOW_W(WINDOW_W),
+      .INPUT_W (SYM_W),
+      .SUM_W   (SUM_W)
+  ) u_window (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .clear_i  (clear_i),
+      .data_i   (window_in),
+      .gate_i   (gate_i),
+      .window_i (window_i),
+      .angle_o  (angle),
+      .nonzero_o(nonzero)
+  );
+
+  // Coarse estimate: half a turn removes the pi of the QPSK fourth power
+  logic signed [LANES-1:0][COARSE_W-1:0] coarse_d;
+  logic [LANES-1:0] valid_d;
+  rotate_index_t [LANES-1:0] index_d;
+  logic signed [LANES-1:0][COARSE_W-1:0] coarse_q;
+  logic [LANES-1:0] valid_q;
+  rotate_index_t [LANES-1:0] index_q;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_coarse
+    logic signed [ PHASE_W-1:0] centred;
+    logic signed [COARSE_W-1:0] quarter;
+
+    assign centred = $signed(angle[lane] + phase_t'(1 << (PHASE_W - 1)));
+    assign quarter = COARSE_W'(centred >>> 2);
+    assign valid_d[lane] = nonzero[lane] && fresh_i;
+    assign coarse_d[lane] = valid_d[lane] ? quarter : '0;
+
+    tdr_rotate_index u_index (
+        .phase_i(phase_t'($signed(coarse_d[lane]))),
+        .index_o(index_d[lane])
+    );
+  end
+
+  always_ff @(posedge clk_i) begin
+    coarse_q <= coarse_d;
+    valid_q  <= valid_d;
+    index_q  <= index_d;
+  end
+
+  assign coarse_o = coarse_q;
+  assign valid_o  = valid_q;
+  assign index_o  = index_q;
+
+  // An invalid estimate derotates by 0
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_check
+    `TDR_ASSERT(a_invalid_zero, $isunknown(valid_q[lane]) || valid_q[lane] || coarse_q[lane] == '0,
+                clk_i, rst_ni)
+  end
+
+endmodule

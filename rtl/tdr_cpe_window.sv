@@ -1,0 +1,257 @@
+// Window sums across lanes and beats and their angles, for both cpe stages
+//
+// The four components of each lane (x and y, re and im) are summed into
+// running prefix sums, which go into two RAM histories, one for each edge of
+// the window. The window sum of a lane is the leading edge read minus the
+// trailing one, each lined up with its lane by a shifter, and a CORDIC takes
+// its angle. Beats that arrive with gate_i low add nothing.
+module tdr_cpe_window
+  import tdr_pkg::*;
+#(
+    parameter int N = 8,
+    parameter int WINDOW_W = 9,
+    parameter int INPUT_W = 14,
+    parameter int SUM_W = 21
+) (
+    input  logic                                           clk_i,
+    // Assertions sample the reset in their disable condition, which is harmless
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                                           rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                                           clear_i,
+    input  logic signed [         3:0][N-1:0][INPUT_W-1:0] data_i,
+    input  logic                                           gate_i,
+    input  logic        [WINDOW_W-1:0]                     window_i,
+    output phase_t      [     2*N-1:0]                     angle_o,
+    output logic        [     2*N-1:0]                     nonzero_o
+);
+
+  `include "tdr_assert.svh"
+
+  localparam int LANES = 2 * N;
+  localparam int LANE_LOG2 = $clog2(N);
+
+  // Look-ahead and window limits in symbols
+  localparam int LOOK = 128;
+  localparam int LOOK_BEATS = LOOK / N;
+  localparam int MAX_WINDOW = 256;
+
+  // Widths
+  localparam int PREFIX_IN_W = INPUT_W + LANE_LOG2;
+  localparam int COMPONENTS = 4;
+  localparam int LANE_SUM_W = COMPONENTS * SUM_W;
+  localparam int BEAT_SUM_W = N * LANE_SUM_W;
+  localparam int ANGLE_LATENCY = 16;
+
+  // Read delays of the two window edges
+  localparam int LEAD_MAX = LOOK_BEATS + 1;
+  localparam int TRAIL_MAX = LOOK_BEATS + 2 + (MAX_WINDOW / 2 + 1) / N;
+  localparam int LEAD_W = $clog2(LEAD_MAX + 1);
+  localparam int TRAIL_W = $clog2(TRAIL_MAX + 1);
+
+  typedef struct packed {
+    logic signed [SUM_W-1:0] y_im;
+    logic signed [SUM_W-1:0] y_re;
+    logic signed [SUM_W-1:0] x_im;
+    logic signed [SUM_W-1:0] x_re;
+  } lane_sum_t;
+
+  // Prefix sums within the beat, one tree per component
+  logic signed [COMPONENTS-1:0][N-1:0][PREFIX_IN_W-1:0] prefix_in;
+  logic signed [COMPONENTS-1:0][N-1:0][PREFIX_IN_W-1:0] prefix;
+
+  for (genvar component = 0; component < COMPONENTS; component++) begin : g_prefix
+    for (genvar lane = 0; lane < N; lane++) begin : g_lane
+      assign prefix_in[component][lane] = PREFIX_IN_W'($signed(data_i[component][lane]));
+    end
+
+    tdr_cpe_prefix #(
+        .LANES(N),
+        .WIDTH(PREFIX_IN_W)
+    ) u_prefix (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .data_i(prefix_in[component]),
+        .sum_o (prefix[component])
+    );
+  end
+
+  // Running prefix sums modulo 2^SUM_W, gated beats add nothing
+  logic signed [COMPONENTS-1:0][SUM_W-1:0] base_q;
+  lane_sum_t [N-1:0] running_d;
+  lane_sum_t [N-1:0] running_q;
+
+  for (genvar lane = 0; lane < N; lane++) begin : g_running
+    logic signed [COMPONENTS-1:0][SUM_W-1:0] part;
+    for (genvar component = 0; component < COMPONENTS; component++) begin : g_component
+      assign part[component] = gate_i ? SUM_W'($signed(prefix[component][lane])) : '0;
+    end
+    assign running_d[lane].x_re = base_q[0] + part[0];
+    assign running_d[lane].x_im = base_q[1] + part[1];
+    assign running_d[lane].y_re = base_q[2] + part[2];
+    assign running_d[lane].y_im = base_q[3] + part[3];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      base_q <= '0;
+      running_q <= '0;
+    end else if (clear_i) begin
+      base_q <= '0;
+      running_q <= '0;
+    end else begin
+      base_q <= {
+        running_d[N-1].y_im, running_d[N-1].y_re, running_d[N-1].x_im, running_d[N-1].x_re
+      };
+      running_q <= running_d;
+    end
+  end
+
+  // Window of the beat about to be read
+  logic [WINDOW_W-1:0] window;
+  logic [WINDOW_W-1:0] half;
+  logic [WINDOW_W-1:0] ahead;
+  logic [WINDOW_W-1:0] behind;
+  logic [  LEAD_W-1:0] lead_delay_q;
+  logic [ TRAIL_W-1:0] trail_delay_q;
+  logic [ LANE_LOG2:0] ahead_lane_q;
+  logic [ LANE_LOG2:0] behind_lane_q;
+  logic [ LANE_LOG2:0] ahead_shift_q;
+  logic [ LANE_LOG2:0] behind_shift_q;
+
+  // W symbols cover n - H to n + A, and the trailing read is at n - H - 1. A
+  // window of 0 reads as 1.
+  assign window = (window_i == '0) ? WINDOW_W'(1) :
+      (window_i > WINDOW_W'(MAX_WINDOW)) ? WINDOW_W'(MAX_WINDOW) : window_i;
+  assign half = window >> 1;
+  assign ahead = window - half - 1'b1;
+  assign behind = half + 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lead_delay_q   <= LEAD_W'(LEAD_MAX);
+      trail_delay_q  <= TRAIL_W'(LOOK_BEATS + 2);
+      ahead_lane_q   <= '0;
+      behind_lane_q  <= '0;
+      ahead_shift_q  <= '0;
+      behind_shift_q <= '0;
+    end else begin
+      lead_delay_q   <= LEAD_W'(LEAD_MAX - 32'(ahead >> LANE_LOG2));
+      trail_delay_q  <= TRAIL_W'(LOOK_BEATS + 2 + 32'(behind >> LANE_LOG2));
+      ahead_lane_q   <= (LANE_LOG2 + 1)'(ahead & WINDOW_W'(N - 1));
+      behind_lane_q  <= (LANE_LOG2 + 1)'(behind & WINDOW_W'(N - 1));
+      ahead_shift_q  <= ahead_lane_q;
+      behind_shift_q <= (LANE_LOG2 + 1)'(N) - behind_lane_q;
+    end
+  end
+
+  // Window edges
+  logic [BEAT_SUM_W-1:0] lead_newer;
+  logic [BEAT_SUM_W-1:0] lead_older;
+  logic [BEAT_SUM_W-1:0] trail_newer;
+  logic [BEAT_SUM_W-1:0] trail_older;
+
+  tdr_cpe_history #(
+      .WIDTH(BEAT_SUM_W),
+      .MAX_DELAY(LEAD_MAX)
+  ) u_lead (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(clear_i),
+      .data_i (running_q),
+      .delay_i(lead_delay_q),
+      .newer_o(lead_newer),
+      .older_o(lead_older)
+  );
+
+  tdr_cpe_history #(
+      .WIDTH(BEAT_SUM_W),
+      .MAX_DELAY(TRAIL_MAX)
+  ) u_trail (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(clear_i),
+      .data_i (running_q),
+      .delay_i(trail_delay_q),
+      .newer_o(trail_newer),
+      .older_o(trail_older)
+  );
+
+  // Line the edges up with the output lanes
+  lane_sum_t [2*N-1:0] lead_pair;
+  lane_sum_t [2*N-1:0] trail_pair;
+  lane_sum_t [  N-1:0] lead_q;
+  lane_sum_t [  N-1:0] trail_q;
+
+  assign lead_pair  = {lead_newer, lead_older};
+  assign trail_pair = {trail_newer, trail_older};
+
+  // Lane shifters written as selects of constant lanes, so no read can leave
+  // the pair
+  always_ff @(posedge clk_i) begin
+    for (int lane = 0; lane < N; lane++) begin
+      for (int shift = 0; shift < N; shift++) begin
+        if (ahead_shift_q == (LANE_LOG2 + 1)'(shift)) begin
+          lead_q[lane] <= lead_pair[lane+shift];
+        end
+        if (behind_shift_q == (LANE_LOG2 + 1)'(shift + 1)) begin
+          trail_q[lane] <= trail_pair[lane+shift+1];
+        end
+      end
+    end
+  end
+
+  // Window sums and their angles
+  logic [LANES-1:0] nonzero;
+  logic [ANGLE_LATENCY-1:0][LANES-1:0] nonzero_q;
+
+  for (genvar lane = 0; lane < N; lane++) begin : g_angle
+    logic signed [SUM_W-1:0] x_re;
+    logic signed [SUM_W-1:0] x_im;
+    logic signed [SUM_W-1:0] y_re;
+    logic signed [SUM_W-1:0] y_im;
+
+    assign x_re = lead_q[lane].x_re - trail_q[lane].x_re;
+    assign x_im = lead_q[lane].x_im - trail_q[lane].x_im;
+    assign y_re = lead_q[lane].y_re - trail_q[lane].y_re;
+    assign y_im = lead_q[lane].y_im - trail_q[lane].y_im;
+    assign nonzero[lane] = x_re != '0 || x_im != '0;
+    assign nonzero[N+lane] = y_re != '0 || y_im != '0;
+
+    tdr_cpe_angle #(
+        .WIDTH(SUM_W)
+    ) u_x (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .re_i   (x_re),
+        .im_i   (x_im),
+        .angle_o(angle_o[lane])
+    );
+
+    tdr_cpe_angle #(
+        .WIDTH(SUM_W)
+    ) u_y (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .re_i   (y_re),
+        .im_i   (y_im),
+        .angle_o(angle_o[N+lane])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nonzero_q <= '0;
+    end else begin
+      nonzero_q <= {nonzero_q[ANGLE_LATENCY-2:0], nonzero};
+    end
+  end
+
+  assign nonzero_o = nonzero_q[ANGLE_LATENCY-1];
+
+  // The edges are read at most a pair apart
+  `TDR_ASSERT(a_shift_range,
+              ahead_shift_q < (LANE_LOG2 + 1)'(N) && behind_shift_q <= (LANE_LOG2 + 1)'(N), clk_i,
+              rst_ni)
+
+endmodule
