@@ -513,6 +513,16 @@ module tdr_cpe
   // Joint lock
   logic [N-1:0] turn;
   logic [N-1:0] turn_change;
+  logic delayed_q;
+  logic pair_random;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      delayed_q <= 1'b0;
+    end else begin
+      delayed_q <= link_i.pol_delay != '0;
+    end
+  end
 
   tdr_cpe_joint #(
       .N(N)
@@ -525,8 +535,10 @@ module tdr_cpe
       .grid_i  (grid_pipe_q[ROTATE_LATENCY-1]),
       .gate_i  (fresh_q[AT_ROTATED+JOINT_GATE]),
       .fresh_i (fresh_q[AT_TURN]),
+      .delayed_i(delayed_q),
       .turn_o  (turn),
-      .change_o(turn_change)
+      .change_o(turn_change),
+      .random_o(pair_random)
   );
 
   // Symbols and total phases wait for the lock
@@ -667,9 +679,11 @@ module tdr_cpe
   assign phase_valid_o = return_valid_late && fresh_q[AT_RETURN];
 
   // Each tracker reads its own field for whole beats, so the old generation,
-  // the bound lane and the other fields are not used
+  // the bound lane and the other fields are not used. The pair test waits for
+  // its field in cpe_stat_t, which ctl adds with the rule that reads it.
   logic unused_inputs;
   assign unused_inputs = ^{
+    pair_random,
     cfg_old,
     cfg_bound,
     fine_cfg_old,

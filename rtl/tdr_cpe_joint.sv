@@ -5,7 +5,10 @@
 // symbols, kept in registers for the few beats that a 32-symbol window can
 // span. A symbol whose centred window holds more odd than even points is
 // marked, and the caller turns its y by a quarter turn. Every change of the
-// mark from one symbol to the next is reported as a slip of y.
+// mark from one symbol to the next is reported as a slip of y. The window
+// counts of lane 0 also add up over blocks of beats, and a 128-SP-QAM block
+// whose windows are neither mostly even nor mostly odd says that the pairs
+// are random.
 module tdr_cpe_joint
   import tdr_pkg::*;
 #(
@@ -22,8 +25,10 @@ module tdr_cpe_joint
     input  logic [  N-1:0] grid_i,
     input  logic           gate_i,
     input  logic           fresh_i,
+    input  logic           delayed_i,
     output logic [  N-1:0] turn_o,
-    output logic [  N-1:0] change_o
+    output logic [  N-1:0] change_o,
+    output logic           random_o
 );
 
   `include "tdr_assert.svh"
@@ -123,6 +128,8 @@ module tdr_cpe_joint
   logic [N-1:0] turn_d;
   logic [N-1:0] turn_q;
   logic last_q;
+  logic [TALLY_W-1:0] first_odd;
+  logic [TALLY_W-1:0] first_used;
 
   for (genvar lane = 0; lane < N; lane++) begin : g_window
     localparam int LEAD_BEAT = LEAD_BEATS - (lane + AHEAD) / N;
@@ -135,6 +142,11 @@ module tdr_cpe_joint
     assign odd = odd_run_q[LEAD_BEAT][LEAD_LANE] - odd_run_q[TRAIL_BEAT][TRAIL_LANE];
     assign used = used_run_q[LEAD_BEAT][LEAD_LANE] - used_run_q[TRAIL_BEAT][TRAIL_LANE];
     assign turn_d[lane] = {odd, 1'b0} > {1'b0, used};
+
+    if (lane == 0) begin : g_first_count
+      assign first_odd  = odd;
+      assign first_used = used;
+    end
 
     // A window never holds more than 32 used symbols
     `TDR_ASSERT(a_window_count, $isunknown({odd, used}) || (used <= TALLY_W'(32) && odd <= used),
@@ -165,5 +177,125 @@ module tdr_cpe_joint
       last_q <= turn_o[N-1];
     end
   end
+
+  // Pair test over blocks of beats, on the window counts of lane 0. The
+  // minority of a window (odd or even, whichever is fewer) is small for right
+  // pairs and near half the window for random ones.
+  localparam int GRID_DELAY = 3 + (($clog2(N) + 1) / 2) + LEAD_BEATS;
+  localparam int BLOCK_BEATS = 256;
+  localparam int BLOCK_W = $clog2(BLOCK_BEATS);
+  localparam int BLOCK_SUM_W = TALLY_W + BLOCK_W + 1;
+  logic first_grid;
+  logic [TALLY_W-1:0] first_odd_q;
+  logic [TALLY_W-1:0] first_used_q;
+  logic [TALLY_W-1:0] first_even;
+  logic [TALLY_W-1:0] minority_q;
+  logic [TALLY_W-1:0] block_used_q;
+  logic counted_q;
+  logic other_q;
+  logic restart;
+  logic block_end;
+  logic [BLOCK_SUM_W-1:0] minority_sum_q;
+  logic [BLOCK_SUM_W-1:0] used_sum_q;
+  logic [BLOCK_SUM_W-1:0] minority_sum_d;
+  logic [BLOCK_SUM_W-1:0] used_sum_d;
+  logic [BLOCK_SUM_W-1:0] minority_block_q;
+  logic [BLOCK_SUM_W-1:0] used_block_q;
+  logic [BLOCK_W-1:0] block_count_q;
+  logic block_done_q;
+  logic other_done_q;
+  logic random_q;
+
+  // The grid flag of lane 0 waits for its beat at the turn stage
+  tdr_delay #(
+      .WIDTH(1),
+      .DEPTH(GRID_DELAY)
+  ) u_grid_delay (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(grid_i[0]),
+      .data_o(first_grid)
+  );
+
+  always_ff @(posedge clk_i) begin
+    first_odd_q  <= first_odd;
+    first_used_q <= first_used;
+  end
+
+  // Minority of the window of lane 0
+  assign first_even = first_used_q - first_odd_q;
+
+  always_ff @(posedge clk_i) begin
+    minority_q   <= (first_odd_q < first_even) ? first_odd_q : first_even;
+    block_used_q <= first_used_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counted_q <= 1'b0;
+      other_q   <= 1'b0;
+    end else begin
+      counted_q <= fresh_i && first_grid && first_used_q != '0;
+      other_q   <= fresh_i && !first_grid;
+    end
+  end
+
+  // Block sums
+  assign restart = clear_i || !delayed_i || other_q;
+  assign block_end = counted_q && block_count_q == BLOCK_W'(BLOCK_BEATS - 1);
+  assign minority_sum_d = minority_sum_q + BLOCK_SUM_W'(minority_q);
+  assign used_sum_d = used_sum_q + BLOCK_SUM_W'(block_used_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      minority_sum_q   <= '0;
+      used_sum_q       <= '0;
+      block_count_q    <= '0;
+      minority_block_q <= '0;
+      used_block_q     <= '0;
+      block_done_q     <= 1'b0;
+    end else if (restart) begin
+      minority_sum_q <= '0;
+      used_sum_q     <= '0;
+      block_count_q  <= '0;
+      block_done_q   <= 1'b0;
+    end else begin
+      block_done_q <= block_end;
+      if (block_end) begin
+        minority_sum_q   <= '0;
+        used_sum_q       <= '0;
+        block_count_q    <= '0;
+        minority_block_q <= minority_sum_d;
+        used_block_q     <= used_sum_d;
+      end else if (counted_q) begin
+        minority_sum_q <= minority_sum_d;
+        used_sum_q     <= used_sum_d;
+        block_count_q  <= block_count_q + 1'b1;
+      end
+    end
+  end
+
+  // Random pairs: the minority is more than a quarter of the used symbols
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      other_done_q <= 1'b0;
+      random_q <= 1'b0;
+    end else if (clear_i || !delayed_i) begin
+      other_done_q <= 1'b0;
+      random_q <= 1'b0;
+    end else begin
+      other_done_q <= other_q;
+      if (other_done_q) begin
+        random_q <= 1'b0;
+      end else if (block_done_q) begin
+        random_q <= {minority_block_q, 2'b00} > {2'b00, used_block_q};
+      end
+    end
+  end
+
+  assign random_o = random_q;
+
+  `TDR_ASSERT(a_block_minority, $isunknown({minority_block_q, used_block_q})
+              || {minority_block_q, 1'b0} <= {1'b0, used_block_q}, clk_i, rst_ni)
 
 endmodule

@@ -37,7 +37,8 @@ Port                Direction  Meaning
 ``phase_x_o``       out        total carrier phase of transmitted x, per update lane
 ``phase_y_o``       out        total carrier phase of transmitted y, per update lane
 ``phase_valid_o``   out        the returned phases belong to a valid beat
-``stat_o``          out        ``locked`` level, ``slip_x`` and ``slip_y`` pulses
+``stat_o``          out        ``locked`` and ``pair_random`` levels, ``slip_x`` and
+                               ``slip_y`` pulses
 ==================  =========  =========================================================
 
 Configuration
@@ -308,6 +309,38 @@ deciding the lock, the search runs, finds no frame and flips. For example, a
 128-SP-QAM link at D = 16 whose first assignment is wrong locks its carrier,
 searches for ``link.flip_timeout`` clocks, flips and then comes up as a D = 0
 link does.
+
+Pair test
+---------
+
+On a delayed link a wrong polarization assignment pairs symbols 2D apart. In
+128-SP-QAM the parity of such pairs is random, while with a right assignment
+the pairs in a joint lock window are nearly all even or, before the lock
+turns y, nearly all odd. ``stat_o.pair_random`` reports the first case, so
+that ctl can flip the assignment without waiting for the search timeout.
+
+The test reads the joint lock's window counts O[n0] and U[n0] of lane 0, at
+position n0 = N*c of the beat that entered in clock c. The minority of the
+window is m[n0] = min(O[n0], U[n0] - O[n0]). The beat takes part when it
+entered after the last clear, lane 0 is 128-SP-QAM by the generation rule at
+its ``commit_x``, and U[n0] > 0. The taking-part beats form blocks of 256.
+With Sm the sum of m[n0] and Su the sum of U[n0] over a block,
+``pair_random`` becomes 1 when 4*Sm > Su and 0 otherwise, in the second clock
+after the last beat of the block leaves cpe. The minority is used rather than
+the odd share because a quarter slip of y inside a block moves the odd share
+but hardly the minority.
+
+The block restarts after every block, at reset and clear, while D is 0, and
+at every beat that entered after the last clear whose lane 0 is in another
+format. Such a beat also clears ``pair_random`` in the second clock after it
+leaves. Reset, a clear in clock c0 (from clock c0 + 1) and D = 0 clear it
+as well. D is ``link_i.pol_delay`` through one register, as for the phase
+return. Beats with U[n0] = 0 (invalid or erased) neither count nor restart the
+block.
+
+For example, in model runs at N = 8 and 18 dB the minority share of a block
+is 0.02 to 0.06 with a right assignment once foe and cpe are locked, and 0.42
+to 0.44 with a wrong one.
 
 Phase return
 ------------
