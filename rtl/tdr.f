@@ -10,9 +10,10 @@ ${TDR_ROOT}/rtl/tdr_gen_track.sv
 ${TDR_ROOT}/rtl/tdr_lane_format.sv
 ${TDR_ROOT}/rtl/tdr_rotate_table.sv
 ${TDR_ROOT}/rtl/tdr_rotate_index.sv
-${TDR_ROOT}/rtl/tdr_rotate_lookup.sv
+${TDR_ROOT}/rtl/tdr_rotate_read.sv
+${TDR_ROOT}/rtl/tdr_rotate_sign.sv
 ${TDR_ROOT}/rtl/tdr_rotate_coef.sv
-${TDR_ROOT}/rtl/tdr_rotate_indexed.sv
+${TDR_ROOT}/rtl/tdr_rotate_core.sv
 ${TDR_ROOT}/rtl/tdr_rotate.sv
 ${TDR_ROOT}/rtl/tdr_cpe_fourth.sv
 ${TDR_ROOT}/rtl/tdr_cpe_angle.sv

@@ -257,7 +257,7 @@ module tdr_cpe
   // Coarse stage
   logic signed [LANES-1:0][COARSE_W-1:0] coarse_q;
   logic [LANES-1:0] coarse_valid_q;
-  rotate_index_t [LANES-1:0] coarse_index_q;
+  rotate_value_t [LANES-1:0] coarse_value_q;
 
   tdr_cpe_coarse #(
       .N(N),
@@ -274,7 +274,7 @@ module tdr_cpe
       .window_i(cfg_new.window),
       .coarse_o(coarse_q),
       .valid_o (coarse_valid_q),
-      .index_o (coarse_index_q)
+      .value_o (coarse_value_q)
   );
 
   // Look-ahead delay of the coarse stage
@@ -317,13 +317,13 @@ module tdr_cpe
     assign early_symbols[N+lane] = early_late[lane].data.y;
   end
 
-  tdr_rotate_indexed #(
+  tdr_rotate_core #(
       .LANES(LANES)
   ) u_coarse_rotate (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .data_i (early_symbols),
-      .index_i(coarse_index_q),
+      .value_i(coarse_value_q),
       .data_o (derotated)
   );
 

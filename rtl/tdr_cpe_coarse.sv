@@ -2,9 +2,9 @@
 //
 // Each symbol's fourth power goes into the shared window machinery, and the
 // angle of each lane's window sum, turned by half a turn and divided by four,
-// is its coarse estimate. The table addresses of the coarse derotation are
-// folded from the estimate before it is registered, so the table read of the
-// next clock starts from a register.
+// is its coarse estimate. The cosine and sine of the coarse derotation are
+// read from the table before the estimate is registered, so the rotator's
+// first stage only applies their signs.
 module tdr_cpe_coarse
   import tdr_pkg::*;
   import tdr_rotate_pkg::*;
@@ -23,7 +23,7 @@ module tdr_cpe_coarse
     input  logic          [WINDOW_W-1:0]              window_i,
     output logic signed   [     2*N-1:0][PHASE_W-3:0] coarse_o,
     output logic          [     2*N-1:0]              valid_o,
-    output rotate_index_t [     2*N-1:0]              index_o
+    output rotate_value_t [     2*N-1:0]              value_o
 );
 
   `include "tdr_assert.svh"
@@ -87,9 +87,10 @@ module tdr_cpe_coarse
   logic signed [LANES-1:0][COARSE_W-1:0] coarse_d;
   logic [LANES-1:0] valid_d;
   rotate_index_t [LANES-1:0] index_d;
+  rotate_value_t [LANES-1:0] value_d;
   logic signed [LANES-1:0][COARSE_W-1:0] coarse_q;
   logic [LANES-1:0] valid_q;
-  rotate_index_t [LANES-1:0] index_q;
+  rotate_value_t [LANES-1:0] value_q;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_coarse
     logic signed [ PHASE_W-1:0] centred;
@@ -104,17 +105,22 @@ module tdr_cpe_coarse
         .phase_i(phase_t'($signed(coarse_d[lane]))),
         .index_o(index_d[lane])
     );
+
+    tdr_rotate_read u_read (
+        .index_i(index_d[lane]),
+        .value_o(value_d[lane])
+    );
   end
 
   always_ff @(posedge clk_i) begin
     coarse_q <= coarse_d;
     valid_q  <= valid_d;
-    index_q  <= index_d;
+    value_q  <= value_d;
   end
 
   assign coarse_o = coarse_q;
   assign valid_o  = valid_q;
-  assign index_o  = index_q;
+  assign value_o  = value_q;
 
   // An invalid estimate derotates by 0
   for (genvar lane = 0; lane < LANES; lane++) begin : g_check

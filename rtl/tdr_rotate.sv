@@ -1,8 +1,8 @@
 // Derotation of complex symbols by exp(-j * phase), one phase per lane
 //
-// Each phase is folded into quarter-wave table addresses and the rotation
-// itself runs in tdr_rotate_indexed: table, products, then rounding and
-// saturation, one register each.
+// Each phase is folded into quarter-wave table addresses and read from the
+// table, and the rotation itself runs in tdr_rotate_core: signs, products,
+// then rounding and saturation, one register each.
 module tdr_rotate
   import tdr_pkg::*;
   import tdr_rotate_pkg::*;
@@ -18,22 +18,28 @@ module tdr_rotate
 
   `include "tdr_assert.svh"
 
-rotate_index_t [LANES-1:0] index;
+  rotate_index_t [LANES-1:0] index;
+  rotate_value_t [LANES-1:0] value;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_index
     tdr_rotate_index u_index (
         .phase_i(phase_i[lane]),
         .index_o(index[lane])
     );
+
+    tdr_rotate_read u_read (
+        .index_i(index[lane]),
+        .value_o(value[lane])
+    );
   end
 
-  tdr_rotate_indexed #(
+  tdr_rotate_core #(
       .LANES(LANES)
-  ) u_indexed (
+  ) u_core (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .data_i (data_i),
-      .index_i(index),
+      .value_i(value),
       .data_o (data_o)
   );
 

@@ -9,14 +9,20 @@ module tdr_rotate_coef
 );
 
   rotate_index_t index;
+  rotate_value_t value;
 
   tdr_rotate_index u_index (
       .phase_i(phase_i),
       .index_o(index)
   );
 
-  tdr_rotate_lookup u_lookup (
+  tdr_rotate_read u_read (
       .index_i(index),
+      .value_o(value)
+  );
+
+  tdr_rotate_sign u_sign (
+      .value_i(value),
       .cos_o  (cos_o),
       .sin_o  (sin_o)
   );

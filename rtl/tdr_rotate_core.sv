@@ -1,11 +1,11 @@
-// Derotation of complex symbols by table addresses already folded from the
-// phase
+// Derotation of complex symbols by cosine and sine already read from the table
 //
-// The first stage reads the quarter-wave table for cosine and sine and
-// registers them, the second forms the four products and the third rounds,
+// The first stage applies the fold's signs and the clip and registers the
+// coefficients, the second forms the four products and the third rounds,
 // shifts and saturates the two sums. A caller that has its phase a clock early
-// folds it into the addresses there, which takes the fold off the table stage.
-module tdr_rotate_indexed
+// folds it and reads the table there, which leaves only the signs to this
+// stage.
+module tdr_rotate_core
   import tdr_pkg::*;
   import tdr_rotate_pkg::*;
 #(
@@ -14,7 +14,7 @@ module tdr_rotate_indexed
     input  logic                      clk_i,
     input  logic                      rst_ni,
     input  sym_t          [LANES-1:0] data_i,
-    input  rotate_index_t [LANES-1:0] index_i,
+    input  rotate_value_t [LANES-1:0] value_i,
     output sym_t          [LANES-1:0] data_o
 );
 
@@ -62,10 +62,10 @@ module tdr_rotate_indexed
   sym_t     [LANES-1:0] result_d;
   sym_t     [LANES-1:0] result_q;
 
-  // Stage 1: table lookup
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_lookup
-    tdr_rotate_lookup u_lookup (
-        .index_i(index_i[lane]),
+  // Stage 1: signs and clip
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_sign
+    tdr_rotate_sign u_sign (
+        .value_i(value_i[lane]),
         .cos_o  (coef_d[lane].cos),
         .sin_o  (coef_d[lane].sin)
     );
@@ -117,10 +117,10 @@ module tdr_rotate_indexed
 
     assign on_circle = radius_sq > RADIUS_ONE - RADIUS_SLACK && radius_sq < RADIUS_ONE + RADIUS_SLACK;
 
-    assign in_quadrant = (index_i[lane].cos_negate ? cos_wide <= 0 : cos_wide >= 0) &&
-        (index_i[lane].sin_negate ? sin_wide <= 0 : sin_wide >= 0);
+    assign in_quadrant = (value_i[lane].cos_negate ? cos_wide <= 0 : cos_wide >= 0) &&
+        (value_i[lane].sin_negate ? sin_wide <= 0 : sin_wide >= 0);
 
-    `TDR_ASSERT(a_unit_circle, $isunknown(index_i[lane]) || (on_circle && in_quadrant), clk_i,
+    `TDR_ASSERT(a_unit_circle, $isunknown(value_i[lane]) || (on_circle && in_quadrant), clk_i,
                 rst_ni)
   end
 
