@@ -476,6 +476,7 @@ module tdr_cpe
   logic [ROTATE_LATENCY-1:0][N-1:0] erase_pipe_q;
   logic [ROTATE_LATENCY-1:0][N-1:0] joint_pipe_q;
   logic [ROTATE_LATENCY-1:0][N-1:0] grid_pipe_q;
+  logic [ROTATE_LATENCY-1:0][N-1:0] format_pipe_q;
 
   phase_t [N-1:0] ramp_x_late;
   phase_t [N-1:0] ramp_y_late;
@@ -499,14 +500,16 @@ module tdr_cpe
 
   always_ff @(posedge clk_i) begin
     for (int lane = 0; lane < N; lane++) begin
-      erase_pipe_q[0][lane] <= data_late[lane].erase;
-      joint_pipe_q[0][lane] <= data_late[lane].joint;
-      grid_pipe_q[0][lane]  <= data_late[lane].joint_grid;
+      erase_pipe_q[0][lane]  <= data_late[lane].erase;
+      joint_pipe_q[0][lane]  <= data_late[lane].joint;
+      grid_pipe_q[0][lane]   <= data_late[lane].joint_grid;
+      format_pipe_q[0][lane] <= data_late[lane].joint_grid || data_late[lane].pair_switched;
     end
     for (int stage = 1; stage < ROTATE_LATENCY; stage++) begin
-      erase_pipe_q[stage] <= erase_pipe_q[stage-1];
-      joint_pipe_q[stage] <= joint_pipe_q[stage-1];
-      grid_pipe_q[stage]  <= grid_pipe_q[stage-1];
+      erase_pipe_q[stage]  <= erase_pipe_q[stage-1];
+      joint_pipe_q[stage]  <= joint_pipe_q[stage-1];
+      grid_pipe_q[stage]   <= grid_pipe_q[stage-1];
+      format_pipe_q[stage] <= format_pipe_q[stage-1];
     end
   end
 
@@ -533,6 +536,7 @@ module tdr_cpe
       .data_i  (rotated),
       .use_i   (joint_pipe_q[ROTATE_LATENCY-1]),
       .grid_i  (grid_pipe_q[ROTATE_LATENCY-1]),
+      .format_i(format_pipe_q[ROTATE_LATENCY-1]),
       .gate_i  (fresh_q[AT_ROTATED+JOINT_GATE]),
       .fresh_i (fresh_q[AT_TURN]),
       .delayed_i(delayed_q),

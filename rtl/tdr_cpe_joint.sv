@@ -5,7 +5,9 @@
 // symbols, kept in registers for the few beats that a 32-symbol window can
 // span. A symbol whose centred window holds more odd than even points is
 // marked, and the caller turns its y by a quarter turn. Every change of the
-// mark from one symbol to the next is reported as a slip of y. The window
+// mark from one symbol to the next is reported as a slip of y. Symbols
+// outside the joint formats are never marked, and a change into or out of
+// them is no slip, so a format switch moves the mark on its boundary. The window
 // counts of lane 0 also add up over blocks of beats, and a 128-SP-QAM block
 // whose windows are neither mostly even nor mostly odd says that the pairs
 // are random.
@@ -23,6 +25,7 @@ module tdr_cpe_joint
     input  sym_t [2*N-1:0] data_i,
     input  logic [  N-1:0] use_i,
     input  logic [  N-1:0] grid_i,
+    input  logic [  N-1:0] format_i,
     input  logic           gate_i,
     input  logic           fresh_i,
     input  logic           delayed_i,
@@ -124,6 +127,22 @@ module tdr_cpe_joint
     end
   end
 
+  // The format flags and the grid flag of lane 0 wait for their beat at the
+  // turn stage
+  localparam int GRID_DELAY = 3 + (($clog2(N) + 1) / 2) + LEAD_BEATS;
+  logic first_grid;
+  logic [N-1:0] format_late;
+
+  tdr_delay #(
+      .WIDTH(N + 1),
+      .DEPTH(GRID_DELAY)
+  ) u_flag_delay (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i({grid_i[0], format_i}),
+      .data_o({first_grid, format_late})
+  );
+
   // Window counts and the turn of each lane of the beat LEAD_BEATS behind
   logic [N-1:0] turn_d;
   logic [N-1:0] turn_q;
@@ -157,35 +176,43 @@ module tdr_cpe_joint
     turn_q <= turn_d;
   end
 
-  // Changes of the turn from one symbol to the next, across beats
-  assign turn_o = fresh_i ? turn_q : '0;
+  // Changes of the turn from one symbol to the next, across beats, counted
+  // only between symbols of the joint formats. A dropped beat counts as
+  // outside them.
+  logic [N-1:0] joint_late;
+  logic last_joint_q;
+
+  assign joint_late = fresh_i ? format_late : '0;
+  assign turn_o = turn_q & joint_late;
 
   for (genvar lane = 0; lane < N; lane++) begin : g_change
     if (lane == 0) begin : g_first
-      assign change_o[lane] = turn_o[lane] != last_q;
+      assign change_o[lane] = turn_o[lane] != last_q && joint_late[lane] && last_joint_q;
     end else begin : g_next
-      assign change_o[lane] = turn_o[lane] != turn_o[lane-1];
+      assign change_o[lane] = turn_o[lane] != turn_o[lane-1] && joint_late[lane] &&
+          joint_late[lane-1];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       last_q <= 1'b0;
+      last_joint_q <= 1'b0;
     end else if (clear_i) begin
       last_q <= 1'b0;
+      last_joint_q <= 1'b0;
     end else begin
       last_q <= turn_o[N-1];
+      last_joint_q <= joint_late[N-1];
     end
   end
 
   // Pair test over blocks of beats, on the window counts of lane 0. The
   // minority of a window (odd or even, whichever is fewer) is small for right
   // pairs and near half the window for random ones.
-  localparam int GRID_DELAY = 3 + (($clog2(N) + 1) / 2) + LEAD_BEATS;
   localparam int BLOCK_BEATS = 256;
   localparam int BLOCK_W = $clog2(BLOCK_BEATS);
   localparam int BLOCK_SUM_W = TALLY_W + BLOCK_W + 1;
-  logic first_grid;
   logic [TALLY_W-1:0] first_odd_q;
   logic [TALLY_W-1:0] first_used_q;
   logic [TALLY_W-1:0] first_even;
@@ -206,16 +233,6 @@ module tdr_cpe_joint
   logic other_done_q;
   logic random_q;
 
-  // The grid flag of lane 0 waits for its beat at the turn stage
-  tdr_delay #(
-      .WIDTH(1),
-      .DEPTH(GRID_DELAY)
-  ) u_grid_delay (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .data_i(grid_i[0]),
-      .data_o(first_grid)
-  );
 
   always_ff @(posedge clk_i) begin
     first_odd_q  <= first_odd;

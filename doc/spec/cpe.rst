@@ -245,16 +245,26 @@ in PS-QPSK, as in det. With
 * O[n] the number of used positions with odd parity among n - 16 to n + 15
 * U[n] the number of used positions among n - 16 to n + 15
 
-the lock turns y at n when 2*O[n] > U[n]:
+the lock turns y at n when 2*O[n] > U[n] and n itself is in 128-SP-QAM or
+PS-QPSK (by the generation rule at ``commit_x`` of its input beat, whether or
+not n is used):
 
-    J[n] = 1 when 2*O[n] > U[n], else 0
+    J[n] = 1 when n is in a joint format and 2*O[n] > U[n], else 0
+
+The window reaches 16 positions across a format switch, and the format test
+keeps the old format's parity out of the new one. For example, after a switch
+from PS-QPSK to PM-2-PPM-QPSK on lane 3, J is 0 from lane 3 on, so a quarter
+turn of y ends exactly where the new format's differential reference starts
+instead of 16 positions into its frame header.
 
 Positions before the first clock after reset contribute nothing, and J[n] is
 0 for a beat that entered in clock c0 or earlier when a clear came in clock
-c0. In the other formats nothing is used, so J is 0. Each change of J between
-position n-1 and n (lane N-1 of the previous clock for lane 0, with J = 0
-before the first position and after a clear) is a counted slip of y at n,
-whether or not n is used.
+c0. Each change of J between position n-1 and n (lane N-1 of the previous
+clock for lane 0) is a counted slip of y at n when both positions are in a
+joint format, whether or not they are used. A switch into or out of the joint
+formats therefore counts no slip. The position before the first one after
+reset and every position of a beat dropped by a clear count as outside the
+joint formats.
 
 Cycle slips
 -----------
