@@ -24,6 +24,7 @@ ${TDR_ROOT}/rtl/tdr_cpe_unwrap.sv
 ${TDR_ROOT}/rtl/tdr_cpe_window.sv
 ${TDR_ROOT}/rtl/tdr_cpe_coarse.sv
 ${TDR_ROOT}/rtl/tdr_cpe_return.sv
+${TDR_ROOT}/rtl/tdr_cpe_status.sv
 ${TDR_ROOT}/rtl/tdr_cpe_fine.sv
 ${TDR_ROOT}/rtl/tdr_cpe_joint.sv
 ${TDR_ROOT}/rtl/tdr_foe_sum.sv

@@ -585,21 +585,12 @@ module tdr_cpe
   sym_t [N-1:0] x_q;
   sym_t [N-1:0] y_q;
   logic [N-1:0] erase_q;
-  logic turn_slip_q;
 
   always_ff @(posedge clk_i) begin
     for (int lane = 0; lane < N; lane++) begin
       x_q[lane] <= lock_late[lane].x;
       y_q[lane] <= turn[lane] ? quarter_turn(lock_late[lane].y) : lock_late[lane].y;
       erase_q[lane] <= lock_late[lane].erase;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      turn_slip_q <= 1'b0;
-    end else begin
-      turn_slip_q <= |turn_change;
     end
   end
 
@@ -613,47 +604,18 @@ module tdr_cpe
   end
 
   // Slip pulses and lock
-  localparam int LOCK_BEATS = 256;
-  localparam int LOCK_W = $clog2(LOCK_BEATS + 1);
-  localparam int SLIP_STAGES = LATENCY - AT_PHASE;
-  logic [SLIP_STAGES-1:0][1:0] slip_pipe_q;
-  logic [1:0] slip_out;
-  logic carrier_slip;
-  logic [LOCK_W-1:0] lock_count_q;
-
-  // A change of the joint lock counts as a slip of y but leaves the lock
-  // alone. On a wrong polarization assignment the pairs are 2D apart and the
-  // joint lock changes every few symbols, and the lock must still rise so
-  // that the search can time out and flip the assignment.
-  assign slip_out = slip_pipe_q[SLIP_STAGES-1] | {turn_slip_q, 1'b0};
-  assign carrier_slip = |slip_pipe_q[SLIP_STAGES-1];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slip_pipe_q  <= '0;
-      lock_count_q <= '0;
-    end else begin
-      slip_pipe_q[0] <= {|slip_q[LANES-1:N], |slip_q[N-1:0]};
-      for (int stage = 1; stage < SLIP_STAGES; stage++) begin
-        slip_pipe_q[stage] <= slip_pipe_q[stage-1];
-      end
-      if (clear_i) begin
-        lock_count_q <= '0;
-      end else if (side_o.valid) begin
-        if (carrier_slip) begin
-          lock_count_q <= '0;
-        end else if (lock_count_q != LOCK_W'(LOCK_BEATS)) begin
-          lock_count_q <= lock_count_q + 1'b1;
-        end
-      end
-    end
-  end
-
-  assign stat_o = '{
-          locked: lock_count_q == LOCK_W'(LOCK_BEATS),
-          slip_x: side_o.valid && slip_out[0],
-          slip_y: side_o.valid && slip_out[1]
-      };
+  tdr_cpe_status #(
+      .N          (N),
+      .SLIP_STAGES(LATENCY - AT_PHASE)
+  ) u_status (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear_i),
+      .slip_i       (slip_q),
+      .turn_change_i(turn_change),
+      .valid_i      (side_o.valid),
+      .stat_o       (stat_o)
+  );
 
   // Phase return
   logic [N-1:0] pair_switched_late;
