@@ -271,7 +271,8 @@ Cycle slips
 
 A slip is counted at position n when both estimates are valid, the beat is
 valid, and ``|step[n]|`` > ``slip_threshold``. A threshold of 8192 or more counts
-nothing. A change of J at n in a valid beat is a slip of y as well.
+nothing. A change of J at n in a valid beat, counted as in Joint lock, is a
+slip of y as well.
 ``stat_o.slip_x`` (``slip_y``) is high in the clock that a valid beat with at
 least one counted slip in x (y) leaves cpe.
 
