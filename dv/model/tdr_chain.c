@@ -37,6 +37,8 @@ struct tdr_model {
   tdr_cpe_in_t cpe_in;
   tdr_det_in_t det_in;
   tdr_dif_in_t dif_in;
+
+  tdr_model_standin_t standin;
 };
 
 static void chain_clear_outputs(tdr_model_t *m)
@@ -116,6 +118,15 @@ void tdr_model_free(tdr_model_t *m)
   free(m);
 }
 
+void tdr_model_set_standin(tdr_model_t *m, const tdr_model_standin_t *standin)
+{
+  if (standin != NULL) {
+    m->standin = *standin;
+  } else {
+    memset(&m->standin, 0, sizeof(m->standin));
+  }
+}
+
 void tdr_model_set_ctl(tdr_model_t *m, const tdr_model_ctl_t *ctl) { m->ctl_in = *ctl; }
 
 const tdr_eq_out_t *tdr_model_eq_out(const tdr_model_t *m) { return &m->eq_out; }
@@ -182,6 +193,7 @@ void tdr_model_step(tdr_model_t *m, const int8_t adc[TDR_ADC_LANES][TDR_MAX_SAMP
   memcpy(eq_in->phase_x, m->cpe_out.phase_x, sizeof(eq_in->phase_x));
   memcpy(eq_in->phase_y, m->cpe_out.phase_y, sizeof(eq_in->phase_y));
   eq_in->phase_valid = m->cpe_out.phase_valid;
+  eq_in->snapshot = m->ctl_in.cmd.snapshot;
 
   tdr_pal_in_t *pal_in = &m->pal_in;
   pal_in->data = m->eq_out.data;
@@ -225,6 +237,17 @@ void tdr_model_step(tdr_model_t *m, const int8_t adc[TDR_ADC_LANES][TDR_MAX_SAMP
   tdr_det_step(m->det, det_in, &m->det_out);
   tdr_dif_step(m->dif, dif_in, &m->dif_out);
   tdr_ctl_step(m->ctl, ctl_in);
+
+  /* Stand-ins rewrite the fresh outputs before anyone reads them */
+  if (m->standin.tr != NULL) {
+    m->standin.tr(m->standin.context, tr_in, &m->tr_out);
+  }
+  if (m->standin.eq != NULL) {
+    m->standin.eq(m->standin.context, eq_in, &m->eq_out);
+  }
+  if (m->standin.cpe != NULL) {
+    m->standin.cpe(m->standin.context, cpe_in, &m->cpe_out);
+  }
 
   memset(out, 0, sizeof(*out));
   out->axis = m->dif_out.axis;

@@ -382,7 +382,8 @@ tdr_cplx_t tdr_rotate(tdr_cplx_t value, uint16_t phase);
  * stream and side outputs as the top-level ports carry them after that edge.
  * The first step is the first clock after the internal reset (behind the
  * reset synchronizer) is released, and tdr_model_reset returns every unit to
- * its reset state. The tap snapshot and mon are not modelled.
+ * its reset state. mon is not modelled: the snapshot request reaches eq
+ * directly, and its taps are read in tdr_model_eq_out.
  */
 typedef struct {
   int arm;
@@ -390,6 +391,8 @@ typedef struct {
   int disarm;
   int load_now;
   int soft_restart;
+  /* eq's snapshot_i in this clock, the clock in which mon's snapshot_o is high */
+  int snapshot;
 } tdr_model_cmd_t;
 
 typedef struct {
@@ -428,6 +431,22 @@ void tdr_model_free(tdr_model_t *model);
 const tdr_eq_out_t *tdr_model_eq_out(const tdr_model_t *model);
 const tdr_cpe_out_t *tdr_model_cpe_out(const tdr_model_t *model);
 const tdr_det_out_t *tdr_model_det_out(const tdr_model_t *model);
+
+/*
+ * Stand-ins for loss studies. After every clock edge the chain hands each set
+ * function the unit's inputs of that clock and its fresh outputs, which the
+ * function may rewrite before the neighbours and ctl see them. The RTL has no
+ * counterpart, and a chain without stand-ins is the bit-exact model.
+ */
+typedef struct {
+  void *context;
+  void (*tr)(void *context, const tdr_tr_in_t *in, tdr_tr_out_t *out);
+  void (*eq)(void *context, const tdr_eq_in_t *in, tdr_eq_out_t *out);
+  void (*cpe)(void *context, const tdr_cpe_in_t *in, tdr_cpe_out_t *out);
+} tdr_model_standin_t;
+
+/* NULL removes every stand-in */
+void tdr_model_set_standin(tdr_model_t *model, const tdr_model_standin_t *standin);
 
 /* Per-unit latencies in clocks, as in tdr_pkg */
 int tdr_fe_latency(int sym_per_clk);
