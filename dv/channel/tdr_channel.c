@@ -1,5 +1,6 @@
 /* Line model: pulse shaping, impairments, synthesizer, LO and ADC */
 #include <math.h>
+#include <stdlib.h>
 #include <string.h>
 
 #include "tdr_channel.h"
@@ -102,11 +103,39 @@ void chan_line_slip(chan_line_t *line, int direction, int length) {
 
 double chan_line_rate_ppm(const chan_line_t *line) { return line->rate_ppm; }
 
+int chan_line_record(chan_line_t *line, int log2_slots) {
+  size_t slots = (size_t)1 << log2_slots;
+  chan_line_record_free(line);
+  line->record_x = calloc(slots, sizeof(double complex));
+  line->record_y = calloc(slots, sizeof(double complex));
+  line->record_phase = calloc(slots, sizeof(double));
+  line->record_mask = slots - 1;
+  if (!line->record_x || !line->record_y || !line->record_phase) {
+    chan_line_record_free(line);
+    return -1;
+  }
+  return 0;
+}
+
+void chan_line_record_free(chan_line_t *line) {
+  free(line->record_x);
+  free(line->record_y);
+  free(line->record_phase);
+  line->record_x = NULL;
+  line->record_y = NULL;
+  line->record_phase = NULL;
+  line->record_mask = 0;
+}
+
 static void send_slot(chan_line_t *line) {
   chan_slot_t *slot = &line->ring[line->slots % CHAN_LINE_RING];
   chan_tx_next(line->tx, &slot->x, &slot->y);
   if (line->rotate_quarters_y & 3) slot->y *= cpow(I, line->rotate_quarters_y & 3);
   slot->time = line->next_slot_time;
+  if (line->record_x) {
+    line->record_x[line->slots & line->record_mask] = slot->x;
+    line->record_y[line->slots & line->record_mask] = slot->y;
+  }
   line->slots++;
 
   double period = 1.0 / (1.0 + 1e-6 * line->rate_ppm);
@@ -185,6 +214,11 @@ void chan_line_beat(chan_line_t *line, int sym_per_clk, uint32_t synth_word, int
       double u = t - slot->time;
       if (u > CHAN_PULSE_SPAN) break;
       if (u < -CHAN_PULSE_SPAN) continue;
+      /* The phase of the nearest sample, carried back to the slot centre */
+      if (line->record_phase && fabs(u) <= 0.25) {
+        line->record_phase[k & line->record_mask] =
+            line->carrier_phase + line->noise_phase - 2.0 * M_PI * carrier * u;
+      }
       double p = raised_cosine(u, line->rolloff);
       sx += p * slot->x;
       sy += p * slot->y;

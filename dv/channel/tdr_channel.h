@@ -172,6 +172,12 @@ typedef struct {
   int lo_queue[64];
   uint64_t beats;
   double last_sample_period;
+
+  /* Optional record by slot index: the sent pair and the carrier phase at its centre */
+  double complex *record_x;
+  double complex *record_y;
+  double *record_phase;
+  uint64_t record_mask;
 } chan_line_t;
 
 void chan_line_init(chan_line_t *line, chan_tx_t *tx, uint64_t seed);
@@ -184,6 +190,9 @@ void chan_line_slip(chan_line_t *line, int direction, int length);
 void chan_line_beat(chan_line_t *line, int sym_per_clk, uint32_t synth_word, int lo_word,
                     int8_t adc[4][CHAN_MAX_SAMPLES]);
 double chan_line_rate_ppm(const chan_line_t *line);
+/* Keep the last 2^log2_slots slots in the record; 0 on success */
+int chan_line_record(chan_line_t *line, int log2_slots);
+void chan_line_record_free(chan_line_t *line);
 
 /* FEC framer model and bit checker */
 #define CHAN_FRAMER_RING 512

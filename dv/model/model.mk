@@ -136,3 +136,32 @@ $(PHASE_MODEL_DOUBLE): $(PHASE_MODEL_DEPS) $(MODEL_LIB_DOUBLE)
 	  -Wl,-rpath,$(MODEL_BUILD) $(MODEL_LIBS) -o $@
 
 phase-model: $(PHASE_MODEL_FIXED) $(PHASE_MODEL_DOUBLE)
+
+# Loss study of the PM-16-QAM chain over the acceptance link, in both builds:
+# impairments switched off one at a time and tr, eq and cpe replaced by ideal
+# stand-ins, each case reported as its crossing of 3.8e-3
+CHANNEL_DIR := $(TDR_ROOT)/dv/channel
+LOSS_STUDY_SOURCES := $(CHANNEL_DIR)/loss_study.c $(CHANNEL_DIR)/tdr_tx.c $(CHANNEL_DIR)/tdr_channel.c \
+  $(CHANNEL_DIR)/tdr_framer.c
+LOSS_STUDY_FIXED := $(MODEL_BUILD)/loss_study_fixed
+LOSS_STUDY_DOUBLE := $(MODEL_BUILD)/loss_study_double
+LOSS_STUDY_SYMBOLS ?= 400000
+LOSS_STUDY_SIZE ?= 8
+LOSS_STUDY_SEED ?= 1
+LOSS_STUDY_CASES ?=
+
+$(LOSS_STUDY_FIXED): $(LOSS_STUDY_SOURCES) $(CHANNEL_DIR)/tdr_channel.h $(MODEL_LIB) $(MODEL_HEADERS)
+	$(MODEL_CC) $(MODEL_CFLAGS) -I$(CHANNEL_DIR) -I$(MODEL_DIR) $(LOSS_STUDY_SOURCES) $(MODEL_LIB) \
+	  $(MODEL_LIBS) -o $@
+
+$(LOSS_STUDY_DOUBLE): $(LOSS_STUDY_SOURCES) $(CHANNEL_DIR)/tdr_channel.h $(MODEL_LIB_DOUBLE) $(MODEL_HEADERS)
+	$(MODEL_CC) $(MODEL_CFLAGS) -DTDR_MODEL_DOUBLE -I$(CHANNEL_DIR) -I$(MODEL_DIR) $(LOSS_STUDY_SOURCES) \
+	  $(MODEL_LIB_DOUBLE) -Wl,-rpath,$(MODEL_BUILD) $(MODEL_LIBS) -o $@
+
+.PHONY: loss-study
+loss-study: $(LOSS_STUDY_FIXED) $(LOSS_STUDY_DOUBLE)
+	$(LOSS_STUDY_FIXED) $(LOSS_STUDY_SYMBOLS) $(LOSS_STUDY_SIZE) $(LOSS_STUDY_SEED) $(LOSS_STUDY_CASES) \
+	  > $(MODEL_BUILD)/loss_study_fixed.txt
+	$(LOSS_STUDY_DOUBLE) $(LOSS_STUDY_SYMBOLS) $(LOSS_STUDY_SIZE) $(LOSS_STUDY_SEED) $(LOSS_STUDY_CASES) \
+	  > $(MODEL_BUILD)/loss_study_double.txt
+	grep -h -e '^case' -e '^zero' $(MODEL_BUILD)/loss_study_fixed.txt $(MODEL_BUILD)/loss_study_double.txt
