@@ -17,7 +17,9 @@ typedef struct {
   tdr_side_t side;
   uint16_t ramp_x[TDR_MAX_SYM_PER_CLK];
   uint16_t ramp_y[TDR_MAX_SYM_PER_CLK];
+  /* Unwrap slips, and a change of the joint lock, which the lock flag ignores */
   int slip[2];
+  int turn_slip;
 } cpe_beat_t;
 
 typedef struct {
@@ -368,7 +370,7 @@ static void cpe_joint_lock(tdr_cpe_t *cpe, cpe_beat_t *beat, int64_t source, int
       beat->y[k] = cpe_quarter_turn(beat->y[k]);
     }
     if (turn != cpe->last_turn && beat->side.valid) {
-      beat->slip[1] = 1;
+      beat->turn_slip = 1;
     }
     cpe->last_turn = turn;
   }
@@ -478,6 +480,7 @@ void tdr_cpe_step(tdr_cpe_t *cpe, const tdr_cpe_in_t *in, tdr_cpe_out_t *out)
     leaving.erase = 0;
     leaving.slip[0] = 0;
     leaving.slip[1] = 0;
+    leaving.turn_slip = 0;
   }
   /* The lock flag is registered from the beats that left before this one */
   if (in->clear) {
@@ -494,7 +497,7 @@ void tdr_cpe_step(tdr_cpe_t *cpe, const tdr_cpe_in_t *in, tdr_cpe_out_t *out)
   out->data.erase = leaving.erase;
   out->data.side = leaving.side;
   out->slip_x = leaving.slip[0];
-  out->slip_y = leaving.slip[1];
+  out->slip_y = leaving.slip[1] || leaving.turn_slip;
   out->locked = locked;
 
   /* Phase return for clock c+1 */
