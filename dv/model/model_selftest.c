@@ -485,6 +485,8 @@ static void check_ctl_frames(void)
 
     memset(&in.cmd, 0, sizeof(in.cmd));
     in.frame_valid = 0;
+    /* foe locks only after acquisition, so its lock is fresh */
+    in.foe_locked = clock >= 20;
     /* Frame 7 reported at lane 3 of the output beat of an earlier clock */
     if (report_clock < 0 && out->acq == TDR_ACQ_SEARCH && clock > 200) {
       report_clock = clock;

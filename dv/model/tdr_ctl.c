@@ -36,6 +36,8 @@ struct tdr_ctl {
   uint64_t count;
   ctl_tracker_t x;
   ctl_tracker_t y;
+  /* A disagreeing report waits here for a second one to confirm it */
+  ctl_tracker_t candidate;
   ctl_slip_t slips[CTL_SLIPS];
   ctl_report_t report[CTL_REPORT_STAGES];
   uint32_t flip_timer;
@@ -65,6 +67,7 @@ static void ctl_clear_stream(tdr_ctl_t *ctl)
   ctl->count = 0;
   memset(&ctl->x, 0, sizeof(ctl->x));
   memset(&ctl->y, 0, sizeof(ctl->y));
+  memset(&ctl->candidate, 0, sizeof(ctl->candidate));
   ctl->x.length = length_x;
   ctl->y.length = length_y;
   memset(ctl->slips, 0, sizeof(ctl->slips));
@@ -142,6 +145,15 @@ static int ctl_track(ctl_tracker_t *tracker, const tdr_slip_t *slip, int n, int 
   return lane;
 }
 
+/* A report agrees with a prediction of the same start and number, or one symbol earlier if ambiguous */
+static int ctl_agrees(const ctl_tracker_t *tracker, int64_t countdown, unsigned number, int ambiguous)
+{
+  if (!tracker->valid || tracker->number != number) {
+    return 0;
+  }
+  return tracker->countdown == countdown || (ambiguous && tracker->countdown == countdown - 1);
+}
+
 static int ctl_after(uint64_t index, uint64_t start)
 {
   uint64_t distance = (index - start) & CTL_INDEX_MASK;
@@ -184,6 +196,8 @@ void tdr_ctl_step(tdr_ctl_t *ctl, const tdr_ctl_in_t *in)
   /* Report compare stage: the report of clock t-4 against the prediction */
   int reanchor = 0;
   int report_seen = 0;
+  int take_candidate = 0;
+  int drop_candidate = 0;
   ctl_report_t *due = &ctl->report[CTL_REPORT_STAGES - 1];
   int64_t report_countdown = 0;
   unsigned report_number = 0;
@@ -207,9 +221,26 @@ void tdr_ctl_step(tdr_ctl_t *ctl, const tdr_ctl_in_t *in)
       report_countdown -= (int64_t)(CTL_INDEX_MASK + 1);
     }
     report_number = (due->number + 1) & 0xffff;
-    int differs = !ctl->x.valid || ctl->x.countdown != report_countdown ||
-                  ctl->x.number != report_number;
-    reanchor = state == TDR_ACQ_UP && differs;
+
+    /* A drop on the reported start leaves the frame's first symbol open */
+    int ambiguous = 0;
+    for (int i = 0; i < CTL_SLIPS; i++) {
+      if (ctl->slips[i].valid && ctl->slips[i].drop && ctl->slips[i].index == due->start) {
+        ambiguous = 1;
+      }
+    }
+    int agrees_x = ctl_agrees(&ctl->x, report_countdown, report_number, ambiguous);
+    int agrees_candidate = ctl_agrees(&ctl->candidate, report_countdown, report_number, ambiguous);
+    if (state == TDR_ACQ_UP) {
+      if (agrees_x) {
+        drop_candidate = 1;
+      } else if (agrees_candidate) {
+        reanchor = 1;
+        drop_candidate = 1;
+      } else {
+        take_candidate = 1;
+      }
+    }
   }
 
   /* Acquisition sequencer: the first override that applies acts */
@@ -249,7 +280,7 @@ void tdr_ctl_step(tdr_ctl_t *ctl, const tdr_ctl_in_t *in)
         acq = (in->eq_converged || (in->foe_locked && ctl->foe_unlocked)) ? TDR_ACQ_CARRIER : acq;
         break;
       case TDR_ACQ_CARRIER:
-        acq = (in->foe_locked && in->cpe_locked) ? TDR_ACQ_SEARCH : acq;
+        acq = (in->foe_locked && ctl->foe_unlocked && in->cpe_locked) ? TDR_ACQ_SEARCH : acq;
         break;
       case TDR_ACQ_SEARCH:
         acq = report_seen ? TDR_ACQ_UP : acq;
@@ -287,6 +318,16 @@ void tdr_ctl_step(tdr_ctl_t *ctl, const tdr_ctl_in_t *in)
   }
   int arm_blocked = anchor || ctl->anchored;
   ctl->anchored = anchor;
+
+  /* A new candidate is anchored as x would be, and the held one is stepped */
+  ctl_tracker_t candidate = ctl->candidate;
+  if (take_candidate) {
+    candidate = ctl->x;
+    candidate.valid = 1;
+    candidate.countdown = report_countdown;
+    candidate.number = report_number;
+  }
+  candidate.length = ctl->x.length;
 
   /* Arm decision on the prediction held at the start of the clock */
   int cancel_now = 0;
@@ -328,6 +369,8 @@ void tdr_ctl_step(tdr_ctl_t *ctl, const tdr_ctl_in_t *in)
      * The frame that follows a start takes its generation's length, so the
      * token beat switches the length before the tracker adds it.
      */
+    ctl_track(&candidate, &slip, n, 0);
+
     int marks = state == TDR_ACQ_UP;
     int token = marks && ctl->arm_pending && !cancel_now && !next.arm_accepted && ctl->x.valid &&
                 ctl->x.number == ctl->arm_frame;
@@ -390,6 +433,10 @@ void tdr_ctl_step(tdr_ctl_t *ctl, const tdr_ctl_in_t *in)
     anchor_y.length = ctl->y.length;
     ctl->x = anchor_x;
     ctl->y = anchor_y;
+  }
+  ctl->candidate = candidate;
+  if (drop_candidate || restart || acq != TDR_ACQ_UP) {
+    ctl->candidate.valid = 0;
   }
 
   /* The trackers hold no prediction outside link-up and search */

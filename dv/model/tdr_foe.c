@@ -39,6 +39,8 @@ struct tdr_foe {
   tdr_acc_t estimate;
   int lock_run;
   int locked;
+  /* The block holds a valid beat from before acquisition */
+  int block_held;
   /* Lock flag after the last block and the one before, for the update rule */
   int64_t lock_clock;
   int locked_before;
@@ -63,6 +65,7 @@ static void foe_clear_estimate(tdr_foe_t *foe)
   foe->block_log2 = 0;
   foe->block_re = 0;
   foe->block_im = 0;
+  foe->block_held = 0;
   foe->estimate = 0;
   foe->lock_run = 0;
   foe->locked = 0;
@@ -138,7 +141,7 @@ static uint16_t foe_phase(tdr_acc_t value)
 }
 
 /* New estimate from a block average; 0 when the block is dropped */
-static int foe_block(tdr_foe_t *foe, int64_t clock, tdr_acc_t mean_re, tdr_acc_t mean_im,
+static int foe_block(tdr_foe_t *foe, int64_t clock, tdr_acc_t mean_re, tdr_acc_t mean_im, int held,
                      int lo_enable, unsigned lo_shift)
 {
   if (mean_re == 0 && mean_im == 0) {
@@ -168,7 +171,7 @@ static int foe_block(tdr_foe_t *foe, int64_t clock, tdr_acc_t mean_re, tdr_acc_t
   tdr_acc_t change = next - foe->estimate;
   foe->locked_before = foe->locked;
   foe->lock_clock = clock;
-  if (change <= FOE_LOCK_STEP && change >= -FOE_LOCK_STEP) {
+  if (!held && change <= FOE_LOCK_STEP && change >= -FOE_LOCK_STEP) {
     foe->lock_run = tdr_min(foe->lock_run + 1, FOE_LOCK_BLOCKS);
   } else {
     foe->lock_run = 0;
@@ -254,11 +257,12 @@ void tdr_foe_step(tdr_foe_t *foe, const tdr_foe_in_t *in, tdr_foe_out_t *out)
     }
     foe->block_re += sum_re;
     foe->block_im += sum_im;
+    foe->block_held |= beat->side.acq == TDR_ACQ_RESET || beat->side.acq == TDR_ACQ_TIMING;
     foe->block_count++;
     if (foe->block_count >= ((int64_t)1 << foe->block_log2)) {
       tdr_acc_t mean_re = TDR_SHR(foe->block_re, foe->block_log2);
       tdr_acc_t mean_im = TDR_SHR(foe->block_im, foe->block_log2);
-      if (foe_block(foe, c, mean_re, mean_im, (int)cfg->foe.lo_enable, cfg->foe.lo_shift)) {
+      if (foe_block(foe, c, mean_re, mean_im, foe->block_held, (int)cfg->foe.lo_enable, cfg->foe.lo_shift)) {
         foe_update_t *slot = &foe->queue[(c + foe->update_delay) % FOE_QUEUE];
         slot->valid = 1;
         slot->clock = c + foe->update_delay;
@@ -269,6 +273,7 @@ void tdr_foe_step(tdr_foe_t *foe, const tdr_foe_in_t *in, tdr_foe_out_t *out)
       foe->block_re = 0;
       foe->block_im = 0;
       foe->block_count = 0;
+      foe->block_held = 0;
     }
   }
 
