@@ -46,6 +46,10 @@ struct tdr_fe {
   /* A signal has been seen since reset or clear, so the gains may hold */
   int live;
   int los;
+  /* Gain preset: the cycle that set live, the power sum and the target it is read against */
+  int64_t live_cycle;
+  unsigned psum;
+  unsigned preset_target;
 };
 
 static void fe_default_settings(fe_settings_t *s)
@@ -61,6 +65,9 @@ static void fe_default_settings(fe_settings_t *s)
 static void fe_clear_state(tdr_fe_t *fe)
 {
   fe->live = 0;
+  fe->live_cycle = -1;
+  fe->psum = 0;
+  fe->preset_target = 0;
   fe->cycle = 0;
   memset(fe->adc, 0, sizeof(fe->adc));
   memset(fe->dc_value, 0, sizeof(fe->dc_value));
@@ -139,6 +146,20 @@ static tdr_acc_t fe_v(const tdr_fe_t *fe, int64_t beat, int lane, int j)
 static unsigned fe_satu16(tdr_acc_t value)
 {
   return value < 0 ? 0u : (value > 65535 ? 65535u : (unsigned)value);
+}
+
+/* Largest gain g0 with psum * g0^2 <= target * 2^28, bit by bit from the top */
+static tdr_acc_t fe_preset_gain(unsigned psum, unsigned target)
+{
+  uint64_t limit = (uint64_t)target << 28;
+  uint64_t g0 = 0;
+  for (int bit = 15; bit >= 0; bit--) {
+    uint64_t trial = g0 | (UINT64_C(1) << bit);
+    if ((uint64_t)psum * trial * trial <= limit) {
+      g0 = trial;
+    }
+  }
+  return (tdr_acc_t)g0;
 }
 
 void tdr_fe_step(tdr_fe_t *fe, const tdr_fe_in_t *in, tdr_fe_out_t *out)
@@ -248,6 +269,15 @@ void tdr_fe_step(tdr_fe_t *fe, const tdr_fe_in_t *in, tdr_fe_out_t *out)
    */
   unsigned below = fe->power < cfg.los_threshold;
   int hold = fe->live && below;
+
+  /* Gain preset from the power of the 16 cycles after the signal is first seen */
+  int64_t since = fe->live_cycle >= 0 ? t - fe->live_cycle : -1;
+  if (since >= 1 && since <= 16) {
+    fe->psum = (fe->psum + fe->power) & 0xfffffu;
+  }
+  if (since == 16) {
+    fe->preset_target = cfg.agc_target;
+  }
   if (t >= 1) {
     static const tdr_acc_t zero[FE_LANES];
     const fe_cycle_t *error_cycle = fe_held(fe, t - 1);
@@ -266,6 +296,12 @@ void tdr_fe_step(tdr_fe_t *fe, const tdr_fe_in_t *in, tdr_fe_out_t *out)
       }
     }
   }
+  if (since == 64) {
+    tdr_acc_t preset = fe_preset_gain(fe->psum, fe->preset_target);
+    for (int lane = 0; lane < FE_LANES; lane++) {
+      fe->gain[lane] = preset;
+    }
+  }
 
   /* Loss of signal: power of beat t-8, then the hold counter of beat t-9 */
   tdr_acc_t total = 0;
@@ -281,8 +317,9 @@ void tdr_fe_step(tdr_fe_t *fe, const tdr_fe_in_t *in, tdr_fe_out_t *out)
   unsigned next_count = fe_satu16((tdr_acc_t)fe->count + 1);
   fe->los = below && next_count >= cfg.los_hold;
   fe->count = below ? next_count : 0;
-  if (!below) {
+  if (!below && !fe->live) {
     fe->live = 1;
+    fe->live_cycle = t;
   }
   fe->power = fe_satu16(TDR_SHR(total, fe->log2_samples + 6));
 

@@ -19,6 +19,7 @@
 #define TR_CORDIC_STEPS 14
 #define TR_LOCK_BEATS 32
 #define TR_HOLD_CYCLES 58
+#define TR_BOOST_CYCLES 512
 #define TR_HISTORY 16
 
 enum { SLIP_NONE = 0, SLIP_INSERT = 1, SLIP_DROP = 2 };
@@ -67,6 +68,9 @@ struct tdr_tr {
   int locked;
   int hold;
   int hold_count;
+  /* Acquisition boost of the loop gains */
+  int boost;
+  int boost_count;
 
   /* Preset */
   int preset_active;
@@ -160,6 +164,8 @@ static void tr_clear_state(tdr_tr_t *tr)
   tr->locked = 0;
   tr->hold = 0;
   tr->hold_count = 0;
+  tr->boost = 0;
+  tr->boost_count = 0;
   tr->preset_active = 0;
   tr->preset_start = 0;
   tr->preset_acc_re = 0;
@@ -354,8 +360,10 @@ void tdr_tr_step(tdr_tr_t *tr, const tdr_tr_in_t *in, tdr_tr_out_t *out)
   /* Loop registers written at the end of cycle t */
   int64_t e_beat_cycle = t - TR_GARDNER_DELAY + 6;
   tdr_acc_t error = e_beat_cycle >= 1 ? tr->gardner[e_beat_cycle % TR_HISTORY] : 0;
-  tdr_acc_t pstep = tr_clip(TDR_SHR(error, cfg.kp_shift), -65536, 65536);
-  tdr_acc_t istep = TDR_SHR(error * (tdr_acc_t)(1 << 24), cfg.ki_shift);
+  int kp = tr->boost ? tdr_max((int)cfg.kp_shift - 1, 0) : (int)cfg.kp_shift;
+  int ki = tr->boost ? tdr_max((int)cfg.ki_shift - 2, 0) : (int)cfg.ki_shift;
+  tdr_acc_t pstep = tr_clip(TDR_SHR(error, kp), -65536, 65536);
+  tdr_acc_t istep = TDR_SHR(error * (tdr_acc_t)(1 << 24), ki);
   tdr_acc_t avg = tr->avg + TDR_SHR(error - tr->avg, 4);
   if (tr->hold) {
     pstep = 0;
@@ -407,6 +415,12 @@ void tdr_tr_step(tdr_tr_t *tr, const tdr_tr_in_t *in, tdr_tr_out_t *out)
     hold = tr->hold_count != 1;
     hold_count = tr->hold_count - 1;
   }
+  int boost = tr->boost;
+  int boost_count = tr->boost_count;
+  if (tr->boost) {
+    boost = tr->boost_count != 1;
+    boost_count = tr->boost_count - 1;
+  }
 
   /* Preset window, CORDIC and the tau write */
   if (tr->preset_active) {
@@ -443,6 +457,8 @@ void tdr_tr_step(tdr_tr_t *tr, const tdr_tr_in_t *in, tdr_tr_out_t *out)
       hold = 1;
       hold_count = TR_HOLD_CYCLES;
     }
+    boost = 1;
+    boost_count = TR_BOOST_CYCLES;
     tr->preset_active = 1;
     tr->preset_start = t;
     tr->preset_acc_re = 0;
@@ -463,6 +479,8 @@ void tdr_tr_step(tdr_tr_t *tr, const tdr_tr_in_t *in, tdr_tr_out_t *out)
   tr->locked = locked;
   tr->hold = hold;
   tr->hold_count = hold_count;
+  tr->boost = boost;
+  tr->boost_count = boost_count;
 
   if (in->cfg_load) {
     tr->active.kp_shift = in->cfg_pend.kp_shift;
