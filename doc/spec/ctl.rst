@@ -210,19 +210,50 @@ the beat of clock t + 4 is applied by the normal per-beat rule.
 
 In the processing clock t + 4 (``REPORT_STAGES`` = 4) ctl compares the
 implied start, as a countdown from that beat before its own slip, and number
-n + 1 with the x prediction held at the start of that clock.
+n + 1 with the x prediction held at the start of that clock. The report
+agrees with a prediction when both the start and the number are equal. A
+report whose start P holds a recorded drop (a drop at s = P) is ambiguous,
+because the frame may have lost its first symbol (see Slip history), and it
+also agrees with a prediction one symbol earlier than its implied start.
 
 - In ACQ_SEARCH the report anchors both trackers and the state moves to
   ACQ_UP. No mismatch is counted.
-- In ACQ_UP, if the index or the number differs, ``report_mismatch`` pulses
-  and both trackers are re-anchored: x to the implied start, y to the implied
-  start plus D, both with number n + 1. A pending arm is cancelled.
+- In ACQ_UP a report that agrees with the x prediction changes nothing, and
+  it drops the candidate (below) if one is held.
+- In ACQ_UP a report that does not agree with the x prediction pulses
+  ``report_mismatch``. If a candidate is held and the report agrees with it,
+  the report confirms the candidate. Both trackers are then re-anchored, x to
+  the implied start and y to the implied start plus D, both with number
+  n + 1, the candidate is dropped and a pending arm is cancelled. Otherwise
+  the report becomes the candidate, replacing any candidate held, and the
+  trackers, their marks and a pending arm stay as they were.
 - In any other state the report is ignored.
 
-The beat of clock t + 4 is still processed with the old prediction. The
-trackers take the implied starts, moved on by that beat and its slip, at the
-start of clock t + 5, so the first mark that can move is on ``side_o`` in
-clock t + 6. Both clocks, t + 4 and t + 5, refuse arms.
+The candidate is a third prediction of the x start that produces no marks.
+It is anchored to the implied start and number n + 1 exactly as the x tracker
+would be, advanced by every valid beat with the same rules (steps 1 to 5)
+and dropped at a soft restart and whenever the state is not ACQ_UP. Its frame
+length is the x length held at the start of each clock, so the pending length
+of an armed frame reaches the candidate only after the token has been
+inserted.
+
+So a single wrong report costs one mismatch and moves nothing. When the
+framer settles on a new alignment, its first two reports each count a
+mismatch and the second moves the trackers. Two wrong reports that do not
+agree with each other count two mismatches and move nothing, and the second
+one is held as the candidate. In every case the mismatch count is the number
+of reports that disagreed with the x prediction.
+
+When a report anchors the trackers, the beat of clock t + 4 is still
+processed with the old prediction. The trackers take the implied starts,
+moved on by that beat and its slip, at the start of clock t + 5, so the first
+mark that can move is on ``side_o`` in clock t + 6. Both clocks, t + 4 and
+t + 5, refuse arms. A candidate is taken at the start of clock t + 5 in the
+same way, and it refuses no arm.
+
+A report whose compare beat is the beat right after a predicted start never
+agrees with that prediction, because within the limits below its implied
+start lies at least K + 3 beats after the reported one.
 
 Slip history
 ~~~~~~~~~~~~
@@ -233,14 +264,19 @@ restart or reset empties. At the specified rate offset of at most 50 ppm tr
 slips at most once in 20,000 symbols, so eight slips cover a report window of
 160,000 symbols. Software must keep N * K at or below that (report_delay up
 to about 2,400 clocks at N = 64, less the output latency). More slips inside
-one window lose the oldest, and the tracker then counts a mismatch and
-re-anchors, possibly to a start that is off by the lost slips until the next
-report.
+one window lose the oldest, and the reports of that window then count
+mismatches and can re-anchor the trackers to a start that is off by the lost
+slips, until later reports put it right.
 
 A report cannot tell a drop of the frame's first symbol from a drop just
-before the frame, and ctl takes it as the latter. If a framer reports a frame
-whose first symbol was dropped, ctl counts a mismatch and re-anchors one
-symbol late, and the next report counts a second mismatch and puts it right.
+before the frame. The tracker marks a start on a dropped symbol on the symbol
+that followed, at s, and predicts the next start one symbol earlier than a
+start just after the drop would give. A report of such a frame names the
+same symbol s, so it agrees with the tracker through the ambiguity rule above
+and costs no mismatch. When an ambiguous report anchors the trackers (in
+ACQ_SEARCH or as a confirmation), ctl takes it as a drop just before the
+frame. The start is then one symbol late, and the next two reports put it
+right through the candidate rule at the cost of two mismatches.
 
 Example (N = 8, K = 59, frame length 16384): a report of frame 7 at lane 3
 arrives while ctl processes the beat with S = 80000, so P = 80000 - 472 + 3 =
@@ -259,7 +295,7 @@ start in the latency window. Software must therefore program
 
 For example, with R = 16 and a total latency of 89 clocks at N = 8 that is
 872 symbols. A shorter frame is not refused, but marks and commits after it
-are unspecified until the next correct report.
+are unspecified until two reports in a row agree with each other.
 
 The y boundary
 --------------
@@ -396,7 +432,7 @@ Cancel and restart
 
 A pending arm that was not inserted is cancelled (``arm_cancelled``) by a
 disarm, by any exit from ACQ_UP (soft restart, loss of signal, singularity)
-and by a report mismatch. A token already inserted is never cancelled, it
+and by a confirmed re-anchor (not by a single mismatching report). A token already inserted is never cancelled, it
 counts as committed. If the state leaves ACQ_UP while the token is in flight,
 ctl ends the flight and forces the in-flight generation into every unit, so
 every unit ends up on the new generation whether or not the token reached
@@ -435,7 +471,7 @@ units see it with the data.
    * - ACQ_CARRIER
      - foe and cpe lock on the trial assignment
      - ACQ_SEARCH
-     - ``foe_stat.locked`` and ``cpe_stat.locked``
+     - a fresh ``foe_stat.locked`` (below) and ``cpe_stat.locked``
    * - ACQ_SEARCH
      - the framer searches (search flag on the output)
      - ACQ_UP
@@ -478,13 +514,18 @@ a fixed time, lets RDE pull the gain towards the inner ring. In PM-QPSK eq
 converges well before foe can complete its four blocks, so the flag decides
 there.
 
-Loss of signal does not clear foe, which keeps its lock through the outage
-because it drops blocks of zero average. Such a stale lock says nothing
-about the new equalizer, so a foe lock ends ACQ_EQUALIZE only when it is
-fresh: ``foe_stat.locked`` must have been low in an earlier clock since the
-state last left ACQ_RESET. After a reset or soft restart foe starts unlocked,
-so every later lock is fresh. The transition from ACQ_CARRIER takes the lock
-as it is.
+Loss of signal does not clear foe. During an outage the equalizer output
+shrinks to its rounding residue, which can hold a steady fourth-power tone,
+and foe could lock on it and keep that lock after the signal returns. foe
+therefore holds its lock count at zero while the beats at its input carry
+ACQ_RESET or ACQ_TIMING (foe.rst), so the lock falls during the outage and
+forms again only on beats that eq has started to adapt. ctl counts a foe
+lock, in ACQ_EQUALIZE and in ACQ_CARRIER alike, only when it is fresh:
+``foe_stat.locked`` must have been low in an earlier clock since the state
+last left ACQ_RESET. This covers the clocks after a short outage in which
+the beats tagged ACQ_RESET have not yet reached foe and the old lock is
+still shown. After a reset or soft restart foe starts unlocked, so every
+later lock is fresh.
 
 The active format is the format in ``cfg_pend_o`` in the last clock in which
 ``cfg_force_o`` or ``cfg_load_o`` was high, and PM-QPSK before the first such

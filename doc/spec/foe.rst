@@ -22,7 +22,7 @@ Port                Direction  Meaning
 ==================  =========  =====================================================
 ``x_i``, ``y_i``    in         aligned symbols from pal, N lanes per polarization
 ``erase_i``         in         erased lanes, excluded from the estimate
-``side_i``          in         sideband (only ``valid`` and ``commit_x`` are used)
+``side_i``          in         sideband (``valid``, ``commit_x`` and ``acq`` are used)
 ``format_pend_i``   in         pending format
 ``cfg_pend_i``      in         pending ``foe_cfg_t``
 ``cfg_force_i``     in         load the pending generation at once
@@ -183,6 +183,18 @@ reacquires it. The lock count and the LO integrator below take each new
 estimate one clock after ``stat_o.freq`` shows it. With blocks of one beat the
 updates come every clock, so an update sees the lock count of the update two
 before it.
+
+The lock count is also held at zero in every clock in which the beat at the
+input (valid or not) carries ``side_i.acq`` ACQ_RESET or ACQ_TIMING, and this
+takes priority over an update in the same clock. The estimate, F, B and the
+LO integrator run on as usual. During a loss of signal the equalizer output
+shrinks to a rounding residue whose fourth power can be a steady tone, and
+without the hold foe could lock on it and carry that lock into the next
+acquisition. A lock therefore counts only the updates made after the last
+beat tagged ACQ_TIMING was at the input, while eq adapts. For example, a
+lock held into an outage is low from the clock after the first beat tagged
+ACQ_RESET reaches the input, and the next lock is set at the earliest by the
+fourth update made after the first beat tagged ACQ_EQUALIZE has arrived.
 
 Behaviour near the Rs/8 edge
 ----------------------------
