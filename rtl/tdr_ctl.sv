@@ -86,6 +86,7 @@ module tdr_ctl
   logic signed [1:0] anchor_delta;
   logic [FRAME_NUM_W-1:0] anchor_number;
   logic [FRAME_NUM_W-1:0] report_number;
+  logic report_ambiguous;
   logic [FRAME_LEN_W-1:0] x_len_q;
 
   tdr_ctl_report #(
@@ -107,6 +108,7 @@ module tdr_ctl
       .count_x_o      (report_count_x),
       .delta_o        (report_delta),
       .number_o       (report_number),
+      .ambiguous_o    (report_ambiguous),
       .anchor_x_o     (anchor_count_x),
       .anchor_y_o     (anchor_count_y),
       .anchor_delta_o (anchor_delta),
@@ -142,25 +144,50 @@ module tdr_ctl
   logic signed [1:0] unused_y_delta;
   logic x_after_start;
   logic unused_y_after_start;
-  logic signed [TRACK_W-1:0] report_distance;
-  logic signed [TRACK_W-1:0] delta_gap;
   logic [FRAME_NUM_W-1:0] x_number;
   logic signed [TRACK_W-1:0] unused_y_count;
   logic [FRAME_NUM_W-1:0] unused_y_number;
+  logic x_agree;
   logic mismatch;
+  logic confirm;
   logic anchor;
   logic anchor_q;
 
-  assign link_up = (acq_q == ACQ_UP);
-  // Both sides are a count plus a pending slip, so compare the difference of
-  // the counts with the difference of the slips
-  assign report_distance = report_count_x - x_count;
-  assign delta_gap = TRACK_W'(x_delta) - TRACK_W'(report_delta);
-  assign mismatch = report_valid && link_up && !x_after_start
-                 && ((report_distance != delta_gap) || (report_number != x_number));
-  assign anchor = report_valid && ((acq_q == ACQ_SEARCH) || mismatch);
+  // Candidate prediction from a report that disagreed, never marked
+  logic candidate_valid_q;
+  logic candidate_anchor_q;
+  logic signed [TRACK_W-1:0] candidate_count;
+  logic signed [1:0] candidate_delta;
+  logic candidate_after_start;
+  logic [FRAME_NUM_W-1:0] candidate_number;
+  logic candidate_agree;
+  mark_t unused_candidate_mark;
+  logic [FRAME_NUM_W-1:0] unused_candidate_start;
 
-  // The trackers take the anchor one clock after the compare
+  // Both sides are a count plus a pending slip, so compare the difference of
+  // the counts with the difference of the slips. An ambiguous report also
+  // agrees one symbol earlier. The beat after a start holds its count without
+  // the frame length, and a report cannot agree there within the limits.
+  function automatic logic agrees(logic signed [TRACK_W-1:0] count, logic signed [1:0] delta,
+                                  logic after_start, logic [FRAME_NUM_W-1:0] number);
+    logic signed [TRACK_W-1:0] distance;
+    logic signed [TRACK_W-1:0] gap;
+    distance = report_count_x - count;
+    gap = TRACK_W'(delta) - TRACK_W'(report_delta);
+    return !after_start && (report_number == number)
+        && ((distance == gap) || (report_ambiguous && (distance == gap + TRACK_W'(1))));
+  endfunction
+
+  assign link_up = (acq_q == ACQ_UP);
+  assign x_agree = agrees(x_count, x_delta, x_after_start, x_number);
+  assign candidate_agree = candidate_valid_q && agrees(
+      candidate_count, candidate_delta, candidate_after_start, candidate_number
+  );
+  assign mismatch = report_valid && link_up && !x_agree;
+  assign confirm = mismatch && candidate_agree;
+  assign anchor = report_valid && ((acq_q == ACQ_SEARCH) || confirm);
+
+  // The trackers and the candidate take the report one clock after the compare
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       anchor_q <= 1'b0;
@@ -169,8 +196,8 @@ module tdr_ctl
     end
   end
 
-  // Loss of signal does not clear foe, so a lock from before it only counts
-  // after foe has dropped it once
+  // Loss of signal does not clear foe. It drops its lock once the beats of
+  // the outage reach it, and a lock counts only after that drop.
   assign foe_fresh = foe_stat_i.locked && foe_unlocked_q;
 
   // pal's lead test owns the assignment of a delayed PS-QPSK link
@@ -212,7 +239,7 @@ module tdr_ctl
           end
         end
         ACQ_CARRIER: begin
-          if (foe_stat_i.locked && cpe_stat_i.locked) begin
+          if (foe_fresh && cpe_stat_i.locked) begin
             acq_d = ACQ_SEARCH;
           end
         end
@@ -262,6 +289,21 @@ module tdr_ctl
     end
   end
 
+  // A candidate lives only while the link stays up
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      candidate_valid_q  <= 1'b0;
+      candidate_anchor_q <= 1'b0;
+    end else begin
+      candidate_anchor_q <= mismatch && !confirm && !restart && (acq_d == ACQ_UP);
+      if (restart || (acq_d != ACQ_UP)) begin
+        candidate_valid_q <= 1'b0;
+      end else if (report_valid && link_up) begin
+        candidate_valid_q <= mismatch && !confirm;
+      end
+    end
+  end
+
   // Arm, insertion and flight
   arm_e arm_d;
   arm_e arm_q;
@@ -298,9 +340,9 @@ module tdr_ctl
     endcase
   end
 
-  assign cancel_cause = cmd_i.disarm || leaving_up || mismatch;
+  assign cancel_cause = cmd_i.disarm || leaving_up || confirm;
   assign cancel = (arm_q == ARM_PENDING) && cancel_cause;
-  // The length choice ignores a cancel by loss of link or mismatch, which
+  // The length choice ignores a cancel by loss of link or re-anchor, which
   // restarts the tracker anyway, to keep those paths off the tracker adder
   assign x_commit_frame = (arm_q == ARM_PENDING) && !cmd_i.disarm
                        && (x_start_number == pend_frame_q);
@@ -492,6 +534,28 @@ module tdr_ctl
       .number_o       (unused_y_number)
   );
 
+  tdr_ctl_track #(
+      .SYM_PER_CLK(N)
+  ) u_track_candidate (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (restart),
+      .beat_valid_i   (beat_valid),
+      .slip_i         (slip_i),
+      .enable_i       (1'b0),
+      .anchor_i       (candidate_anchor_q),
+      .anchor_count_i (anchor_count_x),
+      .anchor_delta_i (anchor_delta),
+      .anchor_number_i(anchor_number),
+      .length_i       (TRACK_W'(x_len_q)),
+      .mark_o         (unused_candidate_mark),
+      .start_number_o (unused_candidate_start),
+      .count_o        (candidate_count),
+      .delta_o        (candidate_delta),
+      .after_start_o  (candidate_after_start),
+      .number_o       (candidate_number)
+  );
+
   // Sideband of the beat
   side_t side_d;
   side_t side_q;
@@ -622,7 +686,7 @@ module tdr_ctl
                          det_side_i.commit_x.lane, det_side_i.commit_y, det_side_i.frame_x,
                          det_side_i.frame_y, det_side_i.slip, det_side_i.slip_drop, det_side_i.pair_phase,
                          det_side_i.acq, frame_number_i, unused_y_count, unused_y_delta, unused_y_after_start,
-                         unused_y_number};
+                         unused_y_number, unused_candidate_mark, unused_candidate_start};
 
   // Commands arrive one at a time
   `TDR_ASSERT(one_command, $onehot0({cmd_i.arm, cmd_i.disarm, cmd_i.load_now, cmd_i.soft_restart}),
@@ -645,6 +709,8 @@ module tdr_ctl
 
   // An arm exists only on a live link
   `TDR_ASSERT(arm_needs_link, (arm_q != ARM_IDLE) |-> link_up, clk_i, rst_ni)
+  // A candidate is only ever held on a live link
+  `TDR_ASSERT(candidate_needs_link, candidate_valid_q |-> link_up, clk_i, rst_ni)
   `TDR_ASSERT(count_on_beats, side_o.valid |-> (sym_count_o[$clog2(N)-1:0] == '0), clk_i, rst_ni)
 
   `TDR_ASSERT_KNOWN(side_known, side_o, clk_i, rst_ni)

@@ -30,6 +30,7 @@ module tdr_ctl_report
     output logic signed [    TRACK_W-1:0] count_x_o,
     output logic signed [            1:0] delta_o,
     output logic        [FRAME_NUM_W-1:0] number_o,
+    output logic                          ambiguous_o,
     output logic signed [    TRACK_W-1:0] anchor_x_o,
     output logic signed [    TRACK_W-1:0] anchor_y_o,
     output logic signed [            1:0] anchor_delta_o,
@@ -127,18 +128,23 @@ module tdr_ctl_report
     end
   end
 
-  // Stage B: which recorded slips lie after the reported start
+  // Stage B: which recorded slips lie after the reported start. A drop on
+  // the start itself makes the report ambiguous, because the frame may have
+  // lost its first symbol there.
   logic [SLIP_HISTORY-1:0] after;
+  logic [SLIP_HISTORY-1:0] drop_at_start;
   logic [COUNT_W-1:0] distance[SLIP_HISTORY];
 
   always_comb begin
     for (int k = 0; k < SLIP_HISTORY; k++) begin
       distance[k] = history_q[k].index - a_index_q;
       after[k] = history_q[k].valid && !distance[k][COUNT_W-1] && (distance[k] != '0);
+      drop_at_start[k] = history_q[k].valid && history_q[k].drop && (distance[k] == '0);
     end
   end
 
   logic b_valid_q;
+  logic b_ambiguous_q;
   logic [FRAME_NUM_W-1:0] b_number_q;
   logic [SLIP_HISTORY-1:0] b_insert_q;
   logic [SLIP_HISTORY-1:0] b_drop_q;
@@ -147,18 +153,20 @@ module tdr_ctl_report
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      b_valid_q  <= 1'b0;
+      b_valid_q <= 1'b0;
+      b_ambiguous_q <= 1'b0;
       b_number_q <= '0;
       b_insert_q <= '0;
-      b_drop_q   <= '0;
-      b_slip_q   <= '0;
-      b_base_q   <= '0;
+      b_drop_q <= '0;
+      b_slip_q <= '0;
+      b_base_q <= '0;
     end else if (clear_i) begin
       b_valid_q <= 1'b0;
     end else begin
       b_valid_q <= a_valid_q;
       if (a_valid_q) begin
         b_number_q <= a_number_q + FRAME_NUM_W'(1);
+        b_ambiguous_q <= |drop_at_start;
         for (int k = 0; k < SLIP_HISTORY; k++) begin
           b_insert_q[k] <= after[k] && !history_q[k].drop;
           b_drop_q[k]   <= after[k] && history_q[k].drop;
@@ -180,6 +188,7 @@ module tdr_ctl_report
   end
 
   logic c_valid_q;
+  logic c_ambiguous_q;
   logic [FRAME_NUM_W-1:0] c_number_q;
   logic signed [CORR_W-1:0] c_correction_q;
   logic signed [TRACK_W-1:0] c_base_q;
@@ -188,6 +197,7 @@ module tdr_ctl_report
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c_valid_q <= 1'b0;
+      c_ambiguous_q <= 1'b0;
       c_number_q <= '0;
       c_correction_q <= '0;
       c_base_q <= '0;
@@ -198,6 +208,7 @@ module tdr_ctl_report
       c_valid_q <= b_valid_q;
       if (b_valid_q) begin
         c_number_q <= b_number_q;
+        c_ambiguous_q <= b_ambiguous_q;
         c_correction_q <= b_correction;
         c_base_q <= b_base_q;
         c_base_y_q <= b_base_q + TRACK_W'(pol_delay_i);
@@ -218,6 +229,7 @@ module tdr_ctl_report
   end
 
   logic d_valid_q;
+  logic d_ambiguous_q;
   logic [FRAME_NUM_W-1:0] d_number_q;
   logic signed [TRACK_W-1:0] d_count_x_q;
   logic signed [TRACK_W-1:0] d_count_y_q;
@@ -225,28 +237,31 @@ module tdr_ctl_report
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      d_valid_q   <= 1'b0;
-      d_number_q  <= '0;
+      d_valid_q <= 1'b0;
+      d_ambiguous_q <= 1'b0;
+      d_number_q <= '0;
       d_count_x_q <= '0;
       d_count_y_q <= '0;
-      d_delta_q   <= '0;
+      d_delta_q <= '0;
     end else if (clear_i) begin
       d_valid_q <= 1'b0;
     end else begin
       d_valid_q <= c_valid_q;
       if (c_valid_q) begin
-        d_number_q  <= c_number_q;
+        d_number_q <= c_number_q;
+        d_ambiguous_q <= c_ambiguous_q;
         d_count_x_q <= c_base_q + TRACK_W'(c_correction_q);
         d_count_y_q <= c_base_y_q + TRACK_W'(c_correction_q);
-        d_delta_q   <= slip_delta;
+        d_delta_q <= slip_delta;
       end
     end
   end
 
-  assign valid_o   = d_valid_q;
+  assign valid_o = d_valid_q;
   assign count_x_o = d_count_x_q;
-  assign delta_o   = d_delta_q;
-  assign number_o  = d_number_q;
+  assign delta_o = d_delta_q;
+  assign number_o = d_number_q;
+  assign ambiguous_o = d_ambiguous_q;
 
   // Stage E: the candidate moved on by the beat of the compare clock, for the
   // trackers to take in the next clock if the compare asks for it

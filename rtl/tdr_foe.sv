@@ -464,6 +464,13 @@ module tdr_foe
   assign lo_increment = $signed({estimate_q, LO_FRAC_W'(0)}) >>> updated_lo_shift_q;
   assign lo_sum = (LO_ACC_W + 1)'(lo_acc_q) + (LO_ACC_W + 1)'(lo_increment);
 
+  // No lock forms while the beats still come from before acquisition. During
+  // a loss of signal the collapsed equalizer output can leave a steady
+  // rounding tone, and a lock on it must not outlive the outage.
+  logic lock_hold;
+
+  assign lock_hold = (side_i.acq == ACQ_RESET) || (side_i.acq == ACQ_TIMING);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lock_count_q <= '0;
@@ -471,13 +478,17 @@ module tdr_foe
     end else if (clear_i) begin
       lock_count_q <= '0;
       lo_acc_q <= '0;
-    end else if (updated_q) begin
-      if (!small_step) begin
+    end else begin
+      if (lock_hold) begin
         lock_count_q <= '0;
-      end else if (lock_count_q != LOCK_W'(LOCK_BLOCKS)) begin
-        lock_count_q <= lock_count_q + 1'b1;
+      end else if (updated_q) begin
+        if (!small_step) begin
+          lock_count_q <= '0;
+        end else if (lock_count_q != LOCK_W'(LOCK_BLOCKS)) begin
+          lock_count_q <= lock_count_q + 1'b1;
+        end
       end
-      if (updated_lo_enable_q) begin
+      if (updated_q && updated_lo_enable_q) begin
         if (lo_sum[LO_ACC_W] != lo_sum[LO_ACC_W-1]) begin
           lo_acc_q <= {lo_sum[LO_ACC_W], {(LO_ACC_W - 1) {!lo_sum[LO_ACC_W]}}};
         end else begin
