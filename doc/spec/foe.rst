@@ -184,17 +184,15 @@ estimate one clock after ``stat_o.freq`` shows it. With blocks of one beat the
 updates come every clock, so an update sees the lock count of the update two
 before it.
 
-The lock count is also held at zero in every clock in which the beat at the
-input (valid or not) carries ``side_i.acq`` ACQ_RESET or ACQ_TIMING, and this
-takes priority over an update in the same clock. The estimate, F, B and the
-LO integrator run on as usual. During a loss of signal the equalizer output
-shrinks to a rounding residue whose fourth power can be a steady tone, and
-without the hold foe could lock on it and carry that lock into the next
-acquisition. A lock therefore counts only the updates made after the last
-beat tagged ACQ_TIMING was at the input, while eq adapts. For example, a
-lock held into an outage is low from the clock after the first beat tagged
-ACQ_RESET reaches the input, and the next lock is set at the earliest by the
-fourth update made after the first beat tagged ACQ_EQUALIZE has arrived.
+An update from a block that holds a valid beat whose ``side_i.acq`` is
+ACQ_RESET or ACQ_TIMING sets the lock count to zero, whatever its step. The
+estimate and the LO integrator take such an update as usual. During a loss
+of signal the equalizer output shrinks to a rounding residue whose fourth
+power can be a steady tone, and without this rule foe could lock on it and
+carry that lock into the next acquisition. A lock therefore forms only on
+four blocks in a row that lie wholly after the last beat tagged ACQ_TIMING,
+while eq adapts. A lock held into an outage falls at the first update of a
+block with such a beat (a dropped block changes nothing, as above).
 
 Behaviour near the Rs/8 edge
 ----------------------------
