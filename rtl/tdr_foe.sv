@@ -79,6 +79,7 @@ module tdr_foe
   typedef struct packed {
     logic live;
     logic last;
+    logic held;
     logic [3:0] block_log2;
     logic lo_enable;
     logic [3:0] lo_shift;
@@ -176,6 +177,7 @@ module tdr_foe
   assign token_in = '{
           live: live,
           last: block_last,
+          held: (side_i.acq == ACQ_RESET) || (side_i.acq == ACQ_TIMING),
           block_log2: block_log2,
           lo_enable: cfg_new.lo_enable,
           lo_shift: cfg_new.lo_shift
@@ -312,6 +314,8 @@ module tdr_foe
   logic signed [BEAT_SUM_W-1:0] mean_re_q;
   logic signed [BEAT_SUM_W-1:0] mean_im_q;
   logic mean_valid_q;
+  logic acc_held_q;
+  logic mean_held_q;
   logic mean_lo_enable_q;
   logic [3:0] mean_lo_shift_q;
 
@@ -326,6 +330,8 @@ module tdr_foe
       mean_re_q <= '0;
       mean_im_q <= '0;
       mean_valid_q <= 1'b0;
+      acc_held_q <= 1'b0;
+      mean_held_q <= 1'b0;
       mean_lo_enable_q <= 1'b0;
       mean_lo_shift_q <= '0;
     end else if (clear_i) begin
@@ -334,6 +340,8 @@ module tdr_foe
       mean_re_q <= '0;
       mean_im_q <= '0;
       mean_valid_q <= 1'b0;
+      acc_held_q <= 1'b0;
+      mean_held_q <= 1'b0;
       mean_lo_enable_q <= 1'b0;
       mean_lo_shift_q <= '0;
     end else begin
@@ -342,14 +350,17 @@ module tdr_foe
         if (sum_token.last) begin
           acc_re_q <= '0;
           acc_im_q <= '0;
+          acc_held_q <= 1'b0;
           mean_re_q <= BEAT_SUM_W'(total_re >>> sum_token.block_log2);
           mean_im_q <= BEAT_SUM_W'(total_im >>> sum_token.block_log2);
           mean_valid_q <= 1'b1;
+          mean_held_q <= acc_held_q || sum_token.held;
           mean_lo_enable_q <= sum_token.lo_enable;
           mean_lo_shift_q <= sum_token.lo_shift;
         end else begin
-          acc_re_q <= total_re;
-          acc_im_q <= total_im;
+          acc_re_q   <= total_re;
+          acc_im_q   <= total_im;
+          acc_held_q <= acc_held_q || sum_token.held;
         end
       end
     end
@@ -358,6 +369,7 @@ module tdr_foe
   // Angle of the mean
   phase_t angle;
   logic [ANGLE_LATENCY-1:0] angle_valid_q;
+  logic [ANGLE_LATENCY-1:0] angle_held_q;
   logic [ANGLE_LATENCY-1:0] angle_lo_enable_q;
   logic [ANGLE_LATENCY-1:0][3:0] angle_lo_shift_q;
 
@@ -374,16 +386,19 @@ module tdr_foe
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       angle_valid_q <= '0;
+      angle_held_q <= '0;
       angle_lo_enable_q <= '0;
       angle_lo_shift_q <= '0;
     end else if (clear_i) begin
       angle_valid_q <= '0;
+      angle_held_q <= '0;
       angle_lo_enable_q <= '0;
       angle_lo_shift_q <= '0;
     end else begin
       angle_valid_q <= {
         angle_valid_q[ANGLE_LATENCY-2:0], mean_valid_q && (mean_re_q != '0 || mean_im_q != '0)
       };
+      angle_held_q <= {angle_held_q[ANGLE_LATENCY-2:0], mean_held_q};
       angle_lo_enable_q <= {angle_lo_enable_q[ANGLE_LATENCY-2:0], mean_lo_enable_q};
       angle_lo_shift_q <= {angle_lo_shift_q[ANGLE_LATENCY-2:0], mean_lo_shift_q};
     end
@@ -432,6 +447,7 @@ module tdr_foe
   // Lock count and LO integrator, one clock behind the estimate
   logic signed [FREQ_W-1:0] last_estimate_q;
   logic updated_q;
+  logic updated_held_q;
   logic updated_lo_enable_q;
   logic [3:0] updated_lo_shift_q;
   logic signed [FREQ_W-1:0] step;
@@ -444,16 +460,19 @@ module tdr_foe
     if (!rst_ni) begin
       last_estimate_q <= '0;
       updated_q <= 1'b0;
+      updated_held_q <= 1'b0;
       updated_lo_enable_q <= 1'b0;
       updated_lo_shift_q <= '0;
     end else if (clear_i) begin
       last_estimate_q <= '0;
       updated_q <= 1'b0;
+      updated_held_q <= 1'b0;
       updated_lo_enable_q <= 1'b0;
       updated_lo_shift_q <= '0;
     end else begin
       last_estimate_q <= estimate_q;
       updated_q <= update;
+      updated_held_q <= angle_held_q[ANGLE_LATENCY-1];
       updated_lo_enable_q <= angle_lo_enable_q[ANGLE_LATENCY-1];
       updated_lo_shift_q <= angle_lo_shift_q[ANGLE_LATENCY-1];
     end
@@ -464,13 +483,9 @@ module tdr_foe
   assign lo_increment = $signed({estimate_q, LO_FRAC_W'(0)}) >>> updated_lo_shift_q;
   assign lo_sum = (LO_ACC_W + 1)'(lo_acc_q) + (LO_ACC_W + 1)'(lo_increment);
 
-  // No lock forms while the beats still come from before acquisition. During
-  // a loss of signal the collapsed equalizer output can leave a steady
-  // rounding tone, and a lock on it must not outlive the outage.
-  logic lock_hold;
-
-  assign lock_hold = (side_i.acq == ACQ_RESET) || (side_i.acq == ACQ_TIMING);
-
+  // A block with beats from before acquisition restarts the lock count.
+  // During a loss of signal the collapsed equalizer output can leave a
+  // steady rounding tone, and a lock on it must not outlive the outage.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lock_count_q <= '0;
@@ -478,17 +493,13 @@ module tdr_foe
     end else if (clear_i) begin
       lock_count_q <= '0;
       lo_acc_q <= '0;
-    end else begin
-      if (lock_hold) begin
+    end else if (updated_q) begin
+      if (!small_step || updated_held_q) begin
         lock_count_q <= '0;
-      end else if (updated_q) begin
-        if (!small_step) begin
-          lock_count_q <= '0;
-        end else if (lock_count_q != LOCK_W'(LOCK_BLOCKS)) begin
-          lock_count_q <= lock_count_q + 1'b1;
-        end
+      end else if (lock_count_q != LOCK_W'(LOCK_BLOCKS)) begin
+        lock_count_q <= lock_count_q + 1'b1;
       end
-      if (updated_q && updated_lo_enable_q) begin
+      if (updated_lo_enable_q) begin
         if (lo_sum[LO_ACC_W] != lo_sum[LO_ACC_W-1]) begin
           lo_acc_q <= {lo_sum[LO_ACC_W], {(LO_ACC_W - 1) {!lo_sum[LO_ACC_W]}}};
         end else begin
