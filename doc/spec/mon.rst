@@ -233,7 +233,9 @@ the stored range covers +/-511.
    * - 31:24
      - y imaginary
 
-Erased lanes are stored as the tap carries them and are not marked.
+The four components fill the word, so it has no spare bit for an erasure
+flag. Erased lanes are stored as the tap carries them and are not marked,
+and software that needs them must take them from the output stream.
 
 Symbol index at the tap
 ~~~~~~~~~~~~~~~~~~~~~~~
