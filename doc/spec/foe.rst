@@ -22,7 +22,7 @@ Port                Direction  Meaning
 ==================  =========  =====================================================
 ``x_i``, ``y_i``    in         aligned symbols from pal, N lanes per polarization
 ``erase_i``         in         erased lanes, excluded from the estimate
-``side_i``          in         sideband (only ``valid`` and ``commit_x`` are used)
+``side_i``          in         sideband (``valid``, ``commit_x`` and ``acq`` are used)
 ``format_pend_i``   in         pending format
 ``cfg_pend_i``      in         pending ``foe_cfg_t``
 ``cfg_force_i``     in         load the pending generation at once
@@ -183,6 +183,16 @@ reacquires it. The lock count and the LO integrator below take each new
 estimate one clock after ``stat_o.freq`` shows it. With blocks of one beat the
 updates come every clock, so an update sees the lock count of the update two
 before it.
+
+An update from a block that holds a valid beat whose ``side_i.acq`` is
+ACQ_RESET or ACQ_TIMING sets the lock count to zero, whatever its step. The
+estimate and the LO integrator take such an update as usual. During a loss
+of signal the equalizer output shrinks to a rounding residue whose fourth
+power can be a steady tone, and without this rule foe could lock on it and
+carry that lock into the next acquisition. A lock therefore forms only on
+four blocks in a row that lie wholly after the last beat tagged ACQ_TIMING,
+while eq adapts. A lock held into an outage falls at the first update of a
+block with such a beat (a dropped block changes nothing, as above).
 
 Behaviour near the Rs/8 edge
 ----------------------------
