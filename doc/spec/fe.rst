@@ -173,9 +173,11 @@ Each real lane has a gain ``g`` [16 unsigned] in Q12 with reset value
 ``out^2`` of the 2N samples of a lane are taken on the output ports,
 registered and summed by a 4-stage tree. In the cycle after the tree output
 is readable, ``err = agc_target - (sum >>> L)`` [20] is registered, and in
-the next cycle
+the next cycle (unless it is the cycle of the gain preset below)
 
 ``g <= (live && power < los_threshold) ? g : satu_16(g + (err >>> agc_shift))``
+
+(except in the one cycle of the gain preset below)
 
 where ``power`` is the input power register of the same cycle (see Loss of
 signal), ``los_threshold`` the active setting, and ``live`` a flag that is
@@ -199,6 +201,40 @@ step per beat is about ``2 * agc_target / (g * 2^agc_shift)`` of the
 remaining error, so we keep agc_shift at 9 or above to avoid ringing when
 the gain is small (a strong input) against the loop delay of about 10
 beats.
+
+Gain preset
+~~~~~~~~~~~
+
+The AGC loop is slow on purpose, and from the reset gain of 1.0 a normal
+input (ADC RMS 32) needs about a thousand beats to reach the target. tr's
+detector gain scales with the signal power, so its loop would start with
+about 1/16 of its design gain. We therefore preset the gains once, from the
+measured input power, as soon as a signal is seen.
+
+Let L be the cycle at whose end ``live`` is set. The ``power`` register
+held in each of the 16 cycles L + 1 to L + 16 is added to a sum ``psum``
+[20 unsigned], which reset and clear set to zero. The preset gain is the
+largest integer ``g0`` in [0, 65535] with
+
+``psum * g0^2 <= agc_target * 2^28``
+
+where ``agc_target`` is the active setting of cycle L + 16. Because the
+output power is ``power * g^2 / 2^24``, g0 is the gain that puts the mean
+output power per real component just at or below the target. At the end of
+cycle L + 64 all four gains are written with g0, in place of that cycle's
+AGC update and whatever the hold says. For example an ADC RMS of 32 gives
+``power`` near 1024, ``psum`` near 16384 and g0 near 16384 (a gain of 4.0)
+at the reset target.
+
+The preset happens once after reset or clear, because ``live`` stays set
+until then. A loss of signal and the return of the signal do not repeat it,
+since the gains have held the value of the live signal. The AGC runs as
+described above in every other cycle, including L + 1 to L + 63, and takes
+the per-lane differences from the preset on.
+
+The search is done one bit per three cycles (square of the trial gain,
+product with ``psum``, compare), from bit 15 in cycles L + 17 to L + 19
+down to bit 0 in cycles L + 62 to L + 64.
 
 Loss of signal
 --------------

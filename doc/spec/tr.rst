@@ -133,9 +133,13 @@ In cycle b + 12 three values are registered from E (``pstep`` and
 
 .. code-block:: text
 
-    pstep = clip(E >>> kp_shift, -65536, 65536)          [18]
-    istep = (E << 24) >>> ki_shift                       [48]
+    pstep = clip(E >>> kp, -65536, 65536)                [18]
+    istep = (E << 24) >>> ki                             [48]
     avg   = avg + ((E - avg) >>> 4)                      [24]
+
+``kp`` and ``ki`` are the settings ``kp_shift`` and ``ki_shift`` of that
+cycle, except while the acquisition boost flag (below) is set, when they are
+``max(kp_shift - 1, 0)`` and ``max(ki_shift - 2, 0)``.
 
 In cycle b + 13 the Farrow phase and the frequency sum are updated. The
 recentring term ``centre`` is registered every cycle from the ``tau`` and
@@ -268,6 +272,26 @@ CORDIC, one step per cycle, widths 24 bits:
 
 z is kept modulo 2^16.
 
+Acquisition boost
+-----------------
+
+Pull-in from the start offset of up to 50 ppm takes the loop at its
+tracking gains about 12,000 to 30,000 symbols at N = 64, and on the way
+the sampling error swings by more than 0.1 symbol. For the first 512
+cycles after ``acquire_i`` we therefore double the proportional gain and
+quadruple the integral gain. That doubles w_n and keeps zeta, so the
+pull-in settles in about half the time, and at the end the loop drops to
+its tracking gains with the frequency already found.
+
+A boost flag is set at the end of every cycle c with ``acquire_i`` high,
+whatever ``preset_enable`` says, and a counter [10] is loaded with 512 at
+the same time. While the flag is set the counter counts down by one per
+cycle, and the flag is cleared at the end of the cycle in which the counter
+holds 1, so the flag is held in cycles c + 1 to c + 512. A new
+``acquire_i`` restarts it. The flag is read in cycle b + 12 with the shifts.
+The first 58 of those cycles fall into the preset hold, in which the steps
+are zero anyway.
+
 Lock
 ----
 
@@ -295,10 +319,12 @@ Settings
      - meaning
    * - ``kp_shift``
      - 2
-     - proportional step, read in cycle b + 12
+     - proportional step, read in cycle b + 12, one less during the
+       acquisition boost
    * - ``ki_shift``
      - 4 + L2N
-     - integral step, read in cycle b + 12
+     - integral step, read in cycle b + 12, two less during the
+       acquisition boost
    * - ``kc_shift``
      - 3 + L2N
      - recentring step, read every cycle by ``centre``
