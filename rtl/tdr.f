@@ -21,6 +21,7 @@ ${TDR_ROOT}/rtl/tdr_cpe_joint.sv
 ${TDR_ROOT}/rtl/tdr_foe_sum.sv
 ${TDR_ROOT}/rtl/tdr_fe_sum.sv
 ${TDR_ROOT}/rtl/tdr_fe_lagrange.sv
+${TDR_ROOT}/rtl/tdr_fe_preset.sv
 ${TDR_ROOT}/rtl/tdr_fe.sv
 ${TDR_ROOT}/rtl/tdr_tr_farrow.sv
 ${TDR_ROOT}/rtl/tdr_tr_gardner.sv

@@ -472,6 +472,8 @@ module tdr_fe
   // below the loss-of-signal threshold after a signal was seen, so an outage
   // does not wind them up.
   logic gain_hold;
+  logic preset_valid;
+  logic [GAIN_W-1:0] preset_gain;
   stat_t [LANES-1:0] power_error_q;
   stat_t [POLS-1:0] correlation_q;
   logic [LANES-1:0][GAIN_W-1:0] gain_d;
@@ -522,7 +524,9 @@ module tdr_fe
       for (int p = 0; p < POLS; p++) begin
         correlation_q[p] <= STAT_W'(cross_sum[p] >>> BLOCK_LOG2);
       end
-      if (!gain_hold) begin
+      if (preset_valid) begin
+        gain_q <= {LANES{preset_gain}};
+      end else if (!gain_hold) begin
         gain_q <= gain_d;
       end
       coef_q <= coef_d;
@@ -614,6 +618,21 @@ module tdr_fe
       los_below_q <= below;
     end
   end
+
+  // One-time gain preset once a signal is first seen
+  tdr_fe_preset #(
+      .POWER_W(16),
+      .GAIN_W (GAIN_W)
+  ) u_preset (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .clear_i (clear_i),
+      .start_i (!live_q && !below),
+      .power_i (power_q),
+      .target_i(cfg_q.agc_target),
+      .valid_o (preset_valid),
+      .gain_o  (preset_gain)
+  );
 
   assign stat_o = '{
           los: los_q,
