@@ -76,6 +76,9 @@ module tdr_tr
   localparam int HOLD_COUNT_W = $clog2(HOLD_CYCLES + 1);
   localparam int HOLD_LEFT_AT_PRESET = HOLD_CYCLES - PRESET_CYCLES + 1;
   localparam int VALID_COUNT_W = $clog2(VALID_DELAY + 1);
+  localparam int BOOST_CYCLES = 512;
+  localparam int BOOST_COUNT_W = $clog2(BOOST_CYCLES + 1);
+  localparam int SHIFT_W = 5;
 
   // The window is a sample wider than the wrap. A wrapped tau lands a quarter
   // to half a sample from mid-window, so the next wrap is a sample away.
@@ -225,9 +228,43 @@ module tdr_tr
   logic signed [PSTEP_W-1:0] pstep_q;
   logic signed [ISTEP_W-1:0] istep_q;
   logic signed [ERROR_W-1:0] avg_q;
-  logic signed [  ERROR_W:0] avg_error;
+  logic signed [ERROR_W:0] avg_error;
 
-  assign pstep_shifted = timing_error >>> cfg_q.kp_shift;
+  // Acquisition boost: double proportional and quadruple integral gain for
+  // the first cycles after acquire_i, which keeps the damping
+  logic boost_q;
+  logic [BOOST_COUNT_W-1:0] boost_count_q;
+  logic [SHIFT_W-1:0] kp_shift;
+  logic [SHIFT_W-1:0] ki_shift;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      boost_q <= 1'b0;
+      boost_count_q <= '0;
+    end else if (clear_i) begin
+      boost_q <= 1'b0;
+      boost_count_q <= '0;
+    end else if (acquire_i) begin
+      boost_q <= 1'b1;
+      boost_count_q <= BOOST_COUNT_W'(BOOST_CYCLES);
+    end else if (boost_q) begin
+      boost_count_q <= boost_count_q - 1'b1;
+      if (boost_count_q == BOOST_COUNT_W'(1)) begin
+        boost_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    kp_shift = cfg_q.kp_shift;
+    ki_shift = cfg_q.ki_shift;
+    if (boost_q) begin
+      kp_shift = (cfg_q.kp_shift > SHIFT_W'(1)) ? cfg_q.kp_shift - SHIFT_W'(1) : '0;
+      ki_shift = (cfg_q.ki_shift > SHIFT_W'(2)) ? cfg_q.ki_shift - SHIFT_W'(2) : '0;
+    end
+  end
+
+  assign pstep_shifted = timing_error >>> kp_shift;
   assign avg_error = (ERROR_W + 1)'(timing_error) - (ERROR_W + 1)'(avg_q);
 
   always_comb begin
@@ -280,7 +317,7 @@ module tdr_tr
         istep_q <= '0;
       end else begin
         pstep_q <= pstep_d;
-        istep_q <= (ISTEP_W'(timing_error) <<< ISTEP_LEFT) >>> cfg_q.ki_shift;
+        istep_q <= (ISTEP_W'(timing_error) <<< ISTEP_LEFT) >>> ki_shift;
       end
     end
   end
