@@ -31,6 +31,9 @@ Ports
    * - ``acquire_i``
      - in
      - start of acquisition, a one-cycle pulse
+   * - ``los_i``
+     - in
+     - loss of signal from fe (``fe_stat.los``), a level
    * - ``cfg_pend_i``, ``cfg_load_i``
      - in
      - settings, copied into the active set when ``cfg_load_i`` is high
@@ -271,6 +274,21 @@ CORDIC, one step per cycle, widths 24 bits:
     A = 8192 4836 2555 1297 651 326 163 81 41 20 10 5 3 1
 
 z is kept modulo 2^16.
+
+Hold through a loss of signal
+-----------------------------
+
+Without a signal the detector sees only the noise floor, but the recentring
+term still feeds the Farrow phase into the integrator, and over an outage of
+a thousand clocks that walks the synthesizer word by a hundred ppm and
+more. While ``los_i`` is high in a cycle, the ``pstep``, ``istep``,
+``fsum`` and ``fstep`` registered in that cycle are therefore zero, exactly
+as in the preset hold, so ``tau``, ``acc`` and the word stand still. In
+short, the loop is held in every cycle in which the preset hold flag is set
+or ``los_i`` is high.
+``avg``, the lock logic, the boost counter and the preset keep running.
+When the signal returns, ctl starts a new acquisition, which presets
+``tau`` and boosts the gains again from the word the link had.
 
 Acquisition boost
 -----------------
