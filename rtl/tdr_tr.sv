@@ -18,6 +18,7 @@ module tdr_tr
     /* verilator lint_on SYNCASYNCNET */
     input  logic                         clear_i,
     input  logic                         acquire_i,
+    input  logic                         los_i,
     input  smp_t     [2*SYM_PER_CLK-1:0] x_i,
     input  smp_t     [2*SYM_PER_CLK-1:0] y_i,
     input  tr_cfg_t                      cfg_pend_i,
@@ -301,6 +302,12 @@ module tdr_tr
     end
   end
 
+  // Held for the preset and through a loss of signal, when the recentring
+  // term would otherwise walk the word away
+  logic loop_held;
+
+  assign loop_held = hold_q || los_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pstep_q <= '0;
@@ -312,7 +319,7 @@ module tdr_tr
       avg_q   <= '0;
     end else begin
       avg_q <= avg_q + ERROR_W'(avg_error >>> AVG_SHIFT);
-      if (hold_q) begin
+      if (loop_held) begin
         pstep_q <= '0;
         istep_q <= '0;
       end else begin
@@ -470,7 +477,7 @@ module tdr_tr
       fsum_carry_q <= 1'b0;
       fsum_plain_q <= '0;
       fsum_borrow_q <= '0;
-    end else if (clear_i || hold_q) begin
+    end else if (clear_i || loop_held) begin
       fsum_low_q <= '0;
       fsum_carry_q <= 1'b0;
       fsum_plain_q <= '0;
@@ -534,7 +541,7 @@ module tdr_tr
       // The recentring term is a cycle older than the phase, which the slow
       // path does not notice, so the shifter gets a stage of its own
       centre_q <= (KC_W'(tau_q) <<< KC_LEFT) >>> cfg_q.kc_shift;
-      if (hold_q) begin
+      if (loop_held) begin
         fstep_q <= '0;
       end else begin
         fstep_q <= FSTEP_W'(over >>> (FSTEP_SHIFT - LOG2_N));

@@ -69,6 +69,7 @@ module tb
       .rst_ni      (rst_n),
       .clear_i     (clear),
       .acquire_i   (acquire),
+      .los_i       (1'b0),
       .x_i         (x_in),
       .y_i         (y_in),
       .cfg_pend_i  (cfg_pend),
