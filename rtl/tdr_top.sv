@@ -158,6 +158,7 @@ module tdr_top
       .rst_ni      (rst_n),
       .clear_i     (clear),
       .acquire_i   (acquire),
+      .los_i       (fe_stat.los),
       .x_i         (fe_x),
       .y_i         (fe_y),
       .cfg_pend_i  (pend_cfg.tr),
