@@ -524,25 +524,47 @@ phase drift over D symbols, far too slowly for two rows to matter::
 
 Let c and s be the rotator's coefficients of psi (rotate.rst, c(k) and s(k)
 with k = psi[15:6]). In cycle h, for an output o with the rule PSCMA, b is
-turned by -psi (as ``rot(b, psi)`` without its rounding) and added to a, and
-a is turned by +psi and added to b, each with one rounding::
+turned by -psi (as ``rot(b, psi)`` without its rounding) and a by +psi::
 
-    u_re  = (16384*a_re + (b_re*c + b_im*s) + 8192) >>> 14
-    u_im  = (16384*a_im + (b_im*c - b_re*s) + 8192) >>> 14
-    v_re  = (16384*a_re - (b_re*c + b_im*s) + 8192) >>> 14
-    v_im  = (16384*a_im - (b_im*c - b_re*s) + 8192) >>> 14
-    ub_re = (16384*b_re + (a_re*c - a_im*s) + 8192) >>> 14
-    ub_im = (16384*b_im + (a_im*c + a_re*s) + 8192) >>> 14
-    vb_re = ((a_re*c - a_im*s) - 16384*b_re + 8192) >>> 14
-    vb_im = ((a_im*c + a_re*s) - 16384*b_im + 8192) >>> 14
+    B_re = b_re*c + b_im*s          A_re = a_re*c - a_im*s
+    B_im = b_im*c - b_re*s          A_im = a_im*c + a_re*s
+
+psi is known only up to a quarter turn, so we form the basis on two
+hypotheses, psi itself (q = 0) and psi plus a quarter turn (q = 1), and keep
+the one that fits the row better. A quarter turn more multiplies B by -j and
+A by +j, which only swaps and negates the parts. Each component is added to
+a or b with one rounding::
+
+    u0_re  = (16384*a_re + B_re + 8192) >>> 14
+    u0_im  = (16384*a_im + B_im + 8192) >>> 14
+    v0_re  = (16384*a_re - B_re + 8192) >>> 14
+    v0_im  = (16384*a_im - B_im + 8192) >>> 14
+    ub0_re = (16384*b_re + A_re + 8192) >>> 14
+    ub0_im = (16384*b_im + A_im + 8192) >>> 14
+    vb0_re = (A_re - 16384*b_re + 8192) >>> 14
+    vb0_im = (A_im - 16384*b_im + 8192) >>> 14
+
+    u1_re  = (16384*a_re + B_im + 8192) >>> 14
+    u1_im  = (16384*a_im - B_re + 8192) >>> 14
+    v1_re  = (16384*a_re - B_im + 8192) >>> 14
+    v1_im  = (16384*a_im + B_re + 8192) >>> 14
+    ub1_re = (16384*b_re - A_im + 8192) >>> 14
+    ub1_im = (16384*b_im + A_re + 8192) >>> 14
+    vb1_re = (-A_im - 16384*b_re + 8192) >>> 14
+    vb1_im = (A_re - 16384*b_im + 8192) >>> 14
 
 All sums are exact and every result fits in 14 bits. u and v are the
 basis components scaled by sqrt(2) in the frame of a, and ub and vb the same
 components turned into the frame of b (ub = u * exp(j*psi) before rounding).
-Then::
+For each hypothesis::
 
-    mu = (u_re^2 + u_im^2) >> 4
-    mv = (v_re^2 + v_im^2) >> 4
+    mu_q = (u_q_re^2 + u_q_im^2) >> 4
+    mv_q = (v_q_re^2 + v_q_im^2) >> 4
+
+The row takes q = 1 when ``min(mu1, mv1) < min(mu0, mv0)`` and q = 0
+otherwise, that is the hypothesis whose weaker component is weaker. With u,
+v, ub, vb, mu and mv those of the chosen hypothesis::
+
     d_u = sat_16(32768 - mu - 2*mv)
     d_v = sat_16(32768 - mv - 2*mu)
 
@@ -558,11 +580,25 @@ gradient of output l's filters uses the lead regressors, and that of output
 1 - l the regressors of the row as for every other rule. e is zero when the
 lane flag is clear.
 
+For example, a noiseless pair with b = a on the right psi gives u0 = 2a and
+v0 = 0, while the hypothesis a quarter turn away gives u1 and v1 of equal
+size (a times 1 -/+ j), so the row takes q = 0. A half turn of psi only swaps
+u and v, which the cost does not see, so two hypotheses cover all four
+quarter turns.
+
+The choice is needed because the taps cannot take up a wrong quarter turn.
+cpe's fourth-power estimate of y follows every turn that the taps give output
+1 - l except a whole quarter turn, so psi moves with the taps and the
+mismatch stays. With psi a quarter turn off and no choice, every point has
+``|u| = |v|``, and the cost is stationary where ``mu = mv = 32768/3``. The
+equalizer then settles at 0.82 of the right amplitude. PS-QPSK decisions do
+not see the gain, but a switch to PM-16-QAM then starts with the outer ring
+inside cpe's middle-ring band, and the frame after the switch is lost.
+
 Where psi is 0 (no phase returned yet), c = 16383 and s = 0, so u is a + b
 within one unit. The taps of output 1 - l then have to turn that output by the
 relative phase themselves, which they follow only as fast as the step size
-allows. The quarter turn that psi may miss is constant between y slips, and
-the taps absorb it the same way.
+allows.
 
 Gradient
 ~~~~~~~~
@@ -673,7 +709,8 @@ with w_o the weight of output o of lane 0. For PM-QPSK and PS-QPSK under CMA
 it is ``|d|``, the magnitude of the clamped modulus error d of that output.
 For PM-2-PPM-QPSK it is ``|d_f|``, the pair energy error of the followed pair
 phase, under both rules. Under PSCMA it is ``|d_u|`` when mu >= mv and
-``|d_v|`` otherwise, the error of the stronger basis component. For PM-16-QAM
+``|d_v|`` otherwise, the error of the stronger basis component of the
+chosen hypothesis. For PM-16-QAM
 and 128-SP-QAM it is ``min(3 * |d_ring|, 65535)`` under every rule, where
 ``d_ring = sat_16(T_ring - m)`` and T_ring is the nearest ring from the table
 under Error. ``stat.converged`` is high in cycle t+1 when f <
@@ -782,5 +819,5 @@ Rules not yet complete
 ----------------------
 
 Every rule of the table is built. PSCMA takes psi from the phases that cpe
-returns for PS-QPSK rows, which the joint lock leaves open by a quarter turn
-of y (see PS-CMA of PS-QPSK).
+returns for PS-QPSK rows, before the joint lock, and settles the quarter turn
+that they leave open row by row (see PS-CMA of PS-QPSK).
