@@ -312,7 +312,8 @@ module tdr_eq_error
   // PS-CMA stages: basis components, their squares and moduli, distances,
   // products and the errors of the leading and the lagging output
   localparam int PS_STAGES = 6;
-  localparam int BASIS_STAGES = 4;
+  localparam int BASIS_STAGES = 3;
+  localparam int TURNS = 2;
   phase_t psi_q;
   logic signed [PS_COEF_W-1:0] cos_d;
   logic signed [PS_COEF_W-1:0] sin_d;
@@ -320,16 +321,20 @@ module tdr_eq_error
   logic signed [PS_COEF_W-1:0] sin_q;
   turn_t lag_turn_q;
   turn_t lead_turn_q;
-  basis_t [BASIS_STAGES-1:0] u_q;
-  basis_t [BASIS_STAGES-1:0] v_q;
-  basis_t [BASIS_STAGES-1:0] lag_u_q;
-  basis_t [BASIS_STAGES-1:0] lag_v_q;
+  basis_t [TURNS-1:0][BASIS_STAGES-1:0] u_q;
+  basis_t [TURNS-1:0][BASIS_STAGES-1:0] v_q;
+  basis_t [TURNS-1:0][BASIS_STAGES-1:0] lag_u_q;
+  basis_t [TURNS-1:0][BASIS_STAGES-1:0] lag_v_q;
+  basis_t chosen_u_q;
+  basis_t chosen_v_q;
+  basis_t chosen_lag_u_q;
+  basis_t chosen_lag_v_q;
   logic [PS_STAGES-1:0][OUTPUTS-1:0] pscma_q;
   logic [PS_STAGES-1:0] lead_q;
-  basis_square_t square_u_q;
-  basis_square_t square_v_q;
-  logic [BASIS_MODULUS_W-1:0] modulus_u_q;
-  logic [BASIS_MODULUS_W-1:0] modulus_v_q;
+  basis_square_t [TURNS-1:0] square_u_q;
+  basis_square_t [TURNS-1:0] square_v_q;
+  logic [TURNS-1:0][BASIS_MODULUS_W-1:0] modulus_u_q;
+  logic [TURNS-1:0][BASIS_MODULUS_W-1:0] modulus_v_q;
   logic signed [DISTANCE_W-1:0] distance_u_q;
   logic signed [DISTANCE_W-1:0] distance_v_q;
   logic stronger_u_q;
@@ -557,6 +562,10 @@ module tdr_eq_error
     lead_turn_q <= turn_products(lead_in, cos_q, sin_q);
   end
 
+  // Basis on psi and on psi plus a quarter turn, which takes b by -j and a
+  // by +j. cpe's fourth-power phase follows any turn the taps give y, so the
+  // taps cannot take up a wrong quarter turn, and every row picks the
+  // hypothesis whose weaker component is weaker.
   always_ff @(posedge clk_i) begin
     sym_t lead;
     sym_t lag;
@@ -570,22 +579,37 @@ module tdr_eq_error
     lag_im = TURN_SUM_W'(lag_turn_q.im_cos) - TURN_SUM_W'(lag_turn_q.re_sin);
     lead_re = TURN_SUM_W'(lead_turn_q.re_cos) - TURN_SUM_W'(lead_turn_q.im_sin);
     lead_im = TURN_SUM_W'(lead_turn_q.im_cos) + TURN_SUM_W'(lead_turn_q.re_sin);
-    u_q[0].re <= basis_sum(lead.re, 1'b0, lag_re, 1'b0);
-    u_q[0].im <= basis_sum(lead.im, 1'b0, lag_im, 1'b0);
-    v_q[0].re <= basis_sum(lead.re, 1'b0, lag_re, 1'b1);
-    v_q[0].im <= basis_sum(lead.im, 1'b0, lag_im, 1'b1);
-    lag_u_q[0].re <= basis_sum(lag.re, 1'b0, lead_re, 1'b0);
-    lag_u_q[0].im <= basis_sum(lag.im, 1'b0, lead_im, 1'b0);
-    lag_v_q[0].re <= basis_sum(lag.re, 1'b1, lead_re, 1'b0);
-    lag_v_q[0].im <= basis_sum(lag.im, 1'b1, lead_im, 1'b0);
+
+    // psi
+    u_q[0][0].re <= basis_sum(lead.re, 1'b0, lag_re, 1'b0);
+    u_q[0][0].im <= basis_sum(lead.im, 1'b0, lag_im, 1'b0);
+    v_q[0][0].re <= basis_sum(lead.re, 1'b0, lag_re, 1'b1);
+    v_q[0][0].im <= basis_sum(lead.im, 1'b0, lag_im, 1'b1);
+    lag_u_q[0][0].re <= basis_sum(lag.re, 1'b0, lead_re, 1'b0);
+    lag_u_q[0][0].im <= basis_sum(lag.im, 1'b0, lead_im, 1'b0);
+    lag_v_q[0][0].re <= basis_sum(lag.re, 1'b1, lead_re, 1'b0);
+    lag_v_q[0][0].im <= basis_sum(lag.im, 1'b1, lead_im, 1'b0);
+
+    // psi plus a quarter turn
+    u_q[1][0].re <= basis_sum(lead.re, 1'b0, lag_im, 1'b0);
+    u_q[1][0].im <= basis_sum(lead.im, 1'b0, lag_re, 1'b1);
+    v_q[1][0].re <= basis_sum(lead.re, 1'b0, lag_im, 1'b1);
+    v_q[1][0].im <= basis_sum(lead.im, 1'b0, lag_re, 1'b0);
+    lag_u_q[1][0].re <= basis_sum(lag.re, 1'b0, lead_im, 1'b1);
+    lag_u_q[1][0].im <= basis_sum(lag.im, 1'b0, lead_re, 1'b0);
+    lag_v_q[1][0].re <= basis_sum(lag.re, 1'b1, lead_im, 1'b1);
+    lag_v_q[1][0].im <= basis_sum(lag.im, 1'b1, lead_re, 1'b0);
+
     pscma_q[0][0] <= (rule[0] == RULE_PSCMA);
     pscma_q[0][1] <= (rule[1] == RULE_PSCMA);
     lead_q[0] <= row_q.meta.lead;
-    for (int i = 1; i < BASIS_STAGES; i++) begin
-      u_q[i] <= u_q[i-1];
-      v_q[i] <= v_q[i-1];
-      lag_u_q[i] <= lag_u_q[i-1];
-      lag_v_q[i] <= lag_v_q[i-1];
+    for (int t = 0; t < TURNS; t++) begin
+      for (int i = 1; i < BASIS_STAGES; i++) begin
+        u_q[t][i] <= u_q[t][i-1];
+        v_q[t][i] <= v_q[t][i-1];
+        lag_u_q[t][i] <= lag_u_q[t][i-1];
+        lag_v_q[t][i] <= lag_v_q[t][i-1];
+      end
     end
     for (int i = 1; i < PS_STAGES; i++) begin
       pscma_q[i] <= pscma_q[i-1];
@@ -593,29 +617,49 @@ module tdr_eq_error
     end
     lead_regressor_q[0] <= row_q.lead_regressor_x;
     lead_regressor_q[1] <= row_q.lead_regressor_y;
+  end
 
-    square_u_q.re <= basis_square(u_q[0].re);
-    square_u_q.im <= basis_square(u_q[0].im);
-    square_v_q.re <= basis_square(v_q[0].re);
-    square_v_q.im <= basis_square(v_q[0].im);
+  // Energies of both hypotheses
+  always_ff @(posedge clk_i) begin
+    for (int t = 0; t < TURNS; t++) begin
+      square_u_q[t].re <= basis_square(u_q[t][0].re);
+      square_u_q[t].im <= basis_square(u_q[t][0].im);
+      square_v_q[t].re <= basis_square(v_q[t][0].re);
+      square_v_q[t].im <= basis_square(v_q[t][0].im);
+      modulus_u_q[t] <= BASIS_MODULUS_W'(((BASIS_POWER_W + 1)'(square_u_q[t].re)
+          + (BASIS_POWER_W + 1)'(square_u_q[t].im)) >> PS_ENERGY_SHIFT);
+      modulus_v_q[t] <= BASIS_MODULUS_W'(((BASIS_POWER_W + 1)'(square_v_q[t].re)
+          + (BASIS_POWER_W + 1)'(square_v_q[t].im)) >> PS_ENERGY_SHIFT);
+    end
+  end
 
-    modulus_u_q <= BASIS_MODULUS_W'(((BASIS_POWER_W + 1)'(square_u_q.re)
-        + (BASIS_POWER_W + 1)'(square_u_q.im)) >> PS_ENERGY_SHIFT);
-    modulus_v_q <= BASIS_MODULUS_W'(((BASIS_POWER_W + 1)'(square_v_q.re)
-        + (BASIS_POWER_W + 1)'(square_v_q.im)) >> PS_ENERGY_SHIFT);
+  // Hypothesis choice, with the distances of both formed beside it
+  always_ff @(posedge clk_i) begin
+    logic [TURNS-1:0][BASIS_MODULUS_W-1:0] weaker;
+    logic turn;
+    for (int t = 0; t < TURNS; t++) begin
+      weaker[t] = (modulus_u_q[t] < modulus_v_q[t]) ? modulus_u_q[t] : modulus_v_q[t];
+    end
+    turn = weaker[1] < weaker[0];
+    distance_u_q <= basis_distance(modulus_u_q[turn], modulus_v_q[turn]);
+    distance_v_q <= basis_distance(modulus_v_q[turn], modulus_u_q[turn]);
+    stronger_u_q <= modulus_u_q[turn] >= modulus_v_q[turn];
+    chosen_u_q <= u_q[turn][BASIS_STAGES-1];
+    chosen_v_q <= v_q[turn][BASIS_STAGES-1];
+    chosen_lag_u_q <= lag_u_q[turn][BASIS_STAGES-1];
+    chosen_lag_v_q <= lag_v_q[turn][BASIS_STAGES-1];
+  end
 
-    distance_u_q <= basis_distance(modulus_u_q, modulus_v_q);
-    distance_v_q <= basis_distance(modulus_v_q, modulus_u_q);
-    stronger_u_q <= modulus_u_q >= modulus_v_q;
-
-    product_u_q.re <= BASIS_PRODUCT_W'(u_q[3].re) * BASIS_PRODUCT_W'(distance_u_q);
-    product_u_q.im <= BASIS_PRODUCT_W'(u_q[3].im) * BASIS_PRODUCT_W'(distance_u_q);
-    product_v_q.re <= BASIS_PRODUCT_W'(v_q[3].re) * BASIS_PRODUCT_W'(distance_v_q);
-    product_v_q.im <= BASIS_PRODUCT_W'(v_q[3].im) * BASIS_PRODUCT_W'(distance_v_q);
-    lag_product_u_q.re <= BASIS_PRODUCT_W'(lag_u_q[3].re) * BASIS_PRODUCT_W'(distance_u_q);
-    lag_product_u_q.im <= BASIS_PRODUCT_W'(lag_u_q[3].im) * BASIS_PRODUCT_W'(distance_u_q);
-    lag_product_v_q.re <= BASIS_PRODUCT_W'(lag_v_q[3].re) * BASIS_PRODUCT_W'(distance_v_q);
-    lag_product_v_q.im <= BASIS_PRODUCT_W'(lag_v_q[3].im) * BASIS_PRODUCT_W'(distance_v_q);
+  // Errors of the leading and the lagging output
+  always_ff @(posedge clk_i) begin
+    product_u_q.re <= BASIS_PRODUCT_W'(chosen_u_q.re) * BASIS_PRODUCT_W'(distance_u_q);
+    product_u_q.im <= BASIS_PRODUCT_W'(chosen_u_q.im) * BASIS_PRODUCT_W'(distance_u_q);
+    product_v_q.re <= BASIS_PRODUCT_W'(chosen_v_q.re) * BASIS_PRODUCT_W'(distance_v_q);
+    product_v_q.im <= BASIS_PRODUCT_W'(chosen_v_q.im) * BASIS_PRODUCT_W'(distance_v_q);
+    lag_product_u_q.re <= BASIS_PRODUCT_W'(chosen_lag_u_q.re) * BASIS_PRODUCT_W'(distance_u_q);
+    lag_product_u_q.im <= BASIS_PRODUCT_W'(chosen_lag_u_q.im) * BASIS_PRODUCT_W'(distance_u_q);
+    lag_product_v_q.re <= BASIS_PRODUCT_W'(chosen_lag_v_q.re) * BASIS_PRODUCT_W'(distance_v_q);
+    lag_product_v_q.im <= BASIS_PRODUCT_W'(chosen_lag_v_q.im) * BASIS_PRODUCT_W'(distance_v_q);
 
     lead_error_q.re <= basis_error(BASIS_SUM_W'(product_u_q.re) + BASIS_SUM_W'(product_v_q.re));
     lead_error_q.im <= basis_error(BASIS_SUM_W'(product_u_q.im) + BASIS_SUM_W'(product_v_q.im));
