@@ -159,6 +159,7 @@ void tdr_model_step(tdr_model_t *m, const int8_t adc[TDR_ADC_LANES][TDR_MAX_SAMP
   tr_in->cfg_load = load;
   tr_in->clear = ctl->clear;
   tr_in->acquire = ctl->acquire;
+  tr_in->los = m->fe_out.los;
 
   tdr_ctl_in_t *ctl_in = &m->ctl_step_in;
   memset(ctl_in, 0, sizeof(*ctl_in));

@@ -225,6 +225,7 @@ typedef struct {
   int cfg_load;
   int clear;
   int acquire;
+  int los;
 } tdr_tr_in_t;
 typedef struct {
   int valid;

@@ -365,7 +365,9 @@ void tdr_tr_step(tdr_tr_t *tr, const tdr_tr_in_t *in, tdr_tr_out_t *out)
   tdr_acc_t pstep = tr_clip(TDR_SHR(error, kp), -65536, 65536);
   tdr_acc_t istep = TDR_SHR(error * (tdr_acc_t)(1 << 24), ki);
   tdr_acc_t avg = tr->avg + TDR_SHR(error - tr->avg, 4);
-  if (tr->hold) {
+  /* The loop stands still in the preset hold and while fe reports a loss of signal */
+  int loop_held = tr->hold || in->los;
+  if (loop_held) {
     pstep = 0;
     istep = 0;
   }
@@ -381,7 +383,7 @@ void tdr_tr_step(tdr_tr_t *tr, const tdr_tr_in_t *in, tdr_tr_out_t *out)
     flag = SLIP_DROP;
   }
   /* The recentring term is registered from the phase of the cycle before */
-  tdr_acc_t fsum = tr->hold ? 0 : tr->istep - tr->centre;
+  tdr_acc_t fsum = loop_held ? 0 : tr->istep - tr->centre;
   tdr_acc_t centre = TDR_SHR(tr->tau * (tdr_acc_t)65536, cfg.kc_shift);
   tdr_acc_t acc = (tdr_acc_t)TDR_SAT(tr->acc + tr->fsum, TR_ACC_W);
 
@@ -394,7 +396,7 @@ void tdr_tr_step(tdr_tr_t *tr, const tdr_tr_in_t *in, tdr_tr_out_t *out)
   } else {
     excess = 0;
   }
-  tdr_acc_t fstep = tr->hold ? 0 : TDR_SHR(excess * (tdr_acc_t)tr->n, 13);
+  tdr_acc_t fstep = loop_held ? 0 : TDR_SHR(excess * (tdr_acc_t)tr->n, 13);
   int64_t word = (int64_t)tr_clip(TR_WORD_CENTER + TDR_SHR(tr->acc, 16), 0, TR_WORD_MAX);
 
   /* Lock from the average of beat t-13 */
