@@ -501,6 +501,23 @@ do not:
 5. ``pal_stat.lead_swap`` in ACQ_CARRIER or ACQ_SEARCH toggles ``pol_swap_o``,
    pulses ``assign_flip`` and puts the state in ACQ_CARRIER. It is ignored in
    the other states.
+6. ``cpe_stat.pair_random`` in ACQ_CARRIER or ACQ_SEARCH toggles
+   ``pol_swap_o``, pulses ``assign_flip`` and puts the state in ACQ_CARRIER,
+   when the active format is 128-SP-QAM, D is not 0 and the pair timer
+   (below) has reached H = total_latency(N) + 512.
+
+The pair timer counts clocks and saturates at H. It returns to zero at the
+end of every clock in which the assignment flips (by any rule), in which
+``cpe_stat.locked`` is low, or in which the state is neither ACQ_CARRIER nor
+ACQ_SEARCH. cpe raises ``pair_random`` when the pairs of its last block of
+256 beats have a random 128-SP-QAM parity, which is what a wrong assignment
+gives on a delayed link (cpe.rst, Pair test). After a flip the pairs formed
+on the new assignment need total_latency(N) clocks to reach cpe and at most
+two blocks to fill a whole one, so H keeps the cue from acting again on a
+block that still holds pairs of the old assignment, or pairs taken before
+the carrier was locked. A wrong first assignment then costs about H clocks
+plus cpe's lock time instead of the search timeout of rule 4, which still
+applies.
 
 ACQ_EQUALIZE also ends when foe locks, because the convergence flag alone
 cannot end it in the 16-QAM formats. The flag is a level test of a filtered
