@@ -648,7 +648,8 @@ module tdr_cpe
   assign stat_o = '{
           locked: lock_count_q == LOCK_W'(LOCK_BEATS),
           slip_x: side_o.valid && slip_out[0],
-          slip_y: side_o.valid && slip_out[1]
+          slip_y: side_o.valid && slip_out[1],
+          pair_random: pair_random
       };
 
   // Phase return

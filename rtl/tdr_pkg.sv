@@ -199,6 +199,7 @@ package tdr_pkg;
     logic locked;
     logic slip_x;
     logic slip_y;
+    logic pair_random;
   } cpe_stat_t;
 
   typedef struct packed {
