@@ -51,6 +51,9 @@ module tdr_ctl
   localparam int IN_LATENCY = fe_latency(N) + tr_latency(N) + ctl_latency(N);
   localparam int TO_DET = total_latency(N) - IN_LATENCY - dif_latency(N);
   localparam logic signed [TRACK_W-1:0] LATE_LIMIT = TRACK_W'(N * total_latency(N));
+  // Two of cpe's pair-test blocks after the flipped pairs reach it
+  localparam int PAIR_HOLD = total_latency(N) + 512;
+  localparam int PAIR_TIMER_W = $clog2(PAIR_HOLD + 1);
 
   // Stream state
   logic clear_q;
@@ -130,6 +133,9 @@ module tdr_ctl
   logic flip_enable_q;
   logic [FLIP_W-1:0] flip_limit_q;
   logic lead_swap;
+  logic pair_swap;
+  logic [PAIR_TIMER_W-1:0] pair_timer_q;
+  logic pair_tested;
   logic singular;
   logic link_up;
   logic leaving_up;
@@ -204,6 +210,10 @@ module tdr_ctl
   assign timeout = (acq_q == ACQ_SEARCH) && !report_valid && flip_enable_q
                 && (flip_timer_q == flip_limit_q) && !lead_tested;
   assign lead_swap = pal_stat_i.lead_swap && ((acq_q == ACQ_CARRIER) || (acq_q == ACQ_SEARCH));
+  // cpe's random-pair cue owns a wrong assignment of a delayed 128-SP-QAM link
+  assign pair_swap = cpe_stat_i.pair_random && pair_tested
+                  && (pair_timer_q == PAIR_TIMER_W'(PAIR_HOLD))
+                  && ((acq_q == ACQ_CARRIER) || (acq_q == ACQ_SEARCH));
   assign singular = eq_stat_i.singular
                  && ((acq_q == ACQ_CARRIER) || (acq_q == ACQ_SEARCH) || (acq_q == ACQ_UP));
 
@@ -217,7 +227,7 @@ module tdr_ctl
       acq_d = ACQ_RESET;
     end else if (singular) begin
       acq_d = ACQ_CARRIER;
-    end else if (timeout || lead_swap) begin
+    end else if (timeout || lead_swap || pair_swap) begin
       acq_d = ACQ_CARRIER;
       flip  = 1'b1;
     end else begin
@@ -263,6 +273,7 @@ module tdr_ctl
     if (!rst_ni) begin
       acq_q <= ACQ_RESET;
       flip_timer_q <= '0;
+      pair_timer_q <= '0;
       flip_enable_q <= 1'b0;
       flip_limit_q <= '0;
       pol_swap_q <= 1'b0;
@@ -285,6 +296,11 @@ module tdr_ctl
         flip_timer_q <= flip_timer_q + FLIP_W'(1);
       end else begin
         flip_timer_q <= '0;
+      end
+      if (flip || !cpe_stat_i.locked || ((acq_q != ACQ_CARRIER) && (acq_q != ACQ_SEARCH))) begin
+        pair_timer_q <= '0;
+      end else if (pair_timer_q != PAIR_TIMER_W'(PAIR_HOLD)) begin
+        pair_timer_q <= pair_timer_q + PAIR_TIMER_W'(1);
       end
     end
   end
@@ -451,6 +467,7 @@ module tdr_ctl
   end
 
   assign lead_tested = (active_format_q == FMT_PS_QPSK) && (link_i.pol_delay != '0);
+  assign pair_tested = (active_format_q == FMT_SP_128QAM) && (link_i.pol_delay != '0);
 
   // Frame lengths in force for each tracker
   logic [FRAME_LEN_W-1:0] y_len_q;

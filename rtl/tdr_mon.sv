@@ -525,7 +525,7 @@ module tdr_mon
 
   // Status fields that other registers carry
   logic unused_status;
-  assign unused_status = ^{eq_side_i, cpe_side_i, det_side_i, fe_stat_q.los, tr_stat_q.slip_drop,
+  assign unused_status = ^{eq_side_i, cpe_side_i, det_side_i, cpe_stat_i.pair_random, fe_stat_q.los, tr_stat_q.slip_drop,
                            tr_stat_q.slip_insert, pal_stat_i.ppm_phase, ctl_status_i, tap_offset,
                            capture_config_merged, capture_high_merged};
 
