@@ -536,12 +536,13 @@ shrinks to its rounding residue, which can hold a steady fourth-power tone,
 and foe could lock on it and keep that lock after the signal returns. foe
 therefore restarts its lock count at every block that holds a beat tagged
 ACQ_RESET or ACQ_TIMING (foe.rst), so the lock falls during the outage or
-right after it and forms again only on blocks that eq has started to adapt. ctl counts a foe
-lock, in ACQ_EQUALIZE and in ACQ_CARRIER alike, only when it is fresh:
-``foe_stat.locked`` must have been low in an earlier clock since the state
-last left ACQ_RESET. This covers the clocks in which the old lock is still
-shown because the first block with such a beat has not yet been estimated. After a reset or soft restart foe starts unlocked, so every
-later lock is fresh.
+right after it and forms again only on blocks that eq has started to adapt.
+ctl counts a foe lock, in ACQ_EQUALIZE and in ACQ_CARRIER alike, only when it
+is fresh: ``foe_stat.locked`` must have been low in an earlier clock since the
+state last left ACQ_RESET. This covers the clocks in which the old lock is
+still shown because the first block with such a beat has not yet been
+estimated. After a reset or soft restart foe starts unlocked, so every later
+lock is fresh.
 
 The active format is the format in ``cfg_pend_o`` in the last clock in which
 ``cfg_force_o`` or ``cfg_load_o`` was high, and PM-QPSK before the first such
