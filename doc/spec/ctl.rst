@@ -633,7 +633,8 @@ into sticky interrupt causes and mon counts them.
      - a report reached the compare stage in ACQ_SEARCH or ACQ_UP
    * - ``report_mismatch``
      - pulse
-     - the report disagreed with the prediction
+     - a report in ACQ_UP disagreed with the x prediction (whether or not
+       it re-anchored the trackers)
    * - ``assign_flip``
      - pulse
      - the polarization assignment toggled
