@@ -3,8 +3,9 @@
 // Every beat leaving tr is tagged here one clock later with the commit token,
 // the frame marks of both polarizations, the slip mark and the acquisition
 // state. Two trackers predict the x and y frame starts from the framer's
-// reports and tr's slips, and the commit token rides on the x start of the
-// armed frame. The acquisition sequencer walks the units' lock flags up to
+// reports and tr's slips, and a third holds a report that disagreed until a
+// second one confirms it. The commit token rides on the x start of the armed
+// frame. The acquisition sequencer walks the units' lock flags up to
 // link-up and owns the polarization assignment.
 module tdr_ctl
   import tdr_pkg::*;
