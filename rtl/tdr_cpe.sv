@@ -614,6 +614,7 @@ module tdr_cpe
       .slip_i       (slip_q),
       .turn_change_i(turn_change),
       .valid_i      (side_o.valid),
+      .pair_random_i(pair_random),
       .stat_o       (stat_o)
   );
 
@@ -645,11 +646,9 @@ module tdr_cpe
   assign phase_valid_o = return_valid_late && fresh_q[AT_RETURN];
 
   // Each tracker reads its own field for whole beats, so the old generation,
-  // the bound lane and the other fields are not used. The pair test waits for
-  // its field in cpe_stat_t, which ctl adds with the rule that reads it.
+  // the bound lane and the other fields are not used.
   logic unused_inputs;
   assign unused_inputs = ^{
-    pair_random,
     cfg_old,
     cfg_bound,
     fine_cfg_old,

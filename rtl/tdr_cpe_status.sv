@@ -2,7 +2,7 @@
 //
 // Unwrap slips of each polarization wait for their beat to leave, and a
 // change of the joint lock adds a slip of y. The lock flag counts valid beats
-// in a row without an unwrap slip.
+// in a row without an unwrap slip. The pair test's level passes through.
 module tdr_cpe_status
   import tdr_pkg::*;
 #(
@@ -18,6 +18,7 @@ module tdr_cpe_status
     input  logic      [2*N-1:0] slip_i,
     input  logic      [  N-1:0] turn_change_i,
     input  logic                valid_i,
+    input  logic                pair_random_i,
     output cpe_stat_t           stat_o
 );
 
@@ -65,7 +66,8 @@ module tdr_cpe_status
   assign stat_o = '{
           locked: lock_count_q == LOCK_W'(LOCK_BEATS),
           slip_x: valid_i && slip_out[0],
-          slip_y: valid_i && slip_out[1]
+          slip_y: valid_i && slip_out[1],
+          pair_random: pair_random_i
       };
 
   `TDR_ASSERT(a_lock_count, lock_count_q <= LOCK_W'(LOCK_BEATS), clk_i, rst_ni)

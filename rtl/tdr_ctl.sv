@@ -3,8 +3,9 @@
 // Every beat leaving tr is tagged here one clock later with the commit token,
 // the frame marks of both polarizations, the slip mark and the acquisition
 // state. Two trackers predict the x and y frame starts from the framer's
-// reports and tr's slips, and the commit token rides on the x start of the
-// armed frame. The acquisition sequencer walks the units' lock flags up to
+// reports and tr's slips, and a third holds a report that disagreed until a
+// second one confirms it. The commit token rides on the x start of the armed
+// frame. The acquisition sequencer walks the units' lock flags up to
 // link-up and owns the polarization assignment.
 module tdr_ctl
   import tdr_pkg::*;
@@ -51,6 +52,9 @@ module tdr_ctl
   localparam int IN_LATENCY = fe_latency(N) + tr_latency(N) + ctl_latency(N);
   localparam int TO_DET = total_latency(N) - IN_LATENCY - dif_latency(N);
   localparam logic signed [TRACK_W-1:0] LATE_LIMIT = TRACK_W'(N * total_latency(N));
+  // Two of cpe's pair-test blocks after the flipped pairs reach it
+  localparam int PAIR_HOLD = total_latency(N) + 512;
+  localparam int PAIR_TIMER_W = $clog2(PAIR_HOLD + 1);
 
   // Stream state
   logic clear_q;
@@ -86,6 +90,7 @@ module tdr_ctl
   logic signed [1:0] anchor_delta;
   logic [FRAME_NUM_W-1:0] anchor_number;
   logic [FRAME_NUM_W-1:0] report_number;
+  logic report_ambiguous;
   logic [FRAME_LEN_W-1:0] x_len_q;
 
   tdr_ctl_report #(
@@ -107,6 +112,7 @@ module tdr_ctl
       .count_x_o      (report_count_x),
       .delta_o        (report_delta),
       .number_o       (report_number),
+      .ambiguous_o    (report_ambiguous),
       .anchor_x_o     (anchor_count_x),
       .anchor_y_o     (anchor_count_y),
       .anchor_delta_o (anchor_delta),
@@ -128,6 +134,9 @@ module tdr_ctl
   logic flip_enable_q;
   logic [FLIP_W-1:0] flip_limit_q;
   logic lead_swap;
+  logic pair_swap;
+  logic [PAIR_TIMER_W-1:0] pair_timer_q;
+  logic pair_tested;
   logic singular;
   logic link_up;
   logic leaving_up;
@@ -142,25 +151,50 @@ module tdr_ctl
   logic signed [1:0] unused_y_delta;
   logic x_after_start;
   logic unused_y_after_start;
-  logic signed [TRACK_W-1:0] report_distance;
-  logic signed [TRACK_W-1:0] delta_gap;
   logic [FRAME_NUM_W-1:0] x_number;
   logic signed [TRACK_W-1:0] unused_y_count;
   logic [FRAME_NUM_W-1:0] unused_y_number;
+  logic x_agree;
   logic mismatch;
+  logic confirm;
   logic anchor;
   logic anchor_q;
 
-  assign link_up = (acq_q == ACQ_UP);
-  // Both sides are a count plus a pending slip, so compare the difference of
-  // the counts with the difference of the slips
-  assign report_distance = report_count_x - x_count;
-  assign delta_gap = TRACK_W'(x_delta) - TRACK_W'(report_delta);
-  assign mismatch = report_valid && link_up && !x_after_start
-                 && ((report_distance != delta_gap) || (report_number != x_number));
-  assign anchor = report_valid && ((acq_q == ACQ_SEARCH) || mismatch);
+  // Candidate prediction from a report that disagreed, never marked
+  logic candidate_valid_q;
+  logic candidate_anchor_q;
+  logic signed [TRACK_W-1:0] candidate_count;
+  logic signed [1:0] candidate_delta;
+  logic candidate_after_start;
+  logic [FRAME_NUM_W-1:0] candidate_number;
+  logic candidate_agree;
+  mark_t unused_candidate_mark;
+  logic [FRAME_NUM_W-1:0] unused_candidate_start;
 
-  // The trackers take the anchor one clock after the compare
+  // Both sides are a count plus a pending slip, so compare the difference of
+  // the counts with the difference of the slips. An ambiguous report also
+  // agrees one symbol earlier. The beat after a start holds its count without
+  // the frame length, and a report cannot agree there within the limits.
+  function automatic logic agrees(logic signed [TRACK_W-1:0] count, logic signed [1:0] delta,
+                                  logic after_start, logic [FRAME_NUM_W-1:0] number);
+    logic signed [TRACK_W-1:0] distance;
+    logic signed [TRACK_W-1:0] gap;
+    distance = report_count_x - count;
+    gap = TRACK_W'(delta) - TRACK_W'(report_delta);
+    return !after_start && (report_number == number)
+        && ((distance == gap) || (report_ambiguous && (distance == gap + TRACK_W'(1))));
+  endfunction
+
+  assign link_up = (acq_q == ACQ_UP);
+  assign x_agree = agrees(x_count, x_delta, x_after_start, x_number);
+  assign candidate_agree = candidate_valid_q && agrees(
+      candidate_count, candidate_delta, candidate_after_start, candidate_number
+  );
+  assign mismatch = report_valid && link_up && !x_agree;
+  assign confirm = mismatch && candidate_agree;
+  assign anchor = report_valid && ((acq_q == ACQ_SEARCH) || confirm);
+
+  // The trackers and the candidate take the report one clock after the compare
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       anchor_q <= 1'b0;
@@ -169,14 +203,18 @@ module tdr_ctl
     end
   end
 
-  // Loss of signal does not clear foe, so a lock from before it only counts
-  // after foe has dropped it once
+  // Loss of signal does not clear foe. It drops its lock once the beats of
+  // the outage reach it, and a lock counts only after that drop.
   assign foe_fresh = foe_stat_i.locked && foe_unlocked_q;
 
   // pal's lead test owns the assignment of a delayed PS-QPSK link
   assign timeout = (acq_q == ACQ_SEARCH) && !report_valid && flip_enable_q
                 && (flip_timer_q == flip_limit_q) && !lead_tested;
   assign lead_swap = pal_stat_i.lead_swap && ((acq_q == ACQ_CARRIER) || (acq_q == ACQ_SEARCH));
+  // cpe's random-pair cue owns a wrong assignment of a delayed 128-SP-QAM link
+  assign pair_swap = cpe_stat_i.pair_random && pair_tested
+                  && (pair_timer_q == PAIR_TIMER_W'(PAIR_HOLD))
+                  && ((acq_q == ACQ_CARRIER) || (acq_q == ACQ_SEARCH));
   assign singular = eq_stat_i.singular
                  && ((acq_q == ACQ_CARRIER) || (acq_q == ACQ_SEARCH) || (acq_q == ACQ_UP));
 
@@ -190,7 +228,7 @@ module tdr_ctl
       acq_d = ACQ_RESET;
     end else if (singular) begin
       acq_d = ACQ_CARRIER;
-    end else if (timeout || lead_swap) begin
+    end else if (timeout || lead_swap || pair_swap) begin
       acq_d = ACQ_CARRIER;
       flip  = 1'b1;
     end else begin
@@ -212,7 +250,7 @@ module tdr_ctl
           end
         end
         ACQ_CARRIER: begin
-          if (foe_stat_i.locked && cpe_stat_i.locked) begin
+          if (foe_fresh && cpe_stat_i.locked) begin
             acq_d = ACQ_SEARCH;
           end
         end
@@ -236,6 +274,7 @@ module tdr_ctl
     if (!rst_ni) begin
       acq_q <= ACQ_RESET;
       flip_timer_q <= '0;
+      pair_timer_q <= '0;
       flip_enable_q <= 1'b0;
       flip_limit_q <= '0;
       pol_swap_q <= 1'b0;
@@ -258,6 +297,26 @@ module tdr_ctl
         flip_timer_q <= flip_timer_q + FLIP_W'(1);
       end else begin
         flip_timer_q <= '0;
+      end
+      if (flip || !cpe_stat_i.locked || ((acq_q != ACQ_CARRIER) && (acq_q != ACQ_SEARCH))) begin
+        pair_timer_q <= '0;
+      end else if (pair_timer_q != PAIR_TIMER_W'(PAIR_HOLD)) begin
+        pair_timer_q <= pair_timer_q + PAIR_TIMER_W'(1);
+      end
+    end
+  end
+
+  // A candidate lives only while the link stays up
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      candidate_valid_q  <= 1'b0;
+      candidate_anchor_q <= 1'b0;
+    end else begin
+      candidate_anchor_q <= mismatch && !confirm && !restart && (acq_d == ACQ_UP);
+      if (restart || (acq_d != ACQ_UP)) begin
+        candidate_valid_q <= 1'b0;
+      end else if (report_valid && link_up) begin
+        candidate_valid_q <= mismatch && !confirm;
       end
     end
   end
@@ -298,9 +357,9 @@ module tdr_ctl
     endcase
   end
 
-  assign cancel_cause = cmd_i.disarm || leaving_up || mismatch;
+  assign cancel_cause = cmd_i.disarm || leaving_up || confirm;
   assign cancel = (arm_q == ARM_PENDING) && cancel_cause;
-  // The length choice ignores a cancel by loss of link or mismatch, which
+  // The length choice ignores a cancel by loss of link or re-anchor, which
   // restarts the tracker anyway, to keep those paths off the tracker adder
   assign x_commit_frame = (arm_q == ARM_PENDING) && !cmd_i.disarm
                        && (x_start_number == pend_frame_q);
@@ -409,6 +468,7 @@ module tdr_ctl
   end
 
   assign lead_tested = (active_format_q == FMT_PS_QPSK) && (link_i.pol_delay != '0);
+  assign pair_tested = (active_format_q == FMT_SP_128QAM) && (link_i.pol_delay != '0);
 
   // Frame lengths in force for each tracker
   logic [FRAME_LEN_W-1:0] y_len_q;
@@ -490,6 +550,28 @@ module tdr_ctl
       .delta_o        (unused_y_delta),
       .after_start_o  (unused_y_after_start),
       .number_o       (unused_y_number)
+  );
+
+  tdr_ctl_track #(
+      .SYM_PER_CLK(N)
+  ) u_track_candidate (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (restart),
+      .beat_valid_i   (beat_valid),
+      .slip_i         (slip_i),
+      .enable_i       (1'b0),
+      .anchor_i       (candidate_anchor_q),
+      .anchor_count_i (anchor_count_x),
+      .anchor_delta_i (anchor_delta),
+      .anchor_number_i(anchor_number),
+      .length_i       (TRACK_W'(x_len_q)),
+      .mark_o         (unused_candidate_mark),
+      .start_number_o (unused_candidate_start),
+      .count_o        (candidate_count),
+      .delta_o        (candidate_delta),
+      .after_start_o  (candidate_after_start),
+      .number_o       (candidate_number)
   );
 
   // Sideband of the beat
@@ -622,7 +704,7 @@ module tdr_ctl
                          det_side_i.commit_x.lane, det_side_i.commit_y, det_side_i.frame_x,
                          det_side_i.frame_y, det_side_i.slip, det_side_i.slip_drop, det_side_i.pair_phase,
                          det_side_i.acq, frame_number_i, unused_y_count, unused_y_delta, unused_y_after_start,
-                         unused_y_number};
+                         unused_y_number, unused_candidate_mark, unused_candidate_start};
 
   // Commands arrive one at a time
   `TDR_ASSERT(one_command, $onehot0({cmd_i.arm, cmd_i.disarm, cmd_i.load_now, cmd_i.soft_restart}),
@@ -645,6 +727,8 @@ module tdr_ctl
 
   // An arm exists only on a live link
   `TDR_ASSERT(arm_needs_link, (arm_q != ARM_IDLE) |-> link_up, clk_i, rst_ni)
+  // A candidate is only ever held on a live link
+  `TDR_ASSERT(candidate_needs_link, candidate_valid_q |-> link_up, clk_i, rst_ni)
   `TDR_ASSERT(count_on_beats, side_o.valid |-> (sym_count_o[$clog2(N)-1:0] == '0), clk_i, rst_ni)
 
   `TDR_ASSERT_KNOWN(side_known, side_o, clk_i, rst_ni)

@@ -19,6 +19,7 @@
 #define TR_CORDIC_STEPS 14
 #define TR_LOCK_BEATS 32
 #define TR_HOLD_CYCLES 58
+#define TR_BOOST_CYCLES 512
 #define TR_HISTORY 16
 
 enum { SLIP_NONE = 0, SLIP_INSERT = 1, SLIP_DROP = 2 };
@@ -67,6 +68,9 @@ struct tdr_tr {
   int locked;
   int hold;
   int hold_count;
+  /* Acquisition boost of the loop gains */
+  int boost;
+  int boost_count;
 
   /* Preset */
   int preset_active;
@@ -160,6 +164,8 @@ static void tr_clear_state(tdr_tr_t *tr)
   tr->locked = 0;
   tr->hold = 0;
   tr->hold_count = 0;
+  tr->boost = 0;
+  tr->boost_count = 0;
   tr->preset_active = 0;
   tr->preset_start = 0;
   tr->preset_acc_re = 0;
@@ -354,10 +360,14 @@ void tdr_tr_step(tdr_tr_t *tr, const tdr_tr_in_t *in, tdr_tr_out_t *out)
   /* Loop registers written at the end of cycle t */
   int64_t e_beat_cycle = t - TR_GARDNER_DELAY + 6;
   tdr_acc_t error = e_beat_cycle >= 1 ? tr->gardner[e_beat_cycle % TR_HISTORY] : 0;
-  tdr_acc_t pstep = tr_clip(TDR_SHR(error, cfg.kp_shift), -65536, 65536);
-  tdr_acc_t istep = TDR_SHR(error * (tdr_acc_t)(1 << 24), cfg.ki_shift);
+  int kp = tr->boost ? tdr_max((int)cfg.kp_shift - 1, 0) : (int)cfg.kp_shift;
+  int ki = tr->boost ? tdr_max((int)cfg.ki_shift - 2, 0) : (int)cfg.ki_shift;
+  tdr_acc_t pstep = tr_clip(TDR_SHR(error, kp), -65536, 65536);
+  tdr_acc_t istep = TDR_SHR(error * (tdr_acc_t)(1 << 24), ki);
   tdr_acc_t avg = tr->avg + TDR_SHR(error - tr->avg, 4);
-  if (tr->hold) {
+  /* The loop stands still in the preset hold and while fe reports a loss of signal */
+  int loop_held = tr->hold || in->los;
+  if (loop_held) {
     pstep = 0;
     istep = 0;
   }
@@ -373,7 +383,7 @@ void tdr_tr_step(tdr_tr_t *tr, const tdr_tr_in_t *in, tdr_tr_out_t *out)
     flag = SLIP_DROP;
   }
   /* The recentring term is registered from the phase of the cycle before */
-  tdr_acc_t fsum = tr->hold ? 0 : tr->istep - tr->centre;
+  tdr_acc_t fsum = loop_held ? 0 : tr->istep - tr->centre;
   tdr_acc_t centre = TDR_SHR(tr->tau * (tdr_acc_t)65536, cfg.kc_shift);
   tdr_acc_t acc = (tdr_acc_t)TDR_SAT(tr->acc + tr->fsum, TR_ACC_W);
 
@@ -386,7 +396,7 @@ void tdr_tr_step(tdr_tr_t *tr, const tdr_tr_in_t *in, tdr_tr_out_t *out)
   } else {
     excess = 0;
   }
-  tdr_acc_t fstep = tr->hold ? 0 : TDR_SHR(excess * (tdr_acc_t)tr->n, 13);
+  tdr_acc_t fstep = loop_held ? 0 : TDR_SHR(excess * (tdr_acc_t)tr->n, 13);
   int64_t word = (int64_t)tr_clip(TR_WORD_CENTER + TDR_SHR(tr->acc, 16), 0, TR_WORD_MAX);
 
   /* Lock from the average of beat t-13 */
@@ -406,6 +416,12 @@ void tdr_tr_step(tdr_tr_t *tr, const tdr_tr_in_t *in, tdr_tr_out_t *out)
   if (tr->hold) {
     hold = tr->hold_count != 1;
     hold_count = tr->hold_count - 1;
+  }
+  int boost = tr->boost;
+  int boost_count = tr->boost_count;
+  if (tr->boost) {
+    boost = tr->boost_count != 1;
+    boost_count = tr->boost_count - 1;
   }
 
   /* Preset window, CORDIC and the tau write */
@@ -443,6 +459,8 @@ void tdr_tr_step(tdr_tr_t *tr, const tdr_tr_in_t *in, tdr_tr_out_t *out)
       hold = 1;
       hold_count = TR_HOLD_CYCLES;
     }
+    boost = 1;
+    boost_count = TR_BOOST_CYCLES;
     tr->preset_active = 1;
     tr->preset_start = t;
     tr->preset_acc_re = 0;
@@ -463,6 +481,8 @@ void tdr_tr_step(tdr_tr_t *tr, const tdr_tr_in_t *in, tdr_tr_out_t *out)
   tr->locked = locked;
   tr->hold = hold;
   tr->hold_count = hold_count;
+  tr->boost = boost;
+  tr->boost_count = boost_count;
 
   if (in->cfg_load) {
     tr->active.kp_shift = in->cfg_pend.kp_shift;
