@@ -120,6 +120,14 @@ static double pulse_spectrum(double f, double rolloff) {
   return 0.5 * (1.0 + cos(M_PI / rolloff * (a - low)));
 }
 
+/* The line's raised-cosine pulse in time, unit at the centre */
+static double line_pulse(double u, double rolloff) {
+  if (fabs(u) < 1e-12) return 1.0;
+  double den = 1.0 - 4.0 * rolloff * rolloff * u * u;
+  if (fabs(den) < 1e-9) return (M_PI / 4.0) * sin(M_PI * 0.5 / rolloff) / (M_PI * 0.5 / rolloff);
+  return sin(M_PI * u) / (M_PI * u) * cos(M_PI * rolloff * u) / den;
+}
+
 static double folded_power(double f, double rolloff) {
   double sum = 0.0;
   for (int k = -2; k <= 2; k++) {
@@ -149,14 +157,41 @@ static double design_zero_forcing(study_t *s, double rolloff) {
   s->h_energy = 0.0;
   for (int j = 0; j <= 2 * EQ_HALF; j++) s->h_energy += s->h[j] * s->h[j];
 
-  /* The same cut to eq's nine taps, with its gain at DC kept at one */
-  double dc = 0.0;
+  /*
+   * The best nine T/2 taps, as eq has: the least mean square error filter
+   * for the line pulse in white noise at 17 dB, scaled to a unit response at
+   * the symbol centre.
+   */
+  double noise = 2.0 * pow(10.0, -1.7);
+  double a[9][10];
+  for (int j = 0; j < 9; j++) {
+    for (int l = 0; l < 9; l++) {
+      double sum = j == l ? noise : 0.0;
+      for (int m = -40; m <= 40; m++)
+        sum += line_pulse(0.5 * (j - 4) - m, rolloff) * line_pulse(0.5 * (l - 4) - m, rolloff);
+      a[j][l] = sum;
+    }
+    a[j][9] = line_pulse(0.5 * (j - 4), rolloff);
+  }
+  for (int col = 0; col < 9; col++) {
+    for (int row = col + 1; row < 9; row++) {
+      double factor = a[row][col] / a[col][col];
+      for (int k = col; k < 10; k++) a[row][k] -= factor * a[col][k];
+    }
+  }
+  double w[9];
+  for (int row = 8; row >= 0; row--) {
+    double sum = a[row][9];
+    for (int k = row + 1; k < 9; k++) sum -= a[row][k] * w[k];
+    w[row] = sum / a[row][row];
+  }
+  double centre = 0.0;
+  for (int j = 0; j < 9; j++) centre += w[j] * line_pulse(0.5 * (j - 4), rolloff);
   memset(s->h9, 0, sizeof(s->h9));
-  for (int j = -4; j <= 4; j++) dc += s->h[j + EQ_HALF];
   s->h9_energy = 0.0;
-  for (int j = -4; j <= 4; j++) {
-    s->h9[j + EQ_HALF] = s->h[j + EQ_HALF] / dc;
-    s->h9_energy += s->h9[j + EQ_HALF] * s->h9[j + EQ_HALF];
+  for (int j = 0; j < 9; j++) {
+    s->h9[j - 4 + EQ_HALF] = w[j] / centre;
+    s->h9_energy += s->h9[j - 4 + EQ_HALF] * s->h9[j - 4 + EQ_HALF];
   }
 
   double penalty = 0.0;
@@ -641,7 +676,7 @@ static const study_case_t cases[] = {
     {"no-carrier-offset", 1, 0, 1, 1, 0, 0, 0, 0, -1, -1, -1, -1},
     {"no-rate-offset", 1, 1, 0, 1, 0, 0, 0, 0, -1, -1, -1, -1},
     {"no-rotation", 1, 1, 1, 0, 0, 0, 0, 0, -1, -1, -1, -1},
-    {"adc-rms-16", 1, 1, 1, 1, 16, 0, 0, 0, -1, -1, -1, -1},
+    {"adc-rms-24", 1, 1, 1, 1, 24, 0, 0, 0, -1, -1, -1, -1},
     {"awgn", 0, 0, 0, 0, 0, 0, 0, 0, -1, -1, -1, -1},
     {"link-ideal-tr", 1, 1, 0, 1, 0, 1, 0, 0, -1, -1, -1, -1},
     {"link-ideal-eq", 1, 1, 1, 1, 0, 0, 1, 0, -1, -1, -1, -1},
@@ -675,6 +710,9 @@ int main(int argc, char **argv) {
   double penalty = design_zero_forcing(&study, 0.2);
   printf("zero-forcing receiver on the raised-cosine line: %.2f dB behind a matched Nyquist receiver\n",
          penalty);
+  printf("nine-tap least-squares filter:");
+  for (int j = -4; j <= 4; j++) printf(" %.4f", study.h9[j + EQ_HALF]);
+  printf("\n");
   int failed = 0;
   for (size_t i = 0; i < sizeof(cases) / sizeof(cases[0]); i++) {
     if (only && strcmp(cases[i].name, only) != 0 && !(only[0] == '~' && strstr(cases[i].name, only + 1))) continue;
