@@ -106,6 +106,10 @@ typedef struct {
   double image_blocks[2];
   double image_total[2];
   long image_count[2];
+  /* Phase of cpe's output against the true phase, folded to a quarter turn */
+  double cpe_error_power;
+  long cpe_error_count;
+  long cpe_error_large;
 } study_t;
 
 static const int psi_lags[5] = {1, 8, 32, 128, 512};
@@ -391,8 +395,8 @@ static void cpe_standin(void *context, const tdr_cpe_in_t *in, tdr_cpe_out_t *ou
     cpe_align(s);
   }
 
-  /* Replace the beat leaving now by its symbols turned by the true phase */
-  long source = call - latency;
+  /* Replace the beat leaving now, which entered latency - 1 calls ago, by its symbols turned by the true phase */
+  long source = call - (latency - 1);
   if (source < 0 || !s->aligned) return;
   typeof(s->cpe_ring[0]) *leaving = &s->cpe_ring[source % CPE_RING];
   if (!leaving->valid || s->symbols - leaving->first > CPE_SYMBOLS / 2) return;
@@ -456,8 +460,19 @@ static void cpe_standin(void *context, const tdr_cpe_in_t *in, tdr_cpe_out_t *ou
         }
         s->sent_power[pol] += creal(ref[2] * conj(ref[2]));
       }
-      if (s->observe) continue;
       double complex turn = line_phase(s, slot) * (cabs(sum) > 0.0 ? conj(sum) / cabs(sum) : 1.0);
+      if (s->observe) {
+        const tdr_cplx_t *real = pol == 0 ? &out->data.x[k] : &out->data.y[k];
+        double complex genie = s->symbol[pol][m % CPE_SYMBOLS] * turn;
+        double complex seen = (double)real->re + I * (double)real->im;
+        if (s->usable[m % CPE_SYMBOLS] && cabs(genie) > 0.0 && cabs(seen) > 0.0) {
+          double error = remainder(carg(seen * conj(genie)), M_PI / 2.0);
+          s->cpe_error_power += error * error;
+          s->cpe_error_count++;
+          s->cpe_error_large += fabs(error) > M_PI / 8.0;
+        }
+        continue;
+      }
       double complex value = s->symbol[pol][m % CPE_SYMBOLS] * turn;
       tdr_cplx_t *target = pol == 0 ? &out->data.x[k] : &out->data.y[k];
       target->re = to_num(creal(value));
@@ -563,6 +578,9 @@ static double run_point(const study_case_t *c, int sym_per_clk, long symbols, ui
       s->blocks = 0;
       memset(s->image_total, 0, sizeof(s->image_total));
       memset(s->image_blocks, 0, sizeof(s->image_blocks));
+      s->cpe_error_power = 0.0;
+      s->cpe_error_count = 0;
+      s->cpe_error_large = 0;
     }
     if (up_at >= 0 && cycle == up_at + settle + measure_beats) {
       ber = framer->bits ? (double)framer->bit_errors / (double)framer->bits : 1.0;
@@ -621,6 +639,9 @@ static double run_point(const study_case_t *c, int sym_per_clk, long symbols, ui
     printf("  %-24s IQ image x %.4f y %.4f (noise alone about %.4f)\n", c->name,
            s->image_total[0] / (s->image_blocks[0] + 1e-9), s->image_total[1] / (s->image_blocks[1] + 1e-9),
            sqrt(M_PI / 4.0 * s->error_power[0] / s->signal_power[0] / 512.0));
+    printf("  %-24s cpe phase error against the true phase: rms %.4f rad, %ld of %ld beyond pi/8\n", c->name,
+           s->cpe_error_count ? sqrt(s->cpe_error_power / s->cpe_error_count) : -1.0, s->cpe_error_large,
+           s->cpe_error_count);
     printf("  %-24s cpe slips x %ld y %ld, blocks of 256 symbols below 13 dB: %ld of %ld\n", c->name, s->slips[0],
            s->slips[1], s->low_blocks, s->blocks);
     for (int pol = 0; pol < 2; pol++) {
@@ -697,6 +718,9 @@ static const study_case_t cases[] = {
     {"probe-link", 1, 1, 1, 1, 0, 0, 0, 2, -1, -1, -1, -1},
     {"probe-no-rotation", 1, 1, 1, 0, 0, 0, 0, 2, -1, -1, -1, -1},
     {"probe-link-ideal-eq", 1, 1, 1, 1, 0, 0, 1, 2, -1, -1, -1, -1},
+    {"probe-link-cpe-window-64", 1, 1, 1, 1, 0, 0, 0, 2, -1, 64, -1, -1},
+    {"probe-link-cpe-window-128", 1, 1, 1, 1, 0, 0, 0, 2, -1, 128, -1, -1},
+    {"probe-link-cpe-fine-0", 1, 1, 1, 1, 0, 0, 0, 2, -1, -1, 0, -1},
 };
 
 int main(int argc, char **argv) {

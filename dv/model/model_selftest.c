@@ -514,6 +514,83 @@ static void check_ctl_frames(void)
   tdr_ctl_free(ctl);
 }
 
+/*
+ * Report candidate: after link-up a single report 8 symbols off the grid moves
+ * nothing, and a second report that agrees with it moves the trackers.
+ */
+static void check_ctl_candidate(void)
+{
+  int n = 8;
+  int length = 2000;
+  tdr_gen_cfg_t shadow;
+  tdr_gen_cfg_reset(&shadow, n);
+  shadow.frame_len = (uint32_t)length;
+  tdr_ctl_t *ctl = tdr_ctl_new(n, &shadow);
+  tdr_ctl_in_t in;
+  memset(&in, 0, sizeof(in));
+  in.shadow = shadow;
+  tdr_link_cfg_default(&in.link);
+  in.tr_valid = 1;
+  in.tr_locked = 1;
+  in.eq_converged = 1;
+  in.cpe_locked = 1;
+
+  int out_latency = tdr_eq_latency(n) + tdr_pal_latency(n) + tdr_foe_latency(n) +
+                    tdr_cpe_latency(n) + tdr_det_latency(n) + tdr_dif_latency(n);
+  int64_t back = (int64_t)n * (in.link.report_delay + out_latency + 1);
+  int64_t grid = -1;
+  int64_t second_clock = -1;
+  int reports = 0;
+  int before_on = 0;
+  int before_off = 0;
+  int after_on = 0;
+  int after_off = 0;
+  for (int clock = 0; clock < 6000; clock++) {
+    const tdr_ctl_out_t *out = tdr_ctl_output(ctl);
+    int64_t shown = (int64_t)out->sym_count;
+    if (out->side.valid && out->side.frame_x.valid && grid >= 0) {
+      int64_t index = shown + out->side.frame_x.lane;
+      int on_grid = (index - grid) % length == 0;
+      int on_moved = (index - grid - n) % length == 0;
+      if (second_clock < 0 || clock < second_clock + 4) {
+        before_on += on_grid;
+        before_off += !on_grid;
+      } else if (clock > second_clock + 8) {
+        after_on += on_moved;
+        after_off += !on_moved;
+      }
+    }
+
+    in.foe_locked = clock >= 20;
+    in.frame_valid = 0;
+    /* The report of this clock names a start back symbols before the beat ctl processes */
+    int64_t start = shown + n - back;
+    if (grid < 0 && out->acq == TDR_ACQ_SEARCH && clock > 200) {
+      in.frame_valid = 1;
+      in.frame_number = 7;
+      in.frame_lane = 0;
+      grid = start;
+      reports++;
+    } else if (grid >= 0 && out->link_up && start > grid && (start - grid) % length == n &&
+               reports < 3 && clock > 1000) {
+      /* Two reports of consecutive frames, both one beat late */
+      in.frame_valid = 1;
+      in.frame_number = (unsigned)(7 + (start - grid) / length);
+      in.frame_lane = 0;
+      reports++;
+      if (reports == 3) {
+        second_clock = clock;
+      }
+    }
+    tdr_ctl_step(ctl, &in);
+  }
+  check(reports == 3, "ctl candidate: three reports sent", reports, 3);
+  check(before_on >= 3 && before_off == 0, "ctl candidate: one late report moves no mark", before_off, 0);
+  check(after_on >= 3 && after_off == 0, "ctl candidate: the confirming report moves the marks", after_off,
+        0);
+  tdr_ctl_free(ctl);
+}
+
 /* Reset values of the shadow and link registers as the register header gives them */
 static void check_register_resets(void)
 {
@@ -652,6 +729,7 @@ int main(void)
   check_ctl_restart();
   check_chain_idle();
   check_ctl_frames();
+  check_ctl_candidate();
   check_register_resets();
   printf("model selftest: %d passed, %d failed\n", passed, failed);
   return failed != 0;
