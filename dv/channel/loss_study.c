@@ -50,6 +50,7 @@ typedef struct {
   int cpe_window;
   int cpe_window_fine;
   int foe_block;
+  int tr_kp;
 } study_case_t;
 
 typedef struct {
@@ -523,6 +524,12 @@ static double run_point(const study_case_t *c, int sym_per_clk, long symbols, ui
   if (c->cpe_window >= 0) cfg.gen.cpe.window = (unsigned)c->cpe_window;
   if (c->cpe_window_fine >= 0) cfg.gen.cpe.window_fine = (unsigned)c->cpe_window_fine;
   if (c->foe_block >= 0) cfg.gen.foe.block_log2 = (unsigned)c->foe_block;
+  if (c->tr_kp > 0) {
+    /* A narrower timing loop, the integral and recentring shifts moved with kp */
+    cfg.gen.tr.kp_shift = (unsigned)c->tr_kp;
+    cfg.gen.tr.ki_shift = (unsigned)c->tr_kp + 7;
+    cfg.gen.tr.kc_shift = (unsigned)c->tr_kp + 6;
+  }
   chan_framer_init(framer, sym_per_clk, (int)cfg.link.report_delay, tx);
 
   tdr_model_t *model = tdr_model_new(sym_per_clk, &cfg);
@@ -690,37 +697,40 @@ static double crossing(const study_case_t *c, int sym_per_clk, long symbols, uin
   return low_db + (high_db - low_db) * (a - log10(TARGET_BER)) / (a - b);
 }
 
-/* Cases: name, phase noise, carrier, rate, rotation, ADC rms, ideal tr, eq, cpe, knobs */
+/* Cases: name, phase noise, carrier, rate, rotation, ADC rms, ideal tr, eq, cpe, then the knobs
+   mu_shift, cpe window, cpe fine window, foe block and tr's kp_shift (-1 or 0 keep the reset value) */
 static const study_case_t cases[] = {
-    {"link", 1, 1, 1, 1, 0, 0, 0, 0, -1, -1, -1, -1},
-    {"no-phase-noise", 0, 1, 1, 1, 0, 0, 0, 0, -1, -1, -1, -1},
-    {"no-carrier-offset", 1, 0, 1, 1, 0, 0, 0, 0, -1, -1, -1, -1},
-    {"no-rate-offset", 1, 1, 0, 1, 0, 0, 0, 0, -1, -1, -1, -1},
-    {"no-rotation", 1, 1, 1, 0, 0, 0, 0, 0, -1, -1, -1, -1},
-    {"adc-rms-24", 1, 1, 1, 1, 24, 0, 0, 0, -1, -1, -1, -1},
-    {"awgn", 0, 0, 0, 0, 0, 0, 0, 0, -1, -1, -1, -1},
-    {"link-ideal-tr", 1, 1, 0, 1, 0, 1, 0, 0, -1, -1, -1, -1},
-    {"link-ideal-eq", 1, 1, 1, 1, 0, 0, 1, 0, -1, -1, -1, -1},
-    {"link-ideal-eq9", 1, 1, 1, 1, 0, 0, 2, 0, -1, -1, -1, -1},
-    {"link-ideal-cpe", 1, 1, 1, 1, 0, 0, 0, 1, -1, -1, -1, -1},
-    {"link-ideal-eq-cpe", 1, 1, 1, 1, 0, 0, 1, 1, -1, -1, -1, -1},
-    {"link-ideal-tr-eq-cpe", 1, 1, 0, 1, 0, 1, 1, 1, -1, -1, -1, -1},
-    {"awgn-ideal-tr", 0, 0, 0, 0, 0, 1, 0, 0, -1, -1, -1, -1},
-    {"awgn-ideal-eq", 0, 0, 0, 0, 0, 0, 1, 0, -1, -1, -1, -1},
-    {"awgn-ideal-tr-eq", 0, 0, 0, 0, 0, 1, 1, 0, -1, -1, -1, -1},
-    {"awgn-ideal-tr-eq-cpe", 0, 0, 0, 0, 0, 1, 1, 1, -1, -1, -1, -1},
-    {"link-eq-mu-6", 1, 1, 1, 1, 0, 0, 0, 0, 6, -1, -1, -1},
-    {"link-eq-mu-8", 1, 1, 1, 1, 0, 0, 0, 0, 8, -1, -1, -1},
-    {"link-cpe-window-64", 1, 1, 1, 1, 0, 0, 0, 0, -1, 64, -1, -1},
-    {"link-cpe-window-128", 1, 1, 1, 1, 0, 0, 0, 0, -1, 128, -1, -1},
-    {"link-cpe-fine-64", 1, 1, 1, 1, 0, 0, 0, 0, -1, -1, 64, -1},
-    {"link-foe-block-12", 1, 1, 1, 1, 0, 0, 0, 0, -1, -1, -1, 12},
-    {"probe-link", 1, 1, 1, 1, 0, 0, 0, 2, -1, -1, -1, -1},
-    {"probe-no-rotation", 1, 1, 1, 0, 0, 0, 0, 2, -1, -1, -1, -1},
-    {"probe-link-ideal-eq", 1, 1, 1, 1, 0, 0, 1, 2, -1, -1, -1, -1},
-    {"probe-link-cpe-window-64", 1, 1, 1, 1, 0, 0, 0, 2, -1, 64, -1, -1},
-    {"probe-link-cpe-window-128", 1, 1, 1, 1, 0, 0, 0, 2, -1, 128, -1, -1},
-    {"probe-link-cpe-fine-0", 1, 1, 1, 1, 0, 0, 0, 2, -1, -1, 0, -1},
+    {"link", 1, 1, 1, 1, 0, 0, 0, 0, -1, -1, -1, -1, 0},
+    {"no-phase-noise", 0, 1, 1, 1, 0, 0, 0, 0, -1, -1, -1, -1, 0},
+    {"no-carrier-offset", 1, 0, 1, 1, 0, 0, 0, 0, -1, -1, -1, -1, 0},
+    {"no-rate-offset", 1, 1, 0, 1, 0, 0, 0, 0, -1, -1, -1, -1, 0},
+    {"no-rotation", 1, 1, 1, 0, 0, 0, 0, 0, -1, -1, -1, -1, 0},
+    {"adc-rms-24", 1, 1, 1, 1, 24, 0, 0, 0, -1, -1, -1, -1, 0},
+    {"awgn", 0, 0, 0, 0, 0, 0, 0, 0, -1, -1, -1, -1, 0},
+    {"link-ideal-tr", 1, 1, 0, 1, 0, 1, 0, 0, -1, -1, -1, -1, 0},
+    {"link-ideal-eq", 1, 1, 1, 1, 0, 0, 1, 0, -1, -1, -1, -1, 0},
+    {"link-ideal-eq9", 1, 1, 1, 1, 0, 0, 2, 0, -1, -1, -1, -1, 0},
+    {"link-ideal-cpe", 1, 1, 1, 1, 0, 0, 0, 1, -1, -1, -1, -1, 0},
+    {"link-ideal-eq-cpe", 1, 1, 1, 1, 0, 0, 1, 1, -1, -1, -1, -1, 0},
+    {"link-ideal-tr-eq-cpe", 1, 1, 0, 1, 0, 1, 1, 1, -1, -1, -1, -1, 0},
+    {"awgn-ideal-tr", 0, 0, 0, 0, 0, 1, 0, 0, -1, -1, -1, -1, 0},
+    {"awgn-ideal-eq", 0, 0, 0, 0, 0, 0, 1, 0, -1, -1, -1, -1, 0},
+    {"awgn-ideal-tr-eq", 0, 0, 0, 0, 0, 1, 1, 0, -1, -1, -1, -1, 0},
+    {"awgn-ideal-tr-eq-cpe", 0, 0, 0, 0, 0, 1, 1, 1, -1, -1, -1, -1, 0},
+    {"link-eq-mu-6", 1, 1, 1, 1, 0, 0, 0, 0, 6, -1, -1, -1, 0},
+    {"link-eq-mu-8", 1, 1, 1, 1, 0, 0, 0, 0, 8, -1, -1, -1, 0},
+    {"link-cpe-window-64", 1, 1, 1, 1, 0, 0, 0, 0, -1, 64, -1, -1, 0},
+    {"link-cpe-window-128", 1, 1, 1, 1, 0, 0, 0, 0, -1, 128, -1, -1, 0},
+    {"link-cpe-fine-64", 1, 1, 1, 1, 0, 0, 0, 0, -1, -1, 64, -1, 0},
+    {"link-foe-block-12", 1, 1, 1, 1, 0, 0, 0, 0, -1, -1, -1, 12, 0},
+    {"link-tr-gains-3", 1, 1, 1, 1, 0, 0, 0, 0, -1, -1, -1, -1, 3},
+    {"link-tr-gains-4", 1, 1, 1, 1, 0, 0, 0, 0, -1, -1, -1, -1, 4},
+    {"probe-link", 1, 1, 1, 1, 0, 0, 0, 2, -1, -1, -1, -1, 0},
+    {"probe-no-rotation", 1, 1, 1, 0, 0, 0, 0, 2, -1, -1, -1, -1, 0},
+    {"probe-link-ideal-eq", 1, 1, 1, 1, 0, 0, 1, 2, -1, -1, -1, -1, 0},
+    {"probe-link-cpe-window-64", 1, 1, 1, 1, 0, 0, 0, 2, -1, 64, -1, -1, 0},
+    {"probe-link-cpe-window-128", 1, 1, 1, 1, 0, 0, 0, 2, -1, 128, -1, -1, 0},
+    {"probe-link-cpe-fine-0", 1, 1, 1, 1, 0, 0, 0, 2, -1, -1, 0, -1, 0},
 };
 
 int main(int argc, char **argv) {
