@@ -525,10 +525,10 @@ static double run_point(const study_case_t *c, int sym_per_clk, long symbols, ui
   if (c->cpe_window_fine >= 0) cfg.gen.cpe.window_fine = (unsigned)c->cpe_window_fine;
   if (c->foe_block >= 0) cfg.gen.foe.block_log2 = (unsigned)c->foe_block;
   if (c->tr_kp > 0) {
-    /* A narrower timing loop, the integral and recentring shifts moved with kp */
+    /* A narrower timing loop with the damping kept: ki and kc move twice as fast as kp */
     cfg.gen.tr.kp_shift = (unsigned)c->tr_kp;
-    cfg.gen.tr.ki_shift = (unsigned)c->tr_kp + 7;
-    cfg.gen.tr.kc_shift = (unsigned)c->tr_kp + 6;
+    cfg.gen.tr.ki_shift = 2 * (unsigned)c->tr_kp + 3;
+    cfg.gen.tr.kc_shift = 2 * (unsigned)c->tr_kp + 2;
   }
   chan_framer_init(framer, sym_per_clk, (int)cfg.link.report_delay, tx);
 
