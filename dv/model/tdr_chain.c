@@ -175,6 +175,7 @@ void tdr_model_step(tdr_model_t *m, const int8_t adc[TDR_ADC_LANES][TDR_MAX_SAMP
   ctl_in->pal_lead_swap = m->pal_out.lead_swap;
   ctl_in->foe_locked = m->foe_out.locked;
   ctl_in->cpe_locked = m->cpe_out.locked;
+  ctl_in->cpe_pair_random = m->cpe_out.pair_random;
   ctl_in->dif_overrun = m->dif_out.overrun;
   ctl_in->det_side = m->det_out.data.side;
   ctl_in->shadow = m->ctl_in.shadow;

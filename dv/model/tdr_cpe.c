@@ -9,6 +9,7 @@
 #define CPE_LOCK_BEATS 256
 #define CPE_LOCK_HALF 16
 #define CPE_LARGE_LEVEL 229
+#define CPE_PAIR_BEATS 256
 
 typedef struct {
   tdr_cplx_t x[TDR_MAX_SYM_PER_CLK];
@@ -30,6 +31,9 @@ typedef struct {
   /* Lanes that feed the fine stage and the joint lock */
   uint64_t fine;
   uint64_t joint;
+  /* Lanes in 128-SP-QAM or PS-QPSK, used or not, and the format of lane 0 */
+  uint64_t joint_format;
+  tdr_format_t format0;
   /* PS-QPSK lanes: the joint lock takes sign bits only, and x returns D back */
   uint64_t signs;
   int stale;
@@ -60,6 +64,7 @@ struct tdr_cpe {
   unsigned char lock_used[CPE_RING];
   unsigned char lock_odd[CPE_RING];
   int last_turn;
+  int last_joint;
   cpe_entry_t entry[CPE_BEATS];
 
   /* Unwrap state per polarization */
@@ -70,7 +75,52 @@ struct tdr_cpe {
   int lock_count;
   tdr_drop_t drop;
   int64_t clear_clock;
+
+  /* Pair test: the open block, the level, and updates two and one clocks away */
+  int pair_beats;
+  int64_t pair_minority;
+  int64_t pair_used;
+  int pair_random;
+  int pair_due[2];
+  int pair_value[2];
 };
+
+static void cpe_lock_window(const tdr_cpe_t *cpe, int64_t position, int *odd, int *used);
+
+static void cpe_pair_restart(tdr_cpe_t *cpe)
+{
+  cpe->pair_beats = 0;
+  cpe->pair_minority = 0;
+  cpe->pair_used = 0;
+}
+
+/*
+ * Pair test of the beat leaving now, which entered in clock source: the
+ * minority of lane 0's joint lock window over blocks of 256 beats.
+ */
+static void cpe_pair_test(tdr_cpe_t *cpe, const cpe_entry_t *entry, int64_t source)
+{
+  if (entry->format0 != TDR_FMT_SP_128QAM) {
+    cpe_pair_restart(cpe);
+    cpe->pair_due[1] = 1;
+    cpe->pair_value[1] = 0;
+    return;
+  }
+  int odd;
+  int used;
+  cpe_lock_window(cpe, (int64_t)cpe->n * source, &odd, &used);
+  if (used == 0) {
+    return;
+  }
+  cpe->pair_minority += tdr_min(odd, used - odd);
+  cpe->pair_used += used;
+  cpe->pair_beats++;
+  if (cpe->pair_beats == CPE_PAIR_BEATS) {
+    cpe->pair_due[1] = 1;
+    cpe->pair_value[1] = 4 * cpe->pair_minority > cpe->pair_used;
+    cpe_pair_restart(cpe);
+  }
+}
 
 void tdr_cpe_reset(tdr_cpe_t *cpe)
 {
@@ -85,6 +135,9 @@ void tdr_cpe_reset(tdr_cpe_t *cpe)
   memset(cpe->lock_used, 0, sizeof(cpe->lock_used));
   memset(cpe->lock_odd, 0, sizeof(cpe->lock_odd));
   cpe->last_turn = 0;
+  cpe->last_joint = 0;
+  cpe_pair_restart(cpe);
+  cpe->pair_random = 0;
   memset(cpe->entry, 0, sizeof(cpe->entry));
   for (int i = 0; i < CPE_BEATS; i++) {
     cpe->entry[i].clock = -1;
@@ -348,31 +401,46 @@ static void cpe_unwrap(tdr_cpe_t *cpe, cpe_entry_t *entry, int64_t source, unsig
   }
 }
 
-/* Joint lock of the beat that entered in clock source: turn y where odd parity dominates */
-static void cpe_joint_lock(tdr_cpe_t *cpe, cpe_beat_t *beat, int64_t source, int dropped)
+/* Odd and used positions of the joint lock window around position */
+static void cpe_lock_window(const tdr_cpe_t *cpe, int64_t position, int *odd, int *used)
+{
+  *odd = 0;
+  *used = 0;
+  for (int64_t m = position - CPE_LOCK_HALF; m < position + CPE_LOCK_HALF; m++) {
+    if (m >= 0) {
+      *used += cpe->lock_used[cpe_slot(m)];
+      *odd += cpe->lock_odd[cpe_slot(m)];
+    }
+  }
+}
+
+/*
+ * Joint lock of the beat that entered in clock source: turn y where odd
+ * parity dominates, in the joint formats only. A change counts as a slip of y
+ * only between two positions in a joint format.
+ */
+static void cpe_joint_lock(tdr_cpe_t *cpe, cpe_beat_t *beat, int64_t source, int dropped,
+                           uint64_t joint_format)
 {
   int n = cpe->n;
   for (int k = 0; k < n; k++) {
     int64_t position = (int64_t)n * source + k;
+    int joint = !dropped && ((joint_format >> k) & 1);
     int turn = 0;
-    if (!dropped) {
-      int odd = 0;
-      int used = 0;
-      for (int64_t m = position - CPE_LOCK_HALF; m < position + CPE_LOCK_HALF; m++) {
-        if (m >= 0) {
-          used += cpe->lock_used[cpe_slot(m)];
-          odd += cpe->lock_odd[cpe_slot(m)];
-        }
-      }
+    if (joint) {
+      int odd;
+      int used;
+      cpe_lock_window(cpe, position, &odd, &used);
       turn = 2 * odd > used;
     }
     if (turn) {
       beat->y[k] = cpe_quarter_turn(beat->y[k]);
     }
-    if (turn != cpe->last_turn && beat->side.valid) {
+    if (turn != cpe->last_turn && beat->side.valid && joint && cpe->last_joint) {
       beat->turn_slip = 1;
     }
     cpe->last_turn = turn;
+    cpe->last_joint = joint;
   }
 }
 
@@ -430,6 +498,12 @@ void tdr_cpe_step(tdr_cpe_t *cpe, const tdr_cpe_in_t *in, tdr_cpe_out_t *out)
     if (format == TDR_FMT_PS_QPSK) {
       entry->signs |= 1ull << k;
     }
+    if (format == TDR_FMT_SP_128QAM || format == TDR_FMT_PS_QPSK) {
+      entry->joint_format |= 1ull << k;
+    }
+    if (k == 0) {
+      entry->format0 = format;
+    }
     for (int pol = 0; pol < 2; pol++) {
       tdr_cplx_t s = pol == 0 ? beat->x[k] : beat->y[k];
       tdr_cplx_t v = {0, 0};
@@ -473,8 +547,27 @@ void tdr_cpe_step(tdr_cpe_t *cpe, const tdr_cpe_in_t *in, tdr_cpe_out_t *out)
   memset(&leaving, 0, sizeof(leaving));
   if (finish >= 0 && cpe->entry[finish % CPE_BEATS].clock == finish) {
     leaving = cpe->entry[finish % CPE_BEATS].beat;
-    cpe_joint_lock(cpe, &leaving, finish, finish <= cpe->clear_clock);
+    cpe_joint_lock(cpe, &leaving, finish, finish <= cpe->clear_clock,
+                   cpe->entry[finish % CPE_BEATS].joint_format);
   }
+
+  /* Pair test: a result shows in the second clock after its beat leaves */
+  if (cpe->pair_due[0]) {
+    cpe->pair_random = cpe->pair_value[0];
+  }
+  cpe->pair_due[0] = cpe->pair_due[1];
+  cpe->pair_value[0] = cpe->pair_value[1];
+  cpe->pair_due[1] = 0;
+  cpe->pair_value[1] = 0;
+  if (finish >= 0 && cpe->entry[finish % CPE_BEATS].clock == finish && finish > cpe->clear_clock) {
+    cpe_pair_test(cpe, &cpe->entry[finish % CPE_BEATS], finish);
+  }
+  if (in->clear || cpe->delay == 0) {
+    cpe_pair_restart(cpe);
+    memset(cpe->pair_due, 0, sizeof(cpe->pair_due));
+    cpe->pair_random = 0;
+  }
+
   if (tdr_drop_step(&cpe->drop, in->clear)) {
     leaving.side.valid = 0;
     leaving.erase = 0;
@@ -499,6 +592,7 @@ void tdr_cpe_step(tdr_cpe_t *cpe, const tdr_cpe_in_t *in, tdr_cpe_out_t *out)
   out->slip_x = leaving.slip[0];
   out->slip_y = leaving.slip[1] || leaving.turn_slip;
   out->locked = locked;
+  out->pair_random = cpe->pair_random;
 
   /* Phase return for clock c+1 */
   int64_t eq_clock = c + 1 - cpe->return_delay + cpe->pal_latency + cpe->foe_latency;

@@ -46,6 +46,8 @@ struct tdr_ctl {
   tdr_format_t active_format;
   /* foe was seen unlocked since the last ACQ_RESET, so a lock is fresh */
   int foe_unlocked;
+  /* Clocks with cpe locked in ACQ_CARRIER or ACQ_SEARCH since the last flip, up to H */
+  uint32_t pair_timer;
 
   /* Generations */
   tdr_gen_cfg_t pending;
@@ -86,6 +88,7 @@ void tdr_ctl_reset(tdr_ctl_t *ctl, const tdr_gen_cfg_t *shadow)
   ctl->anchored = 0;
   ctl->active_format = TDR_FMT_PM_QPSK;
   ctl->foe_unlocked = 0;
+  ctl->pair_timer = 0;
   memset(&ctl->pending, 0, sizeof(ctl->pending));
   memset(&ctl->active, 0, sizeof(ctl->active));
   ctl->arm_pending = 0;
@@ -244,6 +247,7 @@ void tdr_ctl_step(tdr_ctl_t *ctl, const tdr_ctl_in_t *in)
   }
 
   /* Acquisition sequencer: the first override that applies acts */
+  uint32_t pair_limit = (uint32_t)ctl->total_latency + 512;
   tdr_acq_t acq = state;
   int flip = 0;
   if (state == TDR_ACQ_SEARCH) {
@@ -262,6 +266,10 @@ void tdr_ctl_step(tdr_ctl_t *ctl, const tdr_ctl_in_t *in)
     acq = TDR_ACQ_CARRIER;
     flip = 1;
   } else if (in->pal_lead_swap && (state == TDR_ACQ_CARRIER || state == TDR_ACQ_SEARCH)) {
+    acq = TDR_ACQ_CARRIER;
+    flip = 1;
+  } else if (in->cpe_pair_random && ctl->active_format == TDR_FMT_SP_128QAM && in->link.pol_delay != 0 &&
+             ctl->pair_timer == pair_limit && (state == TDR_ACQ_CARRIER || state == TDR_ACQ_SEARCH)) {
     acq = TDR_ACQ_CARRIER;
     flip = 1;
   } else {
@@ -288,6 +296,11 @@ void tdr_ctl_step(tdr_ctl_t *ctl, const tdr_ctl_in_t *in)
       default:
         break;
     }
+  }
+  if (flip || !in->cpe_locked || (state != TDR_ACQ_CARRIER && state != TDR_ACQ_SEARCH)) {
+    ctl->pair_timer = 0;
+  } else if (ctl->pair_timer < pair_limit) {
+    ctl->pair_timer++;
   }
   if (flip) {
     next.pol_swap ^= 1;

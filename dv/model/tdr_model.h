@@ -329,6 +329,7 @@ typedef struct {
   int locked;
   int slip_x;
   int slip_y;
+  int pair_random;
 } tdr_cpe_out_t;
 tdr_cpe_t *tdr_cpe_new(int sym_per_clk);
 void tdr_cpe_reset(tdr_cpe_t *unit);

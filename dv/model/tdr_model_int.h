@@ -149,6 +149,7 @@ typedef struct {
   int pal_lead_swap;
   int foe_locked;
   int cpe_locked;
+  int cpe_pair_random;
   int dif_overrun;
   tdr_side_t det_side;
   tdr_gen_cfg_t shadow;
