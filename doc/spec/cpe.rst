@@ -37,7 +37,8 @@ Port                Direction  Meaning
 ``phase_x_o``       out        total carrier phase of transmitted x, per update lane
 ``phase_y_o``       out        total carrier phase of transmitted y, per update lane
 ``phase_valid_o``   out        the returned phases belong to a valid beat
-``stat_o``          out        ``locked`` level, ``slip_x`` and ``slip_y`` pulses
+``stat_o``          out        ``locked`` and ``pair_random`` levels, ``slip_x`` and
+                               ``slip_y`` pulses
 ==================  =========  =========================================================
 
 Configuration
@@ -244,23 +245,34 @@ in PS-QPSK, as in det. With
 * O[n] the number of used positions with odd parity among n - 16 to n + 15
 * U[n] the number of used positions among n - 16 to n + 15
 
-the lock turns y at n when 2*O[n] > U[n]:
+the lock turns y at n when 2*O[n] > U[n] and n itself is in 128-SP-QAM or
+PS-QPSK (by the generation rule at ``commit_x`` of its input beat, whether or
+not n is used):
 
-    J[n] = 1 when 2*O[n] > U[n], else 0
+    J[n] = 1 when n is in a joint format and 2*O[n] > U[n], else 0
+
+The window reaches 16 positions across a format switch, and the format test
+keeps the old format's parity out of the new one. For example, after a switch
+from PS-QPSK to PM-2-PPM-QPSK on lane 3, J is 0 from lane 3 on, so a quarter
+turn of y ends exactly where the new format's differential reference starts
+instead of 16 positions into its frame header.
 
 Positions before the first clock after reset contribute nothing, and J[n] is
 0 for a beat that entered in clock c0 or earlier when a clear came in clock
-c0. In the other formats nothing is used, so J is 0. Each change of J between
-position n-1 and n (lane N-1 of the previous clock for lane 0, with J = 0
-before the first position and after a clear) is a counted slip of y at n,
-whether or not n is used.
+c0. Each change of J between position n-1 and n (lane N-1 of the previous
+clock for lane 0) is a counted slip of y at n when both positions are in a
+joint format, whether or not they are used. A switch into or out of the joint
+formats therefore counts no slip. The position before the first one after
+reset and every position of a beat dropped by a clear count as outside the
+joint formats.
 
 Cycle slips
 -----------
 
 A slip is counted at position n when both estimates are valid, the beat is
 valid, and ``|step[n]|`` > ``slip_threshold``. A threshold of 8192 or more counts
-nothing. A change of J at n in a valid beat is a slip of y as well.
+nothing. A change of J at n in a valid beat, counted as in Joint lock, is a
+slip of y as well.
 ``stat_o.slip_x`` (``slip_y``) is high in the clock that a valid beat with at
 least one counted slip in x (y) leaves cpe.
 
@@ -308,6 +320,38 @@ deciding the lock, the search runs, finds no frame and flips. For example, a
 128-SP-QAM link at D = 16 whose first assignment is wrong locks its carrier,
 searches for ``link.flip_timeout`` clocks, flips and then comes up as a D = 0
 link does.
+
+Pair test
+---------
+
+On a delayed link a wrong polarization assignment pairs symbols 2D apart. In
+128-SP-QAM the parity of such pairs is random, while with a right assignment
+the pairs in a joint lock window are nearly all even or, before the lock
+turns y, nearly all odd. ``stat_o.pair_random`` reports the first case, so
+that ctl can flip the assignment without waiting for the search timeout.
+
+The test reads the joint lock's window counts O[n0] and U[n0] of lane 0, at
+position n0 = N*c of the beat that entered in clock c. The minority of the
+window is m[n0] = min(O[n0], U[n0] - O[n0]). The beat takes part when it
+entered after the last clear, lane 0 is 128-SP-QAM by the generation rule at
+its ``commit_x``, and U[n0] > 0. The taking-part beats form blocks of 256.
+With Sm the sum of m[n0] and Su the sum of U[n0] over a block,
+``pair_random`` becomes 1 when 4*Sm > Su and 0 otherwise, in the second clock
+after the last beat of the block leaves cpe. The minority is used rather than
+the odd share because a quarter slip of y inside a block moves the odd share
+but hardly the minority.
+
+The block restarts after every block, at reset and clear, while D is 0, and
+at every beat that entered after the last clear whose lane 0 is in another
+format. Such a beat also clears ``pair_random`` in the second clock after it
+leaves. Reset, a clear in clock c0 (from clock c0 + 1) and D = 0 clear it
+as well. D is ``link_i.pol_delay`` through one register, as for the phase
+return. Beats with U[n0] = 0 (invalid or erased) neither count nor restart the
+block.
+
+For example, in model runs at N = 8 and 18 dB the minority share of a block
+is 0.02 to 0.06 with a right assignment once foe and cpe are locked, and 0.42
+to 0.44 with a wrong one.
 
 Phase return
 ------------
