@@ -481,13 +481,6 @@ module tdr_eq
   logic accept;
   logic [DISTANCE_W-1:0] sample_q;
   logic sample_valid_q;
-  phase_t [UPDATE_LANES-1:0] phase_0;
-  phase_t [UPDATE_LANES-1:0] phase_1;
-
-  // Returned phases are per transmitted polarization
-  assign phase_0 = pol_swap_i ? phase_y_i : phase_x_i;
-  assign phase_1 = pol_swap_i ? phase_x_i : phase_y_i;
-
   // Relative phase of the aligned pair, returned for PS-QPSK rows
   phase_t [UPDATE_LANES-1:0] psi;
 
@@ -502,7 +495,8 @@ module tdr_eq
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
         .row_i          (row_out[u]),
-        .phase_i        ({phase_1[u], phase_0[u]}),
+        .phase_i        ({phase_y_i[u], phase_x_i[u]}),
+        .swap_i         (pol_swap_i),
         .phase_valid_i  (phase_valid_i),
         .psi_i          (psi[u]),
         .grad_o         (lane_grad[u]),

@@ -16,6 +16,7 @@ module tdr_eq_error
     input  logic                           rst_ni,
     input  eq_lane_row_t                   row_i,
     input  phase_t       [    OUTPUTS-1:0] phase_i,
+    input  logic                           swap_i,
     input  logic                           phase_valid_i,
     input  phase_t                         psi_i,
     output grad_set_t                      grad_o,
@@ -349,7 +350,10 @@ module tdr_eq_error
 
   phase_t [OUTPUTS-1:0] back_phase;
   phase_t [OUTPUTS-1:0] back_phase_late;
+  sym_t [OUTPUTS-1:0] sent;
   sym_t [OUTPUTS-1:0] carrier;
+  sym_t [OUTPUTS-1:0] sent_error;
+  logic swap_late;
   sym_t [OUTPUTS-1:0] carrier_error_q;
   sym_t [OUTPUTS-1:0] line_error;
 
@@ -671,10 +675,17 @@ module tdr_eq_error
     );
   end
 
-  // Decision-directed error: derotate, decide, rotate the difference back
+  // Decision-directed error: derotate, decide, rotate the difference back.
+  // The phases enter the rotators in transmitted order, straight from cpe,
+  // and the symbols are swapped to meet them instead. The assignment then
+  // reaches only the data registers, not the table lookup, and the errors
+  // are swapped back with the same assignment once they leave.
+  assign sent[0] = swap_i ? row_i.out_y : row_i.out_x;
+  assign sent[1] = swap_i ? row_i.out_x : row_i.out_y;
+
   always_comb begin
-    for (int o = 0; o < OUTPUTS; o++) begin
-      back_phase[o] = -phase_i[o];
+    for (int p = 0; p < OUTPUTS; p++) begin
+      back_phase[p] = -phase_i[p];
     end
   end
 
@@ -683,15 +694,15 @@ module tdr_eq_error
   ) u_derotate (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .data_i ({row_i.out_y, row_i.out_x}),
+      .data_i (sent),
       .phase_i(phase_i),
       .data_o (carrier)
   );
 
   always_ff @(posedge clk_i) begin
-    for (int o = 0; o < OUTPUTS; o++) begin
-      carrier_error_q[o].re <= level_error(carrier[o].re);
-      carrier_error_q[o].im <= level_error(carrier[o].im);
+    for (int p = 0; p < OUTPUTS; p++) begin
+      carrier_error_q[p].re <= level_error(carrier[p].re);
+      carrier_error_q[p].im <= level_error(carrier[p].im);
     end
   end
 
@@ -713,8 +724,22 @@ module tdr_eq_error
       .rst_ni (rst_ni),
       .data_i (carrier_error_q),
       .phase_i(back_phase_late),
-      .data_o (line_error)
+      .data_o (sent_error)
   );
+
+  tdr_delay #(
+      .WIDTH(1),
+      .DEPTH(2 * ROTATE_LATENCY + 1),
+      .RESET(1'b0)
+  ) u_swap_delay (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(swap_i),
+      .data_o(swap_late)
+  );
+
+  assign line_error[0] = swap_late ? sent_error[1] : sent_error[0];
+  assign line_error[1] = swap_late ? sent_error[0] : sent_error[1];
 
   // Alignment with the decision-directed path
   tdr_delay #(
