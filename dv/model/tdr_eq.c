@@ -378,21 +378,45 @@ static void eq_row_gradient(const tdr_eq_t *eq, const eq_row_t *row, tap_acc_t g
         tdr_acc_t c;
         tdr_acc_t s;
         tdr_rotate_coefficients(row->psi[u], &c, &s);
-        /* b turned by -psi onto a, and a turned by +psi onto b, one rounding each */
+        /* b turned by -psi and a by +psi, without rounding */
         tdr_acc_t b_turned_re = b_re * c + b_im * s;
         tdr_acc_t b_turned_im = b_im * c - b_re * s;
         tdr_acc_t a_turned_re = a_re * c - a_im * s;
         tdr_acc_t a_turned_im = a_im * c + a_re * s;
-        tdr_acc_t u_re = TDR_RSHR(16384 * a_re + b_turned_re, 14);
-        tdr_acc_t u_im = TDR_RSHR(16384 * a_im + b_turned_im, 14);
-        tdr_acc_t v_re = TDR_RSHR(16384 * a_re - b_turned_re, 14);
-        tdr_acc_t v_im = TDR_RSHR(16384 * a_im - b_turned_im, 14);
-        tdr_acc_t ub_re = TDR_RSHR(16384 * b_re + a_turned_re, 14);
-        tdr_acc_t ub_im = TDR_RSHR(16384 * b_im + a_turned_im, 14);
-        tdr_acc_t vb_re = TDR_RSHR(a_turned_re - 16384 * b_re, 14);
-        tdr_acc_t vb_im = TDR_RSHR(a_turned_im - 16384 * b_im, 14);
-        tdr_acc_t mu = TDR_SHR(u_re * u_re + u_im * u_im, 4);
-        tdr_acc_t mv = TDR_SHR(v_re * v_re + v_im * v_im, 4);
+
+        /* Basis on psi (q = 0) and on psi plus a quarter turn (q = 1), one rounding each */
+        tdr_acc_t hyp[2][8];
+        tdr_acc_t hyp_mu[2];
+        tdr_acc_t hyp_mv[2];
+        for (int q = 0; q < 2; q++) {
+          tdr_acc_t br = q ? b_turned_im : b_turned_re;
+          tdr_acc_t bi = q ? -b_turned_re : b_turned_im;
+          tdr_acc_t ar = q ? -a_turned_im : a_turned_re;
+          tdr_acc_t ai = q ? a_turned_re : a_turned_im;
+          hyp[q][0] = TDR_RSHR(16384 * a_re + br, 14);
+          hyp[q][1] = TDR_RSHR(16384 * a_im + bi, 14);
+          hyp[q][2] = TDR_RSHR(16384 * a_re - br, 14);
+          hyp[q][3] = TDR_RSHR(16384 * a_im - bi, 14);
+          hyp[q][4] = TDR_RSHR(16384 * b_re + ar, 14);
+          hyp[q][5] = TDR_RSHR(16384 * b_im + ai, 14);
+          hyp[q][6] = TDR_RSHR(ar - 16384 * b_re, 14);
+          hyp[q][7] = TDR_RSHR(ai - 16384 * b_im, 14);
+          hyp_mu[q] = TDR_SHR(hyp[q][0] * hyp[q][0] + hyp[q][1] * hyp[q][1], 4);
+          hyp_mv[q] = TDR_SHR(hyp[q][2] * hyp[q][2] + hyp[q][3] * hyp[q][3], 4);
+        }
+        tdr_acc_t weaker0 = hyp_mu[0] < hyp_mv[0] ? hyp_mu[0] : hyp_mv[0];
+        tdr_acc_t weaker1 = hyp_mu[1] < hyp_mv[1] ? hyp_mu[1] : hyp_mv[1];
+        int q = weaker1 < weaker0;
+        tdr_acc_t u_re = hyp[q][0];
+        tdr_acc_t u_im = hyp[q][1];
+        tdr_acc_t v_re = hyp[q][2];
+        tdr_acc_t v_im = hyp[q][3];
+        tdr_acc_t ub_re = hyp[q][4];
+        tdr_acc_t ub_im = hyp[q][5];
+        tdr_acc_t vb_re = hyp[q][6];
+        tdr_acc_t vb_im = hyp[q][7];
+        tdr_acc_t mu = hyp_mu[q];
+        tdr_acc_t mv = hyp_mv[q];
         tdr_acc_t d_u = (tdr_acc_t)TDR_SAT(32768 - mu - 2 * mv, 16);
         tdr_acc_t d_v = (tdr_acc_t)TDR_SAT(32768 - mv - 2 * mu, 16);
         if (u == 0) {
