@@ -30,6 +30,7 @@ ${TDR_ROOT}/rtl/tdr_tr.sv
 ${TDR_ROOT}/rtl/tdr_eq_lane.sv
 ${TDR_ROOT}/rtl/tdr_eq_hist.sv
 ${TDR_ROOT}/rtl/tdr_eq_lead.sv
+${TDR_ROOT}/rtl/tdr_eq_turn.sv
 ${TDR_ROOT}/rtl/tdr_eq_error.sv
 ${TDR_ROOT}/rtl/tdr_eq_adapt.sv
 ${TDR_ROOT}/rtl/tdr_eq.sv

@@ -348,9 +348,10 @@ module tdr_eq_error
   regressor_t [OUTPUTS-1:0] lead_regressor_q;
   regressor_t [OUTPUTS-1:0] lead_regressor_late;
 
+  phase_t [OUTPUTS-1:0] phase_q;
   phase_t [OUTPUTS-1:0] back_phase;
   phase_t [OUTPUTS-1:0] back_phase_late;
-  sym_t [OUTPUTS-1:0] sent;
+  sym_t [OUTPUTS-1:0] sent_q;
   sym_t [OUTPUTS-1:0] carrier;
   sym_t [OUTPUTS-1:0] sent_error;
   logic swap_late;
@@ -676,16 +677,19 @@ module tdr_eq_error
   end
 
   // Decision-directed error: derotate, decide, rotate the difference back.
-  // The phases enter the rotators in transmitted order, straight from cpe,
-  // and the symbols are swapped to meet them instead. The assignment then
-  // reaches only the data registers, not the table lookup, and the errors
-  // are swapped back with the same assignment once they leave.
-  assign sent[0] = swap_i ? row_i.out_y : row_i.out_x;
-  assign sent[1] = swap_i ? row_i.out_x : row_i.out_y;
+  // The phases enter in transmitted order and are registered straight from
+  // the port, and the symbols are swapped to meet them, so neither the
+  // assignment nor the port delay reaches the table lookup. The back rotation
+  // looks its phase up a clock ahead and wins that clock back.
+  always_ff @(posedge clk_i) begin
+    phase_q   <= phase_i;
+    sent_q[0] <= swap_i ? row_i.out_y : row_i.out_x;
+    sent_q[1] <= swap_i ? row_i.out_x : row_i.out_y;
+  end
 
   always_comb begin
     for (int p = 0; p < OUTPUTS; p++) begin
-      back_phase[p] = -phase_i[p];
+      back_phase[p] = -phase_q[p];
     end
   end
 
@@ -694,8 +698,8 @@ module tdr_eq_error
   ) u_derotate (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .data_i (sent),
-      .phase_i(phase_i),
+      .data_i (sent_q),
+      .phase_i(phase_q),
       .data_o (carrier)
   );
 
@@ -708,7 +712,7 @@ module tdr_eq_error
 
   tdr_delay #(
       .WIDTH(OUTPUTS * PHASE_W),
-      .DEPTH(ROTATE_LATENCY + 1),
+      .DEPTH(ROTATE_LATENCY),
       .RESET(1'b0)
   ) u_back_phase_delay (
       .clk_i (clk_i),
@@ -717,13 +721,13 @@ module tdr_eq_error
       .data_o(back_phase_late)
   );
 
-  tdr_rotate #(
+  tdr_eq_turn #(
       .LANES(OUTPUTS)
   ) u_rerotate (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .data_i (carrier_error_q),
       .phase_i(back_phase_late),
+      .data_i (carrier_error_q),
       .data_o (sent_error)
   );
 
