@@ -199,9 +199,41 @@ Pipeline
 Initial taps
 ~~~~~~~~~~~~
 
-The initial set is a centre spike of 2.0 on the direct filters: master
-h_xx[4] and h_yy[4] are (4194304, 0), which is the filter tap (16384, 0), and
-every other master tap is zero. Reset loads it.
+The initial set puts a real, symmetric lowpass on the direct filters and
+zero on the cross filters. Master h_xx[j] and h_yy[j] have the real parts
+below and zero imaginary parts, and the taps of h_xy and h_yx are zero. Reset
+and every hold load the set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - tap j
+     - master
+     - filter tap
+   * - 0 and 8
+     - 165590
+     - 646
+   * - 1 and 7
+     - -447541
+     - -1749
+   * - 2 and 6
+     - -176316
+     - -689
+   * - 3 and 5
+     - 1378849
+     - 5386
+   * - 4
+     - 2353137
+     - 9191
+
+These are the nine taps at half the symbol period that best filter the line
+pulse (raised cosine, roll-off 0.2) in white noise near 17 dB, scaled to a DC
+gain of 2.0, which maps the fe scale to the symbol scale like a centre tap of
+2.0. We start from them rather than from a centre spike because the part of
+the taps that shapes the noise between 0.6 and 1.0 Rs is driven by the noise
+alone. On a link without polarization mixing the taps hardly leave their
+start, and from a spike the out-of-band noise then costs about 0.8 dB in
+PM-16-QAM.
 
 Adaptation
 ----------
@@ -678,7 +710,7 @@ precision) is tested::
 
     small = |det_re| + |det_im| < 4096
 
-The initial set gives det = 4.0 (32768), and a unitary channel keeps its
+The initial set gives det = 1.26 (10311), and a unitary channel keeps its
 magnitude, while two outputs locked to the same source drive it towards zero.
 If the step was written at the edge ending cycle p, the test of ``M(p+1)`` is
 counted in cycle p+5. The count rises for every small result and returns to
