@@ -12,7 +12,18 @@ package tdr_eq_pkg;
   localparam int FILTER_XY = 1;
   localparam int FILTER_YX = 2;
   localparam int FILTER_YY = 3;
-  localparam int INIT_CENTRE = 16384;
+  // Direct filters at reset: the nine-tap lowpass of the line pulse, DC gain 2.0
+  localparam logic signed [TAPS-1:0][MASTER_W-1:0] INIT_DIRECT = {
+    MASTER_W'(165590),
+    -MASTER_W'(447541),
+    -MASTER_W'(176316),
+    MASTER_W'(1378849),
+    MASTER_W'(2353137),
+    MASTER_W'(1378849),
+    -MASTER_W'(176316),
+    -MASTER_W'(447541),
+    MASTER_W'(165590)
+  };
 
   // Filter arithmetic
   localparam int PRODUCT_W = SMP_W + TAP_W;
@@ -153,10 +164,6 @@ package tdr_eq_pkg;
   } eq_lane_row_t;
 
   localparam master_tap_t MASTER_ZERO = '{re: '0, im: '0};
-  localparam master_tap_t MASTER_CENTRE = '{
-      re: MASTER_W'(INIT_CENTRE * (2 ** TAP_EXT_W)),
-      im: '0
-  };
 
   function automatic master_set_t initial_taps();
     master_set_t taps;
@@ -165,8 +172,10 @@ package tdr_eq_pkg;
         taps[f][j] = MASTER_ZERO;
       end
     end
-    taps[FILTER_XX][CENTRE_TAP] = MASTER_CENTRE;
-    taps[FILTER_YY][CENTRE_TAP] = MASTER_CENTRE;
+    for (int j = 0; j < TAPS; j++) begin
+      taps[FILTER_XX][j] = '{re: INIT_DIRECT[j], im: '0};
+      taps[FILTER_YY][j] = '{re: INIT_DIRECT[j], im: '0};
+    end
     return taps;
   endfunction
 
