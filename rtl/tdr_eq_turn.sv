@@ -86,18 +86,18 @@ module tdr_eq_turn
 
   assign data_o = result_q;
 
-  // Coefficients stay on the unit circle
+  // Coefficients lie on the unit circle
   for (genvar lane = 0; lane < LANES; lane++) begin : g_check
     localparam int RADIUS_W = 2 * COEF_W + 2;
     localparam int RADIUS_SLACK = 1 << (FRAC_W + 1);
     localparam int RADIUS_ONE = 1 << (2 * FRAC_W);
     logic signed [RADIUS_W-1:0] radius_sq;
 
-    assign radius_sq = RADIUS_W'(coef_q[lane].cos) * RADIUS_W'(coef_q[lane].cos) +
-        RADIUS_W'(coef_q[lane].sin) * RADIUS_W'(coef_q[lane].sin);
+    assign radius_sq = RADIUS_W'(coef_d[lane].cos) * RADIUS_W'(coef_d[lane].cos) +
+        RADIUS_W'(coef_d[lane].sin) * RADIUS_W'(coef_d[lane].sin);
 
     `TDR_ASSERT(
-        a_unit_circle, $isunknown(coef_q[lane]
+        a_unit_circle, $isunknown(phase_i[lane]
         ) || (radius_sq > RADIUS_ONE - RADIUS_SLACK && radius_sq < RADIUS_ONE + RADIUS_SLACK),
         clk_i, rst_ni)
   end
