@@ -232,40 +232,64 @@ module tdr_tr
   logic signed [ERROR_W:0] avg_error;
 
   // Acquisition boost: double proportional and quadruple integral gain for
-  // the first cycles after acquire_i, which keeps the damping
+  // the first cycles after acquire_i, which keeps the damping. The shifts
+  // are registered from the next settings and flag, so that only a register
+  // drives the shifters.
+  logic boost_d;
   logic boost_q;
+  logic [BOOST_COUNT_W-1:0] boost_count_d;
   logic [BOOST_COUNT_W-1:0] boost_count_q;
-  logic [SHIFT_W-1:0] kp_shift;
-  logic [SHIFT_W-1:0] ki_shift;
+  logic [SHIFT_W-1:0] kp_setting;
+  logic [SHIFT_W-1:0] ki_setting;
+  logic [SHIFT_W-1:0] kp_shift_d;
+  logic [SHIFT_W-1:0] ki_shift_d;
+  logic [SHIFT_W-1:0] kp_shift_q;
+  logic [SHIFT_W-1:0] ki_shift_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      boost_q <= 1'b0;
-      boost_count_q <= '0;
-    end else if (clear_i) begin
-      boost_q <= 1'b0;
-      boost_count_q <= '0;
+  assign kp_setting = cfg_load_i ? cfg_pend_i.kp_shift : cfg_q.kp_shift;
+  assign ki_setting = cfg_load_i ? cfg_pend_i.ki_shift : cfg_q.ki_shift;
+
+  always_comb begin
+    boost_d = boost_q;
+    boost_count_d = boost_count_q;
+    if (clear_i) begin
+      boost_d = 1'b0;
+      boost_count_d = '0;
     end else if (acquire_i) begin
-      boost_q <= 1'b1;
-      boost_count_q <= BOOST_COUNT_W'(BOOST_CYCLES);
+      boost_d = 1'b1;
+      boost_count_d = BOOST_COUNT_W'(BOOST_CYCLES);
     end else if (boost_q) begin
-      boost_count_q <= boost_count_q - 1'b1;
+      boost_count_d = boost_count_q - 1'b1;
       if (boost_count_q == BOOST_COUNT_W'(1)) begin
-        boost_q <= 1'b0;
+        boost_d = 1'b0;
       end
     end
   end
 
   always_comb begin
-    kp_shift = cfg_q.kp_shift;
-    ki_shift = cfg_q.ki_shift;
-    if (boost_q) begin
-      kp_shift = (cfg_q.kp_shift > SHIFT_W'(1)) ? cfg_q.kp_shift - SHIFT_W'(1) : '0;
-      ki_shift = (cfg_q.ki_shift > SHIFT_W'(2)) ? cfg_q.ki_shift - SHIFT_W'(2) : '0;
+    kp_shift_d = kp_setting;
+    ki_shift_d = ki_setting;
+    if (boost_d) begin
+      kp_shift_d = (kp_setting > SHIFT_W'(1)) ? kp_setting - SHIFT_W'(1) : '0;
+      ki_shift_d = (ki_setting > SHIFT_W'(2)) ? ki_setting - SHIFT_W'(2) : '0;
     end
   end
 
-  assign pstep_shifted = timing_error >>> kp_shift;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      boost_q <= 1'b0;
+      boost_count_q <= '0;
+      kp_shift_q <= CFG_RESET.kp_shift;
+      ki_shift_q <= CFG_RESET.ki_shift;
+    end else begin
+      boost_q <= boost_d;
+      boost_count_q <= boost_count_d;
+      kp_shift_q <= kp_shift_d;
+      ki_shift_q <= ki_shift_d;
+    end
+  end
+
+  assign pstep_shifted = timing_error >>> kp_shift_q;
   assign avg_error = (ERROR_W + 1)'(timing_error) - (ERROR_W + 1)'(avg_q);
 
   always_comb begin
@@ -324,7 +348,7 @@ module tdr_tr
         istep_q <= '0;
       end else begin
         pstep_q <= pstep_d;
-        istep_q <= (ISTEP_W'(timing_error) <<< ISTEP_LEFT) >>> ki_shift;
+        istep_q <= (ISTEP_W'(timing_error) <<< ISTEP_LEFT) >>> ki_shift_q;
       end
     end
   end
