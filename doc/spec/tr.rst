@@ -437,7 +437,8 @@ component) K is about 2^16 at roll-off 0.2, 2^15 at 0.1 and 2.3 * 2^16 at
 0.5, both polarizations together. Per beat the proportional path corrects
 ``g_p = K * 2^-kp_shift / 2^18`` of the timing error, 1/16 at the reset
 value. With the 12-clock loop delay this keeps about 45 degrees of phase
-margin, and one step less (1/8) rings.
+margin. One step less (1/8) leaves too little margin to track with, but it
+is stable, and the acquisition boost uses it for its 512 cycles.
 
 A word step of one LSB moves the sampling phase by ``G = 2N * 2^-32``
 sample per beat, and the integral path adds ``k_i = K * 2^(8 - ki_shift)``
