@@ -205,18 +205,32 @@ def design_files(root, name="tdr_sim.f"):
     return files
 
 
-def prove(folder, test, log, timeout):
-    """Prove the mutant equal to the design with eqy: "eqy TOP [NAME=VALUE ...]"."""
+def modules_of(path):
+    return re.findall(r"^\s*module\s+(?:automatic\s+)?(\w+)", path.read_text(), re.M)
+
+
+def prove(folder, test, log, timeout, mutated):
+    """Prove the mutant equal to the design with eqy: "eqy TOP [NAME=VALUE ...]".
+
+    Every module below the top that is defined outside the mutated file is
+    the same on both sides, so it stays a black box. Its inputs are then
+    outputs of the proof and its outputs are free and shared by both sides,
+    which keeps the proof to the mutated module's own logic.
+    """
     words = test.split()
     top = words[1]
     parameters = " ".join("-G " + word for word in words[2:])
+    unchanged = set()
+    for name in design_files(ROOT):
+        path = pathlib.Path(name)
+        if path.resolve() != (ROOT / mutated).resolve() and path.suffix == ".sv":
+            unchanged.update(modules_of(path))
+    unchanged.discard(top)
     sections = []
     for side, root in (("gold", ROOT), ("gate", folder)):
-        # The RAM macros are the same on both sides, so they stay black boxes.
-        # Assertions are left out, as synthesis leaves them out.
+        # Assertions are left out, as synthesis leaves them out
         files = design_files(root)
-        macros = " ".join("--blackboxed-module " + pathlib.Path(name).stem for name in files
-                          if pathlib.Path(name).stem.startswith("fakeram7_"))
+        macros = " ".join("--blackboxed-module " + name for name in sorted(unchanged))
         sections.append("[%s]\nread_slang --ignore-assertions -I %s/rtl %s %s %s --top %s\nprep -top %s\n" % (
             side, root, parameters, macros, " ".join(files), top, top))
     sections.append("[strategy sat]\nuse sat\ndepth 5\n")
@@ -234,9 +248,9 @@ def prove(folder, test, log, timeout):
     return "not proved equivalent"
 
 
-def run_test(folder, test, log, timeout):
+def run_test(folder, test, log, timeout, mutated):
     if test.startswith("eqy "):
-        return prove(folder, test, log, timeout)
+        return prove(folder, test, log, timeout, mutated)
     command = ["make", "-C", str(folder), "TDR_ROOT=" + str(folder)] + test.split()
     environment = environment_for(folder)
     with log.open("w") as output:
@@ -270,7 +284,7 @@ def run_row(row, timeout, base):
     folder, outcome, note = prepare(row, base)
     if folder is None:
         return outcome, note, time.time() - start
-    outcome = run_test(folder, row["test"], folder / "test.log", timeout)
+    outcome = run_test(folder, row["test"], folder / "test.log", timeout, row["file"])
     return outcome, note, time.time() - start
 
 
@@ -343,7 +357,8 @@ def command_try(arguments, rows):
     caught = []
     for index, test in enumerate(arguments.tests):
         start = time.time()
-        outcome = run_test(folder, test, folder / ("try%d.log" % index), arguments.timeout)
+        outcome = run_test(folder, test, folder / ("try%d.log" % index), arguments.timeout,
+                           row["file"])
         print("%-4s %-9s %4.0f s  %s" % (row["id"], outcome, time.time() - start, test),
               flush=True)
         if outcome in (KILLED, EQUIVALENT):
