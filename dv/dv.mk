@@ -54,6 +54,19 @@ FORMAT_RUNS := traffic:$(TOP_SIZE):1:+format=4,+pol_delay=9,+measure_symbols=500
   traffic:$(TOP_SIZE):1:+format=3,+pol_delay=0,+esn0_db=18,+measure_symbols=50000 \
   traffic:$(TOP_SIZE):1:+format=3,+pol_delay=16,+esn0_db=18,+measure_symbols=50000
 
+# The pi/2 step in PS-QPSK, 128-SP-QAM and PM-2-PPM-QPSK, a PS-QPSK start at
+# the CMA singularity, a switch into PS-QPSK after an offset step to 2 GHz,
+# slips in PM-2-PPM-QPSK, and switches into and out of it on odd lanes
+CASE_RUNS := rotation:$(TOP_SIZE):1:+format=2,+pol_delay=16 rotation:$(TOP_SIZE):1:+format=3,+esn0_db=24 \
+  rotation:$(TOP_SIZE):1:+format=4,+pol_delay=9 singularity:$(TOP_SIZE):1:+link_timeout=60000 \
+  offset_switch:$(TOP_SIZE):1: ppm_slips:$(TOP_SIZE):1: \
+  switch:$(TOP_SIZE):1:+pol_delay=9,+order=04240,+lane_offset=1,+lane_step=2,+exact_lane
+
+# Acquisition near a polarization swap in every format that a D = 0 and a
+# D = 16 link allow
+SWAP_RUNS := $(foreach format,0 1 3 4,swap_acquire:$(TOP_SIZE):1:+format=$(format),+pol_delay=0,+measure_symbols=20000) \
+  $(foreach format,0 1 2 3 4,swap_acquire:$(TOP_SIZE):1:+format=$(format),+pol_delay=16,+measure_symbols=20000)
+
 # Switches into and out of every format on a D = 9 link at N = 8
 SWITCH_CI_RUN := switch:$(TOP_SIZE):4:+pol_delay=9,+order=01030420
 QAM16_SMOKE_RUN := traffic:$(SMOKE_SIZE):1:+format=1,+esn0_db=18,+measure_symbols=50000,+link_timeout=8000,+max_cycles=40000
@@ -176,13 +189,14 @@ RANDOM_START_RUN := $(RANDOM_START_TEST):$(TOP_SIZE):$(RANDOM_START_SEED):$(subs
   sim_random_start,$(RANDOM_START_SEED),tdr_top))
 SMOKE_RUN := traffic:$(SMOKE_SIZE):1:$(subst $(space),$(comma),$(SMOKE_ARGS))
 
-.PHONY: test test-channel test-top test-control test-qam16 test-formats test-random-start test-smoke test-long \
+.PHONY: test test-channel test-top test-control test-qam16 test-formats test-cases test-swap test-random-start \
+  test-smoke test-long \
   ci-channel ci-model ci-unit coverage ci-coverage test-mutants accept accept-ber accept-timing accept-switch
 
 # Every CI check of dv/, each run even when another one fails, two at a time.
 # Each target's output is shown in one piece when it ends.
-DV_CI_TARGETS := test-mutants test-top test-control test-smoke test-qam16 test-formats ci-unit \
-  ci-model ci-channel test-random-start
+DV_CI_TARGETS := test-mutants test-top test-control test-smoke test-qam16 test-formats test-cases \
+  test-swap ci-unit ci-model ci-channel test-random-start
 DV_JOBS ?= 4
 DV_CI_DIR := $(DV_BUILD)/ci
 
@@ -225,6 +239,12 @@ test-qam16:
 test-formats:
 	$(call run_list,formats,$(FORMAT_RUNS))
 
+test-cases:
+	$(call run_list,cases,$(CASE_RUNS))
+
+test-swap:
+	$(call run_list,swap,$(SWAP_RUNS))
+
 test-smoke:
 	$(call run_list,smoke,$(SMOKE_RUN))
 
@@ -255,7 +275,8 @@ COVERAGE_DIR := $(DV_BUILD)/coverage
 COVERAGE_BIN := $(COVERAGE_DIR)/obj/Vtb
 COVERAGE_LIB := $(COVERAGE_DIR)/libtb.a
 # The CI runs at the size of the coverage build
-COVERAGE_RUNS ?= $(foreach entry,$(TOP_RUNS) $(CONTROL_RUNS) $(QAM16_RUNS) $(FORMAT_RUNS) $(SWITCH_CI_RUN),$(if \
+COVERAGE_RUNS ?= $(foreach entry,$(TOP_RUNS) $(CONTROL_RUNS) $(QAM16_RUNS) $(FORMAT_RUNS) $(CASE_RUNS) $(SWAP_RUNS) \
+  $(SWITCH_CI_RUN),$(if \
   $(filter $(TOP_SIZE),$(word 2,$(subst :, ,$(entry)))),$(entry)))
 VERILATOR_INCLUDE = $(shell verilator --getenv VERILATOR_ROOT)/include/vltstd
 COVERAGE_RUN_ARGS := +no_fatal +verilator+error+limit+1000000

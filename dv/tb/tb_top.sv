@@ -761,21 +761,29 @@ module tb;
     check_model();
   endtask
 
-  // A pi/2 step in one polarization costs at most four symbol errors
+  // A pi/2 step in one polarization costs at most four symbol errors. In
+  // PS-QPSK and 128-SP-QAM the joint lock sees the step and counts it as a
+  // cycle slip, in the other formats the fourth power cannot see it.
   task automatic test_rotation();
     real errors;
     int  slips_x;
     int  slips_y;
     int  before_x;
     int  before_y;
+    int  settled_x;
+    int  settled_y;
     int  up_x;
     int  up_y;
+    bit  visible;
+    visible = link_format == 2 || link_format == 3;
     set("esn0_db", esn0_or(18.0));
     start_link();
     bring_up(link_timeout);
     reg_read("CNT_CPE_SLIP_X", up_x);
     reg_read("CNT_CPE_SLIP_Y", up_y);
     wait_cycles(int'(4 * tb_link_stat("frame_len")) / N);
+    reg_read("CNT_CPE_SLIP_X", settled_x);
+    reg_read("CNT_CPE_SLIP_Y", settled_y);
     tb_link_reset_counts();
     wait_cycles(2000);
     check(tb_link_stat("symbol_errors") == 0, "no symbol error before the step");
@@ -790,13 +798,22 @@ module tb;
     check(errors <= 4, $sformatf("%0.0f symbol errors at the step, at most 4", errors));
     reg_read("CNT_CPE_SLIP_X", slips_x);
     reg_read("CNT_CPE_SLIP_Y", slips_y);
-    $display("%s: cycle slips counted x %0d y %0d, %0d and %0d before the step", test_name,
-             slips_x, slips_y, before_x, before_y);
+    $display(
+        "%s: cycle slips counted x %0d y %0d, %0d and %0d before the step, %0d and %0d at link-up",
+        test_name, slips_x, slips_y, before_x, before_y, up_x, up_y);
 
-    // The fourth power cannot see a quarter turn of one polarization in
-    // PM-QPSK, PM-16-QAM and PM-2-PPM-QPSK
-    check(slips_x == before_x && slips_y == before_y,
-          "no cycle slip counted across an invisible step");
+    if (visible) begin
+      // Slips counted four frames after link-up would hide the one of the step
+      check(before_x == settled_x && before_y == settled_y, $sformatf(
+            "no cycle slip counted in steady traffic before the step, x %0d y %0d",
+            before_x - settled_x,
+            before_y - settled_y
+            ));
+      check(slips_x + slips_y > before_x + before_y, "the pi/2 step is counted as a cycle slip");
+    end else begin
+      check(slips_x == before_x && slips_y == before_y,
+            "no cycle slip counted across an invisible step");
+    end
     // Slips counted during acquisition are allowed, so the run is checked from link-up on
     if (link_format == 0) begin
       check(slips_x == up_x && slips_y == up_y, "no cycle slip counted from link-up on");
@@ -1087,10 +1104,11 @@ module tb;
 
   // Format switches in a given order, by default through all 20 ordered
   // pairs and back to PM-QPSK. Each switch is armed for the frame whose
-  // first symbol falls on a chosen lane, five lanes on from the last, so
-  // that runs starting at +lane_offset of 0, 36, 8 and 44 reach every lane
-  // of N = 64 between them. A PM-2-PPM-QPSK frame is even,
-  // the others are odd, so every lane can be reached. Each commit must land
+  // first symbol falls on a chosen lane, five lanes on from the last (or
+  // +lane_step), so that runs starting at +lane_offset of 0, 36, 8 and 44
+  // reach every lane of N = 64 between them. A PM-2-PPM-QPSK frame is even,
+  // the others are odd, so every lane can be reached. With +exact_lane the
+  // commit must fall on the aimed lane itself. Each commit must land
   // on the first symbol of its frame, keep the latency, and the frame after
   // it must be within the BER target.
   task automatic test_switch();
@@ -1105,6 +1123,7 @@ module tb;
     int lane;
     int target;
     int lane_offset;
+    int lane_step;
     int same_beat;
     int next_beat;
     real earlier;
@@ -1112,6 +1131,7 @@ module tb;
     bit [MAX_SYM_PER_CLK-1:0] lanes_seen;
     if (!$value$plusargs("slips=%d", slips)) slips = 0;
     if (!$value$plusargs("lane_offset=%d", lane_offset)) lane_offset = 0;
+    if (!$value$plusargs("lane_step=%d", lane_step)) lane_step = 5;
     if (!$value$plusargs("order=%s", order_text)) order_text = "010203041213142324340";
     foreach (order_text[i]) order.push_back(int'(order_text[i]) - int'("0"));
 
@@ -1133,7 +1153,7 @@ module tb;
     for (int step = 1; step < order.size(); step++) begin
       // The first frame at least two ahead whose start falls on the target lane,
       // or on the next lane when the current length cannot reach it
-      target = (lane_offset + 5 * (step - 1)) % N;
+      target = (lane_offset + lane_step * (step - 1)) % N;
       next_length = base + (order[step] == 4 ? 2 : 1);
       reg_read("FRAME", data);
       frame = (data + 2) & 'hffff;
@@ -1171,6 +1191,12 @@ module tb;
         $display(
             "%s: no commit found on frame %0d: %0d commit marks, last at %0d, IRQ_STATUS 0x%03x",
             test_name, frame, commit_marks, last_commit_index, data);
+        reg_read("FRAME", data);
+        $display("%s: NEXT_FRAME %0d, PEND_FRAME %0d, framer last found frame %0.0f on lane %0.0f",
+                 test_name, data & 'hffff, (data >> 16) & 'hffff, tb_link_stat("last_frame"),
+                 tb_link_stat("last_frame_lane"));
+        reg_read("STATUS", data);
+        $display("%s: STATUS 0x%02x", test_name, data);
         $display("%s: %0.0f symbols, %0.0f symbol errors, %0.0f format mismatches since the arm",
                  test_name, tb_link_stat("symbols"), tb_link_stat("symbol_errors"), tb_link_stat(
                  "format_mismatches"));
@@ -1180,6 +1206,15 @@ module tb;
       end
       lane = int'(tb_link_stat("commit_lane"));
       lanes_seen[lane] = 1'b1;
+      if ($test$plusargs("exact_lane")) begin
+        check(lane == target, $sformatf(
+              "the switch from %0d to %0d commits on lane %0d, aimed at %0d",
+              order[step-1],
+              order[step],
+              lane,
+              target
+              ));
+      end
       if (lane + pol_delay < N) same_beat++;
       else next_beat++;
       check_commit_record(frame);
@@ -2181,6 +2216,8 @@ module tb;
     check_model();
   endtask
 
+  `include "../dv/tb/test_formats.svh"
+
   initial begin
     rst_n = 1'b1;
     frame_valid = 1'b0;
@@ -2235,6 +2272,10 @@ module tb;
       "outage": test_outage();
       "slip_switch": test_slip_switch();
       "capture": test_capture();
+      "singularity": test_singularity();
+      "swap_acquire": test_swap_acquire();
+      "offset_switch": test_offset_switch();
+      "ppm_slips": test_ppm_slips();
       default: check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -1,0 +1,229 @@
+// Top-level tests of PS-QPSK, 128-SP-QAM and PM-2-PPM-QPSK acquisition and slips, included in tb
+
+localparam real PI = 3.14159265358979;
+
+// Es/N0 of the acquisition tests where no plusarg gives one: the 16-point
+// formats need about 6 dB more than the QPSK-like ones
+function automatic real format_esn0(input int format);
+  return (format == 1 || format == 3) ? 20.0 : 12.0;
+endfunction
+
+// BER after frame sync over the measurement window, with the frame and
+// model checks of every test
+task automatic measure_traffic(input string what);
+  real ber;
+  real bits;
+  wait_cycles(int'(4 * tb_link_stat("frame_len")) / N);
+  measure(measure_symbols, ber, bits);
+  $display("%s: BER %0.3e over %0.0f bits %s", test_name, ber, bits, what);
+  check(bits >= measure_symbols, $sformatf("bits compared after frame sync %s", what));
+  check(ber <= BER_TARGET, $sformatf("BER %0.3e within %0.1e %s", ber, BER_TARGET, what));
+  check_frames();
+  check_model();
+endtask
+
+task automatic show_assignment();
+  // Status words are read whole and only some flags are tested
+  /* verilator lint_off UNUSEDSIGNAL */
+  int status;
+  /* verilator lint_on UNUSEDSIGNAL */
+  int flips;
+  int swaps;
+  int rebuilds;
+  reg_read("STATUS", status);
+  reg_read("CNT_ASSIGN_FLIP", flips);
+  reg_read("CNT_LEAD_SWAP", swaps);
+  reg_read("CNT_EQ_SINGULAR", rebuilds);
+  $display("%s: POL_SWAP %0d, %0d assignment flips, %0d lead swaps, %0d singularity rebuilds",
+           test_name, status[7], flips, swaps, rebuilds);
+endtask
+
+// Waits for link-up like wait_link_up, and prints every change of the
+// acquisition state, the assignment and the rebuild count on the way
+task automatic trace_acquisition(input longint timeout, output longint cycles);
+  longint start;
+  int status;
+  int rebuilds;
+  int last_status;
+  int last_rebuilds;
+  start = cycle;
+  cycles = -1;
+  last_status = -1;
+  last_rebuilds = -1;
+  while (cycle - start < timeout) begin
+    reg_read("STATUS", status);
+    reg_read("CNT_EQ_SINGULAR", rebuilds);
+    if ((status & 'h87) != last_status || rebuilds != last_rebuilds) begin
+      $display("%s: cycle %0d, ACQ %0d, POL_SWAP %0d, %0d rebuilds", test_name, cycle - start,
+               status[2:0], status[7], rebuilds);
+      last_status   = status & 'h87;
+      last_rebuilds = rebuilds;
+    end
+    if (status[3]) begin
+      cycles = cycle - start;
+      return;
+    end
+    wait_cycles(32);
+  end
+endtask
+
+// PS-QPSK from a Jones matrix at 45 degrees with equal phases, where both
+// equalizer outputs start as equal mixtures of the two polarizations and
+// CMA can take both to the same source. The guard must rebuild y, and the
+// link must come up with the rebuilt filters.
+task automatic test_singularity();
+  int rebuilds;
+  longint cycles;
+  /* verilator lint_off UNUSEDSIGNAL */
+  int status;
+  /* verilator lint_on UNUSEDSIGNAL */
+  if (!$test$plusargs("format=")) link_format = 2;
+  if (!$test$plusargs("pol_delay=")) pol_delay = 16;
+  set("jones_theta", PI / 4.0);
+  set("jones_phi", 0.0);
+  set("esn0_db", esn0_or(14.0));
+  start_link();
+  trace_acquisition(link_timeout, cycles);
+  show_assignment();
+  reg_read("STATUS", status);
+  $display("%s: link up after %0d cycles, ACQ %0d", test_name, cycles, status[2:0]);
+  check(cycles >= 0, $sformatf("link up within %0d cycles", link_timeout));
+  if (cycles < 0) begin
+    reg_read("CNT_EQ_SINGULAR", rebuilds);
+    check(rebuilds >= 1, "the singularity guard rebuilt the y filters");
+    check_model();
+    return;
+  end
+  measure_traffic("after the singular start");
+  reg_read("CNT_EQ_SINGULAR", rebuilds);
+  check(rebuilds >= 1, "the singularity guard rebuilt the y filters");
+endtask
+
+// Acquisition with the polarizations all but swapped by the channel, so
+// that equalizer output 0 starts on transmitted y (DR-05). The assignment
+// must end right, which the bit checker sees on any link: on D = 0 a wrong
+// one exchanges the bits of x and y, on a delayed link it pairs symbols 2D
+// apart.
+task automatic test_swap_acquire();
+  real theta;
+  if (!$value$plusargs("jones_theta=%f", theta)) theta = PI / 2.0 - 0.05;
+  use_case_impairments(esn0_or(format_esn0(link_format)));
+  set("jones_theta", theta);
+  set("jones_phi", 0.4);
+  start_link();
+  bring_up(link_timeout);
+  show_assignment();
+  measure_traffic($sformatf("from a Jones angle of %0.3f rad", theta));
+endtask
+
+// A carrier offset step to 2 GHz (0.078 Rs) on a live link, then a switch
+// into PS-QPSK (DR-10). The relative phase psi moves with the offset times
+// D, so a psi kept from before the step would be wrong after the switch.
+task automatic test_offset_switch();
+  int  frame;
+  /* verilator lint_off UNUSEDSIGNAL */
+  int  data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  int  settle;
+  real sign;
+  real errors;
+  if (!$test$plusargs("pol_delay=")) pol_delay = 16;
+  if (!$value$plusargs("settle_frames=%d", settle)) settle = 2;
+  sign = ($urandom_range(1) != 0) ? 1.0 : -1.0;
+  set("carrier_offset", sign * 0.01);
+  set("rate_ppm", 20.0);
+  set("linewidth", 1e-5);
+  set("esn0_db", esn0_or(14.0));
+  start_link();
+  bring_up(link_timeout);
+  wait_cycles(4 * frame_len / N);
+
+  set("carrier_offset", sign * 0.078);
+  wait_cycles(settle * frame_len / N);
+  reg_read("STATUS", data);
+  check(data[3], "the link stays up through the offset step");
+  tb_link_reset_counts();
+  wait_cycles(frame_len / N);
+  $display("%s: BER %0.2e in the frame after the step to %0.3f Rs", test_name, tb_link_stat("ber"),
+           sign * 0.078);
+
+  arm_switch(2, frame);
+  check(tb_link_arm(frame, 2, frame_len) == 0, "transmitter arms the switch");
+  reg_read("STATUS", data);
+  check(data[5], $sformatf("switch to PS-QPSK at frame %0d is pending", frame));
+  tb_link_reset_counts();
+  wait_commit(frame, 4 * frame_len / N);
+  check(tb_link_stat("last_commit_frame") == frame, $sformatf(
+        "commit lands on the first symbol of frame %0d, last commit on %0.0f",
+        frame,
+        tb_link_stat(
+            "last_commit_frame"
+        )
+        ));
+  tb_link_reset_counts();
+  wait_frame((frame + 1) & 'hffff, 2 * frame_len / N);
+  errors = tb_link_stat("ber");
+  $display("%s: BER %0.2e over %0.0f bits in the frame after the switch to PS-QPSK", test_name,
+           errors, tb_link_stat("bits"));
+  check(tb_link_stat("bits") > 0 && errors <= BER_TARGET, $sformatf(
+        "BER %0.2e in the frame after the switch", errors));
+  check(tb_link_stat("format_mismatches") == 0, "the frame after the switch is PS-QPSK");
+  check_frames();
+  check_model();
+endtask
+
+// Forced slips both ways in PM-2-PPM-QPSK. The pair phase toggles at each
+// slip mark, so a slip breaks only the pair it falls in, and the
+// differential reference carries that into the next pair. A drop on a
+// delayed link also erases the pair D symbols before it, so each slip may
+// cost at most four pairs, and the violation counts must find nothing to
+// correct.
+task automatic test_ppm_slips();
+  int  drops;
+  int  inserts;
+  int  fixes_before;
+  int  fixes;
+  int  hold;
+  real errors;
+  if (!$test$plusargs("format=")) link_format = 4;
+  if (!$test$plusargs("pol_delay=")) pol_delay = 9;
+  set("esn0_db", esn0_or(18.0));
+  start_link();
+  bring_up(link_timeout);
+  wait_cycles(int'(4 * tb_link_stat("frame_len")) / N);
+  reg_read("CNT_PPM_FIX", fixes_before);
+  reg_read("PAL_PPM_HOLD", hold);
+
+  tb_link_reset_counts();
+  force_slip(1);
+  wait_cycles(3000);
+  force_slip(-1);
+  wait_cycles(3000);
+  errors = tb_link_stat("symbol_errors");
+  reg_read("CNT_SLIP_DROP", drops);
+  reg_read("CNT_SLIP_INSERT", inserts);
+  reg_read("CNT_PPM_FIX", fixes);
+  $display(
+      "%s: drops %0d inserts %0d, overrun beats %0d, erased %0d, %0.0f symbol errors, %0d pair phase fixes",
+      test_name, drops, inserts, drop_beats, erased_symbols, errors, fixes - fixes_before);
+  check(drops >= 1 && inserts >= 1, "slips counted in both directions");
+  check(drop_beats == longint'(drops), $sformatf(
+        "%0d overrun beats for %0d drops", drop_beats, drops));
+  check(erased_symbols >= longint'(inserts), $sformatf(
+        "%0d erased symbols for %0d inserts", erased_symbols, inserts));
+  check(errors <= 4 * (drops + inserts), $sformatf(
+        "%0.0f symbol errors for %0d slips, at most four pairs each", errors, drops + inserts));
+  check(fixes == fixes_before, $sformatf(
+        "the pair phase follows the slips, %0d corrections", fixes - fixes_before));
+
+  // A wrong pair phase would be corrected only after PAL_PPM_HOLD beats,
+  // so the pairs must be right over a window that long
+  tb_link_reset_counts();
+  wait_cycles(hold + 2 * frame_len / N);
+  $display("%s: BER %0.2e over %0.0f bits after the slips", test_name, tb_link_stat("ber"),
+           tb_link_stat("bits"));
+  check(tb_link_stat("bits") > 0 && tb_link_stat("ber") <= BER_TARGET, $sformatf(
+        "BER %0.2e after the slips", tb_link_stat("ber")));
+  check_frames();
+  check_model();
+endtask
