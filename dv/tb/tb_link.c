@@ -183,6 +183,9 @@ int tb_link_start(void) {
   return 0;
 }
 
+/* The chain model of the link, for checks in other testbench files (NULL before start) */
+const tdr_model_t *tb_link_model(void) { return tb.model; }
+
 int tb_link_arm(int frame, int format, int frame_len) {
   return chan_tx_arm(&tb.tx, (uint16_t)frame, format, (uint32_t)frame_len);
 }
