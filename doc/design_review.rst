@@ -52,8 +52,10 @@ test covers the case, and the test plan says what exists.
      - high
      - The pair phase is loaded from the token lane at a commit into PPM and
        toggled at each slip mark. The violation counts only check it.
-     - ``switch`` at N = 8 on a D = 9 link (commits into and out of PPM);
-       slips in PPM not yet
+     - ``switch`` at N = 8 on a D = 9 link (commits into and out of PPM,
+       also on odd lanes), ``ppm_slips`` (a drop and an insert in PPM on a
+       D = 9 link); the switch from PS-QPSK into PPM on lane 5 is a known
+       failure
    * - DR-05
      - Outside PS-QPSK no statistic shows which equalizer output is the
        transmitted x, so a swapped equalizer gives wrong bits or pairs
@@ -62,7 +64,9 @@ test covers the case, and the test plan says what exists.
      - The assignment is a ctl bit held across switches. PS-QPSK tests it
        from the 8-SP-QAM structure, other formats flip it when no framer
        report arrives in time, and a singularity rebuild invalidates it.
-     - not yet: acquisition near a polarization swap on D = 0 and D = 16
+     - ``swap_acquire`` in every format of a D = 0 and a D = 16 link,
+       except 128-SP-QAM on D = 16 (known failure, the link does not come
+       up); ``singularity`` (a rebuild in PS-QPSK, then link up)
    * - DR-06
      - After reset, soft restart or loss of signal in a non-default format
        the link never comes back, because arms need framer reports and
@@ -81,8 +85,8 @@ test covers the case, and the test plan says what exists.
        counts it as the format's cycle slip.
      - cpe unit test ``sp128`` (quarter turns of y, ``make -f dv/model/model.mk
        test-unit-cpe``) and 128-SP-QAM ``traffic`` on a D = 0 link (``make
-       test``, formats); a pi/2 step at the top level not yet, and the D = 16
-       link is a known failure
+       test``, formats) and ``rotation`` (a pi/2 step at the top level,
+       counted); the D = 16 link is a known failure
    * - DR-08
      - PPM cannot be acquired by CMA, whose cost is flat for a slot that is
        empty or carries sqrt(2) times QPSK.
@@ -105,7 +109,8 @@ test covers the case, and the test plan says what exists.
        after a switch, because it moves with carrier offset times D.
      - high
      - psi comes from cpe's joint lock on the current window.
-     - not yet: a switch into PS-QPSK after an offset step
+     - ``offset_switch`` (a step to 2 GHz on a D = 16 link, then a switch
+       into PS-QPSK)
    * - DR-11
      - A timing loop through the synthesizer and the whole sample path
        settles in 16,000 to 25,000 symbols at N = 64, and N = 8 hides it.
@@ -144,7 +149,7 @@ test covers the case, and the test plan says what exists.
      - The specification says which slips are counted in which format. The
        invisible case is a known issue, and the differential code bounds its
        errors.
-     - ``rotation`` (PM-QPSK and PM-16-QAM); PPM not yet
+     - ``rotation`` in all five formats
    * - R-1
      - Nothing recentres the Farrow phase, so a +/-50 ppm ramp moves it by
        about 0.64 symbol and drops a symbol.

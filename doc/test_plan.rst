@@ -241,10 +241,14 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
        match
      - CI
    * - rotation
-     - pi/2 step in y at Es/N0 18 dB
-     - at most 4 symbol errors, no cycle slip counted (the step is invisible
-       to the fourth-power estimator in PM-QPSK), model match
-     - CI
+     - pi/2 step in y at Es/N0 18 dB (24 dB in the 16-point formats), in the
+       format of ``+format``
+     - at most 4 symbol errors. In PS-QPSK and 128-SP-QAM the step is counted
+       in CNT_CPE_SLIP_X or CNT_CPE_SLIP_Y and nothing is counted in the four
+       frames before it. In the other formats the step is invisible to the
+       fourth-power estimator and nothing is counted across it (in PM-QPSK
+       nothing from link-up on). Model match
+     - CI in every format
    * - slips
      - D = 16 link at Es/N0 18 dB, a drop and then an insert forced by a
        rate offset beyond the synthesizer range
@@ -337,13 +341,52 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
    * - switch
      - the format order of ``+order`` (default all 20 ordered pairs and back),
        Es/N0 24 dB. A PPM frame is even and the others odd, and each switch
-       is armed for the frame that starts five lanes on from the last
-       commit, from ``+lane_offset``
-     - commit on the first symbol of the armed frame, commit record,
-       latency unchanged across each switch and steady over the run, the
-       frame after each switch within the BER target and in the new format,
+       is armed for the frame that starts five lanes (``+lane_step``) on from
+       the last commit, from ``+lane_offset``
+     - commit on the first symbol of the armed frame (with ``+exact_lane``
+       on the aimed lane itself), commit record, latency unchanged across
+       each switch and steady over the run, the frame after each switch
+       within the BER target and in the new format, model match
+     - CI (N = 8, D = 9, order 0-1-0-3-0-4-2-0, and PPM on odd lanes in the
+       cases group), accept-switch
+   * - singularity
+     - PS-QPSK on a D = 16 link, Jones matrix at 45 degrees with equal
+       phases (theta = pi/4, phi = 0), Es/N0 14 dB. Both equalizer outputs
+       start as equal mixtures, and CMA can take both to the same source
+     - CNT_EQ_SINGULAR counts a rebuild, link up, BER within the target
+       after it, frames, model match
+     - CI (seed 1, whose start goes singular, with a link timeout of 60,000
+       clocks)
+   * - swap_acquire
+     - use-case impairments, except a fixed Jones matrix near a swap
+       (theta = pi/2 - 0.05, phi = 0.4), Es/N0 14 dB (20 dB in the
+       16-point formats)
+     - link up, BER within the target over 20,000 symbols (a wrong
+       assignment swaps the bits of x and y on D = 0, and pairs symbols 2D
+       apart on a delayed link), frames, model match. The run prints
+       POL_SWAP and the flip, lead swap and rebuild counts
+     - CI in every format of a D = 0 and a D = 16 link
+   * - offset_switch
+     - PM-QPSK on a D = 16 link at +/-0.01 Rs, 20 ppm, linewidth 1e-5,
+       Es/N0 14 dB, a step to +/-0.078 Rs (2 GHz), then after
+       ``+settle_frames`` frame lengths (default 2) a switch to PS-QPSK two
+       frames ahead
+     - link up through the step, commit on the first symbol of the armed
+       frame, the frame after the switch within the BER target and in
+       PS-QPSK, model match. The run prints the BER of each frame length
+       after the step
+     - CI (settle 2 and 0)
+   * - ppm_slips
+     - PM-2-PPM-QPSK on a D = 9 link at Es/N0 18 dB, a drop and then an
+       insert forced as in slips
+     - slips counted both ways, one overrun beat per drop, an erased symbol
+       per insert, at most four symbol errors per slip (the pair that the
+       slip breaks, the next pair through the differential reference, and
+       at a drop the pair that pal erases D symbols before, with its
+       successor), no pair phase correction counted in CNT_PPM_FIX, BER
+       within the target over PAL_PPM_HOLD beats and two frames after,
        model match
-     - CI (N = 8, D = 9, order 0-1-0-3-0-4-2-0), accept-switch
+     - CI
    * - traffic, rotation in PM-16-QAM
      - ``+format=1`` at 18 dB (traffic) and 24 dB (rotation), and traffic on a
        D = 32 link for the decision-directed tracking at 2 GHz
@@ -460,17 +503,23 @@ listed in ``dv/tests/known_failures.txt`` with its reason.
      - not in this testbench
    * - pi/2 slip costs at most four symbol errors and is counted
      - rotation
-     - passes for PM-QPSK and PM-16-QAM (one symbol error, nothing counted,
-       as the step is invisible in both). PS-QPSK, 128-SP-QAM and PPM not yet
+     - passes in every format. PS-QPSK (D = 16) and 128-SP-QAM (D = 0,
+       24 dB) cost one and two symbol errors and count one slip of y.
+       PM-QPSK, PM-16-QAM and PPM (D = 9) cost one symbol error each and
+       count nothing, as the step is invisible there
    * - start at the CMA singularity
-     - Jones matrix at 45 degrees with equal phases
-     - not yet
+     - singularity (PS-QPSK, D = 16, Jones matrix at 45 degrees with equal
+       phases)
+     - passes with seed 1: one rebuild, link up after 48,888 clocks, no bit
+       error over 600,000 bits after it. Seed 3 is alike, and seed 2 never
+       goes singular and comes up after 17,006 clocks
    * - offset near the Rs/8 edge
      - offset_edge
      - passes
    * - wrong PPM pair phase after a timing slip
-     - slips in PPM
-     - not yet
+     - ppm_slips
+     - passes on a D = 9 link: two drops and two inserts cost 5 symbol
+       errors, no pair phase correction was needed, and no bit error follows
    * - loss of signal and reacquisition
      - los, outage
      - pass (PM-QPSK). Reacquisition into PM-16-QAM is a known failure
@@ -511,19 +560,25 @@ Design review cases
      - slips (D = 16), slip_switch (D = 32), PM-QPSK
      - passes in PM-QPSK, the other formats not yet
    * - DR-04 switch into PPM from each format, slip in PPM
-     - switch
-     - passes at N = 8 (D = 9), slips in PPM not yet
+     - switch, ppm_slips
+     - passes at N = 8 (D = 9) for the CI order, and into PPM on lanes 1
+       and 3 and out of it on lanes 3, 5 and 7. The switch from PS-QPSK
+       into PPM on lane 5 (and on lane 3 from PS-QPSK and 128-SP-QAM) is a
+       known failure. Slips in PPM pass
    * - DR-05 acquisition near a polarization swap on D = 0 and 16
-     - ``jones_theta`` near pi/2
-     - not yet
+     - swap_acquire
+     - passes in every format on D = 0 and in every format but 128-SP-QAM
+       on D = 16, each ending with POL_SWAP set after one flip (or a lead
+       swap in PS-QPSK). 128-SP-QAM on D = 16 is a known failure, as its
+       traffic run is
    * - DR-06 outage with a far-end format change, restart mid-traffic
      - restart, los, outage
      - passes with a far-end frame length change, a known failure with a
        far-end change to PM-16-QAM
    * - DR-07 acquisition and switch into 128-SP-QAM, pi/2 in one polarization
-     - switch
-     - switches pass at N = 8 and in one of four runs at N = 64, rotation not
-       yet
+     - switch, rotation
+     - switches pass at N = 8 and in one of four runs at N = 64. The pi/2
+       step costs two symbol errors and is counted (D = 0, 24 dB)
    * - DR-08 PPM acquisition from a 45 degree rotation and random rotations
      - ber_point format 4
      - exists outside CI, the fixed 45 degree case not yet
@@ -531,8 +586,11 @@ Design review cases
      - traffic ``+format=1 +pol_delay=32`` (test-long)
      - known failure, BER 5.6e-3 at 18 dB
    * - DR-10 switch into PS-QPSK after an offset step
-     - none
-     - not yet
+     - offset_switch
+     - passes on a D = 16 link with no bit error in the frame after the
+       switch, both two frame lengths after the step and at once. PM-QPSK
+       before the switch has a BER of 6e-2 to 1.3e-1 for three frame lengths
+       after the step
    * - DR-11 timing lock and no slip at N = 64
      - timing_lock
      - no slip and RMS 0.013 to 0.015 symbol on three seeds, settling at
@@ -542,7 +600,7 @@ Design review cases
      - passes at N = 8 and 64
    * - DR-15 pi/2 in one polarization in all five formats
      - rotation
-     - passes for PM-QPSK and PM-16-QAM, the other formats not yet
+     - passes in all five formats
    * - R-1 Doppler ramp at N = 64
      - timing_lock
      - no slip in 10^6 symbols through the ramp (seeds 1 to 3), but the
@@ -591,21 +649,33 @@ single runs, so each counts as one run (``model selftest`` and
    * - run
      - reason
    * - inflight N=8 seed 1
-     - after a soft restart with the token in flight the PM-16-QAM link does
-       not come back up within 20,000 clocks
-   * - outage N=8 seed 1 +new_format=1
-     - after an outage in which the far end moved to PM-16-QAM and software
-       loaded it, the link does not come back up within 20,000 clocks
+     - after a soft restart with the token in flight the PM-16-QAM link comes
+       back, but its BER at 16 dB is 3.4e-2, while RTL and model agree
+   * - outage N=8 seed 1
+     - the first frames after a 1,000-clock outage give BER 4.6e-3, because
+       tr's loop runs on noise during the outage
    * - traffic N=8 seed 1 +format=1 +esn0_db=18
-     - PM-16-QAM with the use-case impairments gives BER 5.7e-3, while RTL
+     - PM-16-QAM with the use-case impairments gives BER 8.3e-3, while RTL
        and model agree
    * - traffic N=64 seed 1 +format=1 +esn0_db=18 (test-long)
-     - the same at N = 64, BER 8.2e-3
+     - the same at N = 64, BER 8.2e-3 (not run since the fine phase stage)
    * - traffic N=8 seed 1 +format=1 +pol_delay=32 +esn0_db=18 (test-long)
-     - the same on a D = 32 link, BER 5.6e-3
-   * - switch N=64 seeds 1, 3 and 4 (accept-switch)
-     - the frames after switches into PS-QPSK and 128-SP-QAM are not
-       decoded, while RTL and model agree
+     - the same on a D = 32 link, BER 5.6e-3 (not run since the fine phase
+       stage)
+   * - traffic N=8 seed 1 +format=3 +pol_delay=16 +esn0_db=18
+     - 128-SP-QAM on a D = 16 link does not reach link-up within 20,000
+       clocks
+   * - swap_acquire N=8 seed 1 +format=3 +pol_delay=16
+     - the same from a channel near a polarization swap
+   * - switch N=8 seed 1 +pol_delay=9 +order=04240 +lane_offset=1
+       +lane_step=2 +exact_lane
+     - the switch from PS-QPSK into PPM on lane 5 leaves one bit error in
+       the first PPM frame's number, so the framer never finds that frame and
+       its commit, while RTL and model agree
+   * - switch N=64 seeds 1 to 4 (accept-switch)
+     - the switch from PS-QPSK to PM-16-QAM does not commit on its frame
+       (D = 8) or leaves BER 1.8e-1 in the frame after it (D = 32), seeds 3
+       and 4 not run since the joint lock was added
    * - timing_lock N=64 seeds 1, 2 and 3 +esn0_db=9.3 (accept-timing)
      - the sampling instant settles within 0.15 symbol only from symbols
        50,496, 42,816 and 143,936 on, beyond 16,384
@@ -670,15 +740,19 @@ Running
    * - target
      - what it runs
    * - ``make test``
-     - link model test, model tests, unit tests, the top-level, control and
-       PM-16-QAM tests at N = 8, the random-start run and the N = 64 smoke
-       run, two at a time
+     - link model test, model tests, unit tests, the mutants with a
+       catching test, the top-level, control, PM-16-QAM, format, case and
+       swap tests at N = 8, the random-start run and the N = 64 smoke run,
+       four groups at a time
    * - ``make coverage``
      - the top-level tests in the Verilator build, with the merged line and
        branch summary in ``build/dv/coverage/summary.txt``
    * - ``make -f dv/dv.mk test-long``
      - the PM-16-QAM runs at N = 64 and on a D = 32 link, 36 to 40 switches
-       across slips in each direction, and the capture at N = 64
+       across slips in each direction, and the capture at N = 64. Short
+       N = 64 traffic runs in PS-QPSK, 128-SP-QAM and PPM (70 to 120 s
+       each) are listed as ``FORMAT_SMOKE_RUNS`` and run with
+       ``LONG_RUNS='$(FORMAT_SMOKE_RUNS)'``
    * - ``make -f dv/dv.mk accept-ber``
      - BER crossing per format, fixed-point against double chain, and an RTL
        run at the crossing
@@ -693,15 +767,19 @@ A single run is started with the simulator on ``rtl/tdr_sim.f``,
 ``+seed=N`` and ``-GSYM_PER_CLK=N``. Further plusargs are ``+format``,
 ``+pol_delay``, ``+frame_len``, ``+esn0_db``, ``+measure_symbols``,
 ``+link_timeout`` and ``+max_cycles``, and for single tests ``+order``,
-``+lane_offset`` and ``+slips`` (switch), ``+slip_direction``,
-``+max_slips`` and ``+all_slips`` (slip_switch), ``+new_format`` (outage),
-``+captures`` (capture), ``+timing_symbols`` and ``+lock_bound``
-(timing_lock).
+``+lane_offset``, ``+lane_step``, ``+exact_lane`` and ``+slips``
+(switch), ``+slip_direction``, ``+max_slips`` and ``+all_slips``
+(slip_switch), ``+new_format`` (outage), ``+captures`` (capture),
+``+timing_symbols`` and ``+lock_bound`` (timing_lock), ``+jones_theta``
+(swap_acquire) and ``+settle_frames`` (offset_switch). The tests of the
+power-efficient formats and 128-SP-QAM sit in ``dv/tb/test_formats.svh``,
+which ``tb_top.sv`` includes.
 
-``make -f dv/dv.mk test`` runs its eight groups (``test-top``,
-``test-control``, ``test-smoke``, ``test-qam16``, ``ci-unit``, ``ci-model``,
-``ci-channel`` and ``test-random-start``) two at a time, as ``DV_JOBS`` sets, and shows each group's output in one piece when
-it ends. Every group closes with ``NAME: N passed, M failed``, and the whole
+``make -f dv/dv.mk test`` runs its groups (``test-mutants``, ``test-top``,
+``test-control``, ``test-smoke``, ``test-qam16``, ``test-formats``,
+``test-cases``, ``test-swap``, ``ci-unit``, ``ci-model``, ``ci-channel``
+and ``test-random-start``) as many at a time as ``DV_JOBS`` sets (4 by
+default), and shows each group's output in one piece when it ends. Every group closes with ``NAME: N passed, M failed``, and the whole
 set with ``dv: N passed, M failed``, counting groups. The ``ci-`` groups run
 the model and unit targets of ``dv/model/model.mk`` through the known-failures
 list. A single group can be run alone, for example

@@ -59,8 +59,9 @@ FORMAT_RUNS := traffic:$(TOP_SIZE):1:+format=4,+pol_delay=9,+measure_symbols=500
 # slips in PM-2-PPM-QPSK, and switches into and out of it on odd lanes
 CASE_RUNS := rotation:$(TOP_SIZE):1:+format=2,+pol_delay=16 rotation:$(TOP_SIZE):1:+format=3,+esn0_db=24 \
   rotation:$(TOP_SIZE):1:+format=4,+pol_delay=9 singularity:$(TOP_SIZE):1:+link_timeout=60000 \
-  offset_switch:$(TOP_SIZE):1: ppm_slips:$(TOP_SIZE):1: \
-  switch:$(TOP_SIZE):1:+pol_delay=9,+order=04240,+lane_offset=1,+lane_step=2,+exact_lane
+  offset_switch:$(TOP_SIZE):1: offset_switch:$(TOP_SIZE):2:+settle_frames=0 ppm_slips:$(TOP_SIZE):1: \
+  switch:$(TOP_SIZE):1:+pol_delay=9,+order=04240,+lane_offset=1,+lane_step=2,+exact_lane \
+  switch:$(TOP_SIZE):2:+pol_delay=9,+order=040,+lane_offset=3,+lane_step=2,+exact_lane
 
 # Acquisition near a polarization swap in every format that a D = 0 and a
 # D = 16 link allow
@@ -70,6 +71,13 @@ SWAP_RUNS := $(foreach format,0 1 3 4,swap_acquire:$(TOP_SIZE):1:+format=$(forma
 # Switches into and out of every format on a D = 9 link at N = 8
 SWITCH_CI_RUN := switch:$(TOP_SIZE):4:+pol_delay=9,+order=01030420
 QAM16_SMOKE_RUN := traffic:$(SMOKE_SIZE):1:+format=1,+esn0_db=18,+measure_symbols=50000,+link_timeout=8000,+max_cycles=40000
+
+# Short N = 64 traffic in PS-QPSK, 128-SP-QAM and PM-2-PPM-QPSK, 70 to 120 s
+# each, outside CI
+SMOKE_LIMITS := +measure_symbols=50000,+link_timeout=8000,+max_cycles=40000
+FORMAT_SMOKE_RUNS := traffic:$(SMOKE_SIZE):1:+format=2,+pol_delay=16,$(SMOKE_LIMITS) \
+  traffic:$(SMOKE_SIZE):1:+format=3,+pol_delay=0,+esn0_db=18,$(SMOKE_LIMITS) \
+  traffic:$(SMOKE_SIZE):1:+format=4,+pol_delay=9,$(SMOKE_LIMITS)
 
 # Longer runs outside CI: decision-directed tracking at 2 GHz on a D = 32
 # link, 36 to 40 switches each armed across a slip, and the capture at N = 64

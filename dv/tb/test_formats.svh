@@ -2,10 +2,11 @@
 
 localparam real PI = 3.14159265358979;
 
-// Es/N0 of the acquisition tests where no plusarg gives one: the 16-point
-// formats need about 6 dB more than the QPSK-like ones
+// Es/N0 of the acquisition tests where no plusarg gives one, 2 dB above the
+// traffic runs so that a short window decides. The 16-point formats need
+// about 6 dB more than the QPSK-like ones.
 function automatic real format_esn0(input int format);
-  return (format == 1 || format == 3) ? 20.0 : 12.0;
+  return (format == 1 || format == 3) ? 20.0 : 14.0;
 endfunction
 
 // BER after frame sync over the measurement window, with the frame and
@@ -138,14 +139,16 @@ task automatic test_offset_switch();
   bring_up(link_timeout);
   wait_cycles(4 * frame_len / N);
 
+  // The BER of each frame length after the step shows how long foe takes
   set("carrier_offset", sign * 0.078);
-  wait_cycles(settle * frame_len / N);
+  for (int step = 0; step <= settle; step++) begin
+    tb_link_reset_counts();
+    wait_cycles(frame_len / N);
+    $display("%s: BER %0.2e over %0.0f bits in frame length %0d after the step to %0.3f Rs",
+             test_name, tb_link_stat("ber"), tb_link_stat("bits"), step, sign * 0.078);
+  end
   reg_read("STATUS", data);
   check(data[3], "the link stays up through the offset step");
-  tb_link_reset_counts();
-  wait_cycles(frame_len / N);
-  $display("%s: BER %0.2e in the frame after the step to %0.3f Rs", test_name, tb_link_stat("ber"),
-           sign * 0.078);
 
   arm_switch(2, frame);
   check(tb_link_arm(frame, 2, frame_len) == 0, "transmitter arms the switch");
