@@ -376,6 +376,16 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
        PS-QPSK, model match. The run prints the BER of each frame length
        after the step
      - CI (settle 2 and 0)
+   * - wrong_report
+     - PM-QPSK at Es/N0 16 dB. With an arm pending, one report whose number
+       is 5 too high, then two in a row that are 5 and 9 too high, then
+       every report 3 too high from then on (the link's ``report_fault``
+       and ``report_number_offset`` settings)
+     - one mismatch for the single report and two for the pair, with the
+       arm kept and committing on its frame. Two mismatches for the lasting
+       shift, the pending arm cancelled, NEXT_FRAME three further ahead of
+       the framer's frames, no mismatch after, frames, model match
+     - CI (control group)
    * - ppm_slips
      - PM-2-PPM-QPSK on a D = 9 link at Es/N0 18 dB, a drop and then an
        insert forced as in slips
@@ -452,7 +462,7 @@ are:
    * - arm accepted, refused, late, replaced, cancelled
      - rearm and arm_rules (all five), registers (refused before link up)
    * - report match, mismatch, and a slip between a start and its report
-     - traffic (match), late_report, mismatch to come
+     - traffic (match), late_report, wrong_report (mismatches)
    * - each interrupt cause set, cleared and raised again in its clear clock
      - registers (ARM_REFUSED), arm_rules and outage (ARM_LATE, ARM_CANCELLED,
        COMMITTED, LOAD_DONE, LINK_DOWN, LOS); a cause raised in its clear
@@ -672,6 +682,10 @@ single runs, so each counts as one run (``model selftest`` and
      - the switch from PS-QPSK into PPM on lane 5 leaves one bit error in
        the first PPM frame's number, so the framer never finds that frame and
        its commit, while RTL and model agree
+   * - wrong_report N=8 seed 1
+     - a single wrong report re-anchors the trackers and cancels the pending
+       arm, so it costs two mismatches. The run passes on a design and model
+       with the rule that waits for a second agreeing report
    * - switch N=64 seeds 1 to 4 (accept-switch)
      - the switch from PS-QPSK to PM-16-QAM does not commit on its frame
        (D = 8) or leaves BER 1.8e-1 in the frame after it (D = 32), seeds 3

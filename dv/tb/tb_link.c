@@ -12,6 +12,7 @@
 #define MISMATCH_PRINTS 8
 #define TB_BEAT_LOG 16384
 #define TB_SLOT_LOG 65536
+#define TB_REPORT_FAULTS 8
 
 typedef struct {
   int sym_per_clk;
@@ -31,6 +32,12 @@ typedef struct {
   chan_tx_t tx;
   chan_line_t line;
   chan_framer_t framer;
+
+  /* Frame numbers added to the framer's reports: once each for the next
+     reports in order, and to every report */
+  int report_faults[TB_REPORT_FAULTS];
+  int report_fault_count;
+  int report_number_offset;
 
   /* Chain model, stepped with the same ADC beats */
   tdr_model_t *model;
@@ -147,6 +154,10 @@ int tb_link_set(const char *name, double value) {
   else if (!strcmp(name, "rotate_y")) line->rotate_quarters_y += (int)value;
   else if (!strcmp(name, "slip")) chan_line_slip(line, (int)value, tb.slip_length);
   else if (!strcmp(name, "latency_reset")) tb.latency_frames = 0;
+  else if (!strcmp(name, "report_fault")) {
+    if (tb.report_fault_count == TB_REPORT_FAULTS) return -1;
+    tb.report_faults[tb.report_fault_count++] = (int)value;
+  } else if (!strcmp(name, "report_number_offset")) tb.report_number_offset = (int)value;
   else {
     fprintf(stderr, "tb_link_set: unknown setting %s\n", name);
     return -1;
@@ -335,6 +346,12 @@ int tb_link_report(long long cycle, int *frame, int *lane) {
   uint16_t number = 0;
   int where = 0;
   if (!chan_framer_report(&tb.framer, (uint64_t)cycle, &number, &where)) return 0;
+  number = (uint16_t)(number + tb.report_number_offset);
+  if (tb.report_fault_count > 0) {
+    number = (uint16_t)(number + tb.report_faults[0]);
+    memmove(tb.report_faults, tb.report_faults + 1, (size_t)(tb.report_fault_count - 1) * sizeof(int));
+    tb.report_fault_count--;
+  }
   *frame = number;
   *lane = where;
   return 1;

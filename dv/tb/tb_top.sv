@@ -2217,6 +2217,7 @@ module tb;
   endtask
 
   `include "../dv/tb/test_formats.svh"
+  `include "../dv/tb/test_reports.svh"
 
   initial begin
     rst_n = 1'b1;
@@ -2276,6 +2277,7 @@ module tb;
       "swap_acquire": test_swap_acquire();
       "offset_switch": test_offset_switch();
       "ppm_slips": test_ppm_slips();
+      "wrong_report": test_wrong_report();
       default: check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
     finish_test();
