@@ -302,12 +302,24 @@ $(COVERAGE_LIB): $(TB_C) $(CHANNEL_DIR)/tdr_channel.h $(MODEL_HEADERS)
 	rm -f $@
 	ar rcs $@ $(COVERAGE_DIR)/c/*.o
 
-$(COVERAGE_BIN): $(TB_TOP) $(COVERAGE_LIB) $(wildcard $(TDR_ROOT)/rtl/*.sv)
-	verilator --binary --timing --coverage-line --coverage-user --assert -j 2 \
+# The generated C++ is split into small files and compiled at a low
+# optimization level by four jobs, so that the build takes minutes rather
+# than hours. The slow path (construction, coverage tables) is not optimized.
+COVERAGE_JOBS ?= 4
+COVERAGE_OPT_FAST ?= -O1
+COVERAGE_OPT_SLOW ?= -O0
+
+$(COVERAGE_BIN): $(TB_TOP) $(wildcard $(TB_DIR)/*.svh) $(COVERAGE_LIB) $(wildcard $(TDR_ROOT)/rtl/*.sv)
+	@start=$$(date +%s); \
+	verilator --binary --timing --coverage-line --coverage-user --assert -j $(COVERAGE_JOBS) \
 	  -Wno-fatal -Wno-lint -Wno-style -O2 --Mdir $(COVERAGE_DIR)/obj \
+	  --output-split 4000 --output-split-cfuncs 400 \
+	  -MAKEFLAGS "OPT_FAST=$(COVERAGE_OPT_FAST) OPT_SLOW=$(COVERAGE_OPT_SLOW) OPT_GLOBAL=$(COVERAGE_OPT_SLOW)" \
 	  -f $(TB_LIST) $(TB_TOP) $(COVERAGE_LIB) -LDFLAGS -lm \
 	  --top-module tb -GSYM_PER_CLK=$(TOP_SIZE) +incdir+$(TDR_ROOT)/rtl \
-	  > $(COVERAGE_DIR)/build.log 2>&1 || { tail -n 30 $(COVERAGE_DIR)/build.log; exit 1; }
+	  > $(COVERAGE_DIR)/build.log 2>&1 || { tail -n 30 $(COVERAGE_DIR)/build.log; exit 1; }; \
+	echo "coverage build: $$(( $$(date +%s) - start )) s with $(COVERAGE_JOBS) jobs" \
+	  | tee $(COVERAGE_DIR)/build_time.txt
 
 # Every CI run at the coverage build's size, through the known-failures list.
 # A failing run still writes its data, because of +no_fatal.
