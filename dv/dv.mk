@@ -21,7 +21,7 @@ CHANNEL_TEST := $(DV_BUILD)/channel_test
 
 TB_DIR := $(TDR_ROOT)/dv/tb
 TB_TOP := $(TB_DIR)/tb_top.sv
-TB_C := $(TB_DIR)/tb_link.c $(TB_DIR)/tb_regs.c $(TB_DIR)/tb_regs_header.c \
+TB_C := $(TB_DIR)/tb_link.c $(TB_DIR)/tb_regs.c $(TB_DIR)/tb_regs_header.c $(TB_DIR)/tb_readouts.c \
   $(CHANNEL_SOURCES) $(MODEL_SOURCES)
 TB_INCLUDES := -I$(TDR_ROOT)/rtl -I$(CHANNEL_DIR) -I$(MODEL_DIR) -I$(TDR_ROOT)/sw
 TB_LIST := $(TDR_ROOT)/rtl/tdr_sim.f
@@ -79,6 +79,10 @@ SMOKE_LIMITS := +measure_symbols=50000,+link_timeout=8000,+max_cycles=40000
 FORMAT_SMOKE_RUNS := traffic:$(SMOKE_SIZE):1:+format=2,+pol_delay=16,$(SMOKE_LIMITS) \
   traffic:$(SMOKE_SIZE):1:+format=3,+pol_delay=0,+esn0_db=18,$(SMOKE_LIMITS) \
   traffic:$(SMOKE_SIZE):1:+format=4,+pol_delay=9,$(SMOKE_LIMITS)
+
+# Readout checks against the model (EVM windows), report mismatches on a
+# slipping link and a switch that changes the frame length, at N = 8
+READOUT_RUNS ?= evm:$(TOP_SIZE):1: length_switch:$(TOP_SIZE):1: report_anchor:$(TOP_SIZE):1:
 
 # Longer runs outside CI: decision-directed tracking at 2 GHz on a D = 32
 # link, 36 to 40 switches each armed across a slip, and the capture at N = 64
@@ -199,13 +203,13 @@ RANDOM_START_RUN := $(RANDOM_START_TEST):$(TOP_SIZE):$(RANDOM_START_SEED):$(subs
 SMOKE_RUN := traffic:$(SMOKE_SIZE):1:$(subst $(space),$(comma),$(SMOKE_ARGS))
 
 .PHONY: test test-channel test-top test-control test-qam16 test-formats test-cases test-swap test-random-start \
-  test-smoke test-long \
+  test-smoke test-long test-readouts \
   ci-channel ci-model ci-unit coverage ci-coverage test-mutants accept accept-ber accept-timing accept-switch
 
 # Every CI check of dv/, each run even when another one fails, two at a time.
 # Each target's output is shown in one piece when it ends.
 DV_CI_TARGETS := test-mutants test-top test-control test-smoke test-qam16 test-formats test-cases \
-  test-swap ci-unit ci-model ci-channel test-random-start
+  test-swap ci-unit ci-model ci-channel test-random-start test-readouts
 DV_JOBS ?= 4
 DV_CI_DIR := $(DV_BUILD)/ci
 
@@ -257,6 +261,9 @@ test-swap:
 test-smoke:
 	$(call run_list,smoke,$(SMOKE_RUN))
 
+test-readouts:
+	$(call run_list,readouts,$(READOUT_RUNS))
+
 test-long:
 	$(call run_list,long,$(LONG_RUNS))
 
@@ -285,7 +292,7 @@ COVERAGE_BIN := $(COVERAGE_DIR)/obj/Vtb
 COVERAGE_LIB := $(COVERAGE_DIR)/libtb.a
 # The CI runs at the size of the coverage build
 COVERAGE_RUNS ?= $(foreach entry,$(TOP_RUNS) $(CONTROL_RUNS) $(QAM16_RUNS) $(FORMAT_RUNS) $(CASE_RUNS) $(SWAP_RUNS) \
-  $(SWITCH_CI_RUN),$(if \
+  $(SWITCH_CI_RUN) $(READOUT_RUNS),$(if \
   $(filter $(TOP_SIZE),$(word 2,$(subst :, ,$(entry)))),$(entry)))
 VERILATOR_INCLUDE = $(shell verilator --getenv VERILATOR_ROOT)/include/vltstd
 COVERAGE_RUN_ARGS := +no_fatal +verilator+error+limit+1000000

@@ -2218,6 +2218,7 @@ module tb;
 
   `include "../dv/tb/test_formats.svh"
   `include "../dv/tb/test_reports.svh"
+  `include "../dv/tb/test_readouts.svh"
 
   initial begin
     rst_n = 1'b1;
@@ -2278,6 +2279,9 @@ module tb;
       "offset_switch": test_offset_switch();
       "ppm_slips": test_ppm_slips();
       "wrong_report": test_wrong_report();
+      "evm": test_evm();
+      "length_switch": test_length_switch();
+      "report_anchor": test_report_anchor();
       default: check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
     finish_test();
