@@ -90,8 +90,8 @@ def expected_line(row, lines, base):
     return recorded
 
 
-def locate(row, root=ROOT, base=(None, {})):
-    """Return (line number or None, note) of the row's old text in root."""
+def locate_in_file(row, root=ROOT, base=(None, {})):
+    """Return (line number or None, note) of the row's old text in its file."""
     path = root / row["file"]
     if not path.exists():
         return None, "line gone (file %s is gone)" % row["file"]
@@ -110,6 +110,32 @@ def locate(row, root=ROOT, base=(None, {})):
     if nearest[0] == recorded:
         return recorded, ""
     return nearest[0], "moved from %d to %d" % (recorded, nearest[0])
+
+
+def locate(row, root=ROOT, base=(None, {})):
+    """Return (file, line number or None, note) of the row's old text in root.
+
+    A line that left its file, when a unit's logic moved into a new module,
+    is looked for in the unit's other files, where it must occur exactly once.
+    """
+    number, note = locate_in_file(row, root, base)
+    if number is not None or not note.startswith("line gone"):
+        return row["file"], number, note
+    unit = unit_of(pathlib.Path(row["file"]))
+    old = normal(row["old"])
+    found = []
+    for path in sorted((root / "rtl").glob("tdr_*.sv")):
+        name = str(path.relative_to(root))
+        if name == row["file"] or unit_of(path) != unit:
+            continue
+        for number, text in enumerate(path.read_text().splitlines(), start=1):
+            if normal(text) == old:
+                found.append((name, number))
+    if len(found) == 1:
+        return found[0][0], found[0][1], "moved to %s:%d" % found[0]
+    if found:
+        return row["file"], None, "line gone, found %d times in other %s files" % (len(found), unit)
+    return row["file"], None, note
 
 
 def make_copy(row, folder):
@@ -261,18 +287,21 @@ def run_test(folder, test, log, timeout, mutated):
 
 
 def prepare(row, base):
-    """Copy the design with the row applied; return (folder or None, outcome, note)."""
-    number, note = locate(row, base=base)
+    """Copy the design with the row applied.
+
+    Returns (folder or None, outcome, note, the file that holds the line).
+    """
+    name, number, note = locate(row, base=base)
     if number is None:
-        return None, note, ""
+        return None, note, "", name
     folder = BUILD / row["id"]
     make_copy(row, folder)
-    apply(folder, row, number)
+    apply(folder, dict(row, file=name), number)
     ok, messages = builds(folder, environment_for(folder))
     if not ok:
         (folder / "build_error.log").write_text(messages)
-        return None, "build error", note
-    return folder, "", note
+        return None, "build error", note, name
+    return folder, "", note, name
 
 
 def run_row(row, timeout, base):
@@ -281,10 +310,10 @@ def run_row(row, timeout, base):
         return "waived", "", 0
     if not row["test"]:
         return "no test", "", 0
-    folder, outcome, note = prepare(row, base)
+    folder, outcome, note, name = prepare(row, base)
     if folder is None:
         return outcome, note, time.time() - start
-    outcome = run_test(folder, row["test"], folder / "test.log", timeout, row["file"])
+    outcome = run_test(folder, row["test"], folder / "test.log", timeout, name)
     return outcome, note, time.time() - start
 
 
@@ -350,7 +379,7 @@ def command_try(arguments, rows):
     if row is None:
         print("not in the table: %s" % arguments.id)
         return 1
-    folder, outcome, note = prepare(row, arguments.base)
+    folder, outcome, note, name = prepare(row, arguments.base)
     if folder is None:
         report(row, outcome, note, 0)
         return 1
@@ -358,7 +387,7 @@ def command_try(arguments, rows):
     for index, test in enumerate(arguments.tests):
         start = time.time()
         outcome = run_test(folder, test, folder / ("try%d.log" % index), arguments.timeout,
-                           row["file"])
+                           name)
         print("%-4s %-9s %4.0f s  %s" % (row["id"], outcome, time.time() - start, test),
               flush=True)
         if outcome in (KILLED, EQUIVALENT):
@@ -373,12 +402,13 @@ def command_locate(arguments, rows):
     bad = 0
     changed = 0
     for row in rows:
-        number, note = locate(row, base=arguments.base)
+        name, number, note = locate(row, base=arguments.base)
         if number is None:
             bad += 1
-        elif number != int(row["line"]):
+        elif name != row["file"] or number != int(row["line"]):
             changed += 1
             if arguments.write:
+                row["file"] = name
                 row["line"] = str(number)
         if note or arguments.verbose:
             print("%-4s %-30s %s" % (row["id"], "%s:%s" % (row["file"], row["line"]),
