@@ -21,7 +21,7 @@ CHANNEL_TEST := $(DV_BUILD)/channel_test
 
 TB_DIR := $(TDR_ROOT)/dv/tb
 TB_TOP := $(TB_DIR)/tb_top.sv
-TB_C := $(TB_DIR)/tb_link.c $(TB_DIR)/tb_regs.c $(TB_DIR)/tb_regs_header.c \
+TB_C := $(TB_DIR)/tb_link.c $(TB_DIR)/tb_regs.c $(TB_DIR)/tb_regs_header.c $(TB_DIR)/tb_readouts.c \
   $(CHANNEL_SOURCES) $(MODEL_SOURCES)
 TB_INCLUDES := -I$(TDR_ROOT)/rtl -I$(CHANNEL_DIR) -I$(MODEL_DIR) -I$(TDR_ROOT)/sw
 TB_LIST := $(TDR_ROOT)/rtl/tdr_sim.f
@@ -35,10 +35,11 @@ RANDOM_START_SEED ?= 7
 SMOKE_SIZE := 64
 SMOKE_ARGS := +measure_symbols=100000 +link_timeout=8000 +max_cycles=60000
 
-# Control runs at N = 8: commits, arm rules and outages, one seed each
+# Control runs at N = 8: commits, arm rules, outages and wrong framer
+# reports, one seed each
 CONTROL_RUNS := commit:$(TOP_SIZE):1: arm_rules:$(TOP_SIZE):1: outage:$(TOP_SIZE):1: \
   outage:$(TOP_SIZE):1:+new_format=1 slip_switch:$(TOP_SIZE):1: \
-  slip_switch:$(TOP_SIZE):2:+slip_direction=-1 capture:$(TOP_SIZE):1:
+  slip_switch:$(TOP_SIZE):2:+slip_direction=-1 capture:$(TOP_SIZE):1: wrong_report:$(TOP_SIZE):1:
 
 # PM-16-QAM at N = 8 with the use-case impairments and its pi/2 step, and a
 # short N = 64 run outside CI
@@ -54,9 +55,34 @@ FORMAT_RUNS := traffic:$(TOP_SIZE):1:+format=4,+pol_delay=9,+measure_symbols=500
   traffic:$(TOP_SIZE):1:+format=3,+pol_delay=0,+esn0_db=18,+measure_symbols=50000 \
   traffic:$(TOP_SIZE):1:+format=3,+pol_delay=16,+esn0_db=18,+measure_symbols=50000
 
+# The pi/2 step in PS-QPSK, 128-SP-QAM and PM-2-PPM-QPSK, a PS-QPSK start at
+# the CMA singularity, a switch into PS-QPSK after an offset step to 2 GHz,
+# slips in PM-2-PPM-QPSK, and switches into and out of it on odd lanes
+CASE_RUNS := rotation:$(TOP_SIZE):1:+format=2,+pol_delay=16 rotation:$(TOP_SIZE):1:+format=3,+esn0_db=24 \
+  rotation:$(TOP_SIZE):1:+format=4,+pol_delay=9 singularity:$(TOP_SIZE):1:+link_timeout=60000 \
+  offset_switch:$(TOP_SIZE):1: offset_switch:$(TOP_SIZE):2:+settle_frames=0 ppm_slips:$(TOP_SIZE):1: \
+  switch:$(TOP_SIZE):1:+pol_delay=9,+order=04240,+lane_offset=1,+lane_step=2,+exact_lane \
+  switch:$(TOP_SIZE):2:+pol_delay=9,+order=040,+lane_offset=3,+lane_step=2,+exact_lane
+
+# Acquisition near a polarization swap in every format that a D = 0 and a
+# D = 16 link allow
+SWAP_RUNS := $(foreach format,0 1 3 4,swap_acquire:$(TOP_SIZE):1:+format=$(format),+pol_delay=0,+measure_symbols=20000) \
+  $(foreach format,0 1 2 3 4,swap_acquire:$(TOP_SIZE):1:+format=$(format),+pol_delay=16,+measure_symbols=20000)
+
 # Switches into and out of every format on a D = 9 link at N = 8
 SWITCH_CI_RUN := switch:$(TOP_SIZE):4:+pol_delay=9,+order=01030420
 QAM16_SMOKE_RUN := traffic:$(SMOKE_SIZE):1:+format=1,+esn0_db=18,+measure_symbols=50000,+link_timeout=8000,+max_cycles=40000
+
+# Short N = 64 traffic in PS-QPSK, 128-SP-QAM and PM-2-PPM-QPSK, 70 to 120 s
+# each, outside CI
+SMOKE_LIMITS := +measure_symbols=50000,+link_timeout=8000,+max_cycles=40000
+FORMAT_SMOKE_RUNS := traffic:$(SMOKE_SIZE):1:+format=2,+pol_delay=16,$(SMOKE_LIMITS) \
+  traffic:$(SMOKE_SIZE):1:+format=3,+pol_delay=0,+esn0_db=18,$(SMOKE_LIMITS) \
+  traffic:$(SMOKE_SIZE):1:+format=4,+pol_delay=9,$(SMOKE_LIMITS)
+
+# Readout checks against the model (EVM windows), report mismatches on a
+# slipping link and a switch that changes the frame length, at N = 8
+READOUT_RUNS ?= evm:$(TOP_SIZE):1: length_switch:$(TOP_SIZE):1: report_anchor:$(TOP_SIZE):1:
 
 # Longer runs outside CI: decision-directed tracking at 2 GHz on a D = 32
 # link, 36 to 40 switches each armed across a slip, and the capture at N = 64
@@ -176,13 +202,14 @@ RANDOM_START_RUN := $(RANDOM_START_TEST):$(TOP_SIZE):$(RANDOM_START_SEED):$(subs
   sim_random_start,$(RANDOM_START_SEED),tdr_top))
 SMOKE_RUN := traffic:$(SMOKE_SIZE):1:$(subst $(space),$(comma),$(SMOKE_ARGS))
 
-.PHONY: test test-channel test-top test-control test-qam16 test-formats test-random-start test-smoke test-long \
+.PHONY: test test-channel test-top test-control test-qam16 test-formats test-cases test-swap test-random-start \
+  test-smoke test-long test-readouts \
   ci-channel ci-model ci-unit coverage ci-coverage test-mutants accept accept-ber accept-timing accept-switch
 
 # Every CI check of dv/, each run even when another one fails, two at a time.
 # Each target's output is shown in one piece when it ends.
-DV_CI_TARGETS := test-mutants test-top test-control test-smoke test-qam16 test-formats ci-unit \
-  ci-model ci-channel test-random-start
+DV_CI_TARGETS := test-mutants test-top test-control test-smoke test-qam16 test-formats test-cases \
+  test-swap ci-unit ci-model ci-channel test-random-start test-readouts
 DV_JOBS ?= 4
 DV_CI_DIR := $(DV_BUILD)/ci
 
@@ -225,8 +252,17 @@ test-qam16:
 test-formats:
 	$(call run_list,formats,$(FORMAT_RUNS))
 
+test-cases:
+	$(call run_list,cases,$(CASE_RUNS))
+
+test-swap:
+	$(call run_list,swap,$(SWAP_RUNS))
+
 test-smoke:
 	$(call run_list,smoke,$(SMOKE_RUN))
+
+test-readouts:
+	$(call run_list,readouts,$(READOUT_RUNS))
 
 test-long:
 	$(call run_list,long,$(LONG_RUNS))
@@ -255,7 +291,8 @@ COVERAGE_DIR := $(DV_BUILD)/coverage
 COVERAGE_BIN := $(COVERAGE_DIR)/obj/Vtb
 COVERAGE_LIB := $(COVERAGE_DIR)/libtb.a
 # The CI runs at the size of the coverage build
-COVERAGE_RUNS ?= $(foreach entry,$(TOP_RUNS) $(CONTROL_RUNS) $(QAM16_RUNS) $(FORMAT_RUNS) $(SWITCH_CI_RUN),$(if \
+COVERAGE_RUNS ?= $(foreach entry,$(TOP_RUNS) $(CONTROL_RUNS) $(QAM16_RUNS) $(FORMAT_RUNS) $(CASE_RUNS) $(SWAP_RUNS) \
+  $(SWITCH_CI_RUN) $(READOUT_RUNS),$(if \
   $(filter $(TOP_SIZE),$(word 2,$(subst :, ,$(entry)))),$(entry)))
 VERILATOR_INCLUDE = $(shell verilator --getenv VERILATOR_ROOT)/include/vltstd
 COVERAGE_RUN_ARGS := +no_fatal +verilator+error+limit+1000000
@@ -272,12 +309,24 @@ $(COVERAGE_LIB): $(TB_C) $(CHANNEL_DIR)/tdr_channel.h $(MODEL_HEADERS)
 	rm -f $@
 	ar rcs $@ $(COVERAGE_DIR)/c/*.o
 
-$(COVERAGE_BIN): $(TB_TOP) $(COVERAGE_LIB) $(wildcard $(TDR_ROOT)/rtl/*.sv)
-	verilator --binary --timing --coverage-line --coverage-user --assert -j 2 \
+# The generated C++ is split into small files and compiled at a low
+# optimization level by four jobs, so that the build takes minutes rather
+# than hours. The slow path (construction, coverage tables) is not optimized.
+COVERAGE_JOBS ?= 4
+COVERAGE_OPT_FAST ?= -O1
+COVERAGE_OPT_SLOW ?= -O0
+
+$(COVERAGE_BIN): $(TB_TOP) $(wildcard $(TB_DIR)/*.svh) $(COVERAGE_LIB) $(wildcard $(TDR_ROOT)/rtl/*.sv)
+	@start=$$(date +%s); \
+	verilator --binary --timing --coverage-line --coverage-user --assert -j $(COVERAGE_JOBS) \
 	  -Wno-fatal -Wno-lint -Wno-style -O2 --Mdir $(COVERAGE_DIR)/obj \
+	  --output-split 4000 --output-split-cfuncs 400 \
+	  -MAKEFLAGS "OPT_FAST=$(COVERAGE_OPT_FAST) OPT_SLOW=$(COVERAGE_OPT_SLOW) OPT_GLOBAL=$(COVERAGE_OPT_SLOW)" \
 	  -f $(TB_LIST) $(TB_TOP) $(COVERAGE_LIB) -LDFLAGS -lm \
 	  --top-module tb -GSYM_PER_CLK=$(TOP_SIZE) +incdir+$(TDR_ROOT)/rtl \
-	  > $(COVERAGE_DIR)/build.log 2>&1 || { tail -n 30 $(COVERAGE_DIR)/build.log; exit 1; }
+	  > $(COVERAGE_DIR)/build.log 2>&1 || { tail -n 30 $(COVERAGE_DIR)/build.log; exit 1; }; \
+	echo "coverage build: $$(( $$(date +%s) - start )) s with $(COVERAGE_JOBS) jobs" \
+	  | tee $(COVERAGE_DIR)/build_time.txt
 
 # Every CI run at the coverage build's size, through the known-failures list.
 # A failing run still writes its data, because of +no_fatal.
