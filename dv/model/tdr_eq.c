@@ -130,11 +130,16 @@ struct tdr_eq {
   tdr_drop_t drop;
 };
 
+/* Lowpass of the line pulse on the direct filters, DC gain 2.0 */
 static void eq_initial_taps(tap_acc_t master)
 {
+  static const int32_t lowpass[TDR_TAPS] = {165590,  -447541, -176316, 1378849, 2353137,
+                                            1378849, -176316, -447541, 165590};
   memset(master, 0, sizeof(tap_acc_t));
-  master[XX][4][0] = (tdr_acc_t)4194304;
-  master[YY][4][0] = (tdr_acc_t)4194304;
+  for (int j = 0; j < TDR_TAPS; j++) {
+    master[XX][j][0] = (tdr_acc_t)lowpass[j];
+    master[YY][j][0] = (tdr_acc_t)lowpass[j];
+  }
 }
 
 static tdr_num_t eq_filter_tap(tdr_acc_t master)
