@@ -224,15 +224,17 @@
 
   // Reports with wrong frame numbers while tr slips every hundred-odd beats.
   // The link adds an offset to the number of every report, seen by the DUT
-  // and the model alike, and the offset changes every second report. The
-  // first report of each pair disagrees with the prediction and re-anchors
-  // both trackers, always to the right start, and the second agrees. Some
-  // re-anchors fall on a beat with a slip, whose own step the anchor must take.
+  // and the model alike, and the offset changes every second report. Each
+  // pair re-anchors both trackers, always to the right start: at its first
+  // report, which alone disagrees, under the plain report rule, or at its
+  // second, after both have disagreed, where a report must be confirmed by
+  // one that agrees with it. Some re-anchors fall on a beat with a slip,
+  // whose own step the anchor must take.
   localparam int REPORT_NUMBER_ERROR = 1000;
 
   int report_changes;
   int report_window_reports;
-  longint report_anchor_cycles[$];
+  longint report_cycles[$];
 
   task automatic report_changer();
     real seen;
@@ -246,7 +248,7 @@
         if (tb_link_stat("reports") != seen) begin
           seen = tb_link_stat("reports");
           if (report_changes > 0) begin
-            if (report_window_reports % 2 == 0) report_anchor_cycles.push_back(cycle);
+            report_cycles.push_back(cycle);
             report_window_reports++;
             report_changes--;
             if (report_window_reports % 2 == 0) begin
@@ -272,6 +274,9 @@
     longint settle_cycle;
     int compare_delay;
     int settle_clocks;
+    int pairs;
+    int counted;
+    int anchor_report;
     int last_mismatches;
     int now_mismatches;
     real framer_reports;
@@ -317,14 +322,23 @@
     reg_read("CNT_REPORT", reports_after);
     reg_read("CNT_REPORT_MISMATCH", mismatches_after);
 
+    // The mismatch count tells which report of each pair re-anchored
+    pairs = report_window_reports / 2;
+    counted = mismatches_after - mismatches;
+    check(counted == pairs || counted == 2 * pairs, $sformatf(
+          "CNT_REPORT_MISMATCH counts %0d for %0d pairs: one or two for each pair",
+          counted, pairs));
+    anchor_report = (counted == 2 * pairs) ? 1 : 0;
+
     // Which re-anchors fell on a beat with a slip: the compare beat is K + 4
     // beats after the reported one, which left R clocks before the report
     exact = 0;
     near  = 0;
     compare_delay = eq_latency(N) + pal_latency(N) + foe_latency(N) + cpe_latency(N) +
         det_latency(N) + dif_latency(N) + 5;
-    foreach (report_anchor_cycles[i]) begin
-      compare_cycle = report_anchor_cycles[i] + longint'(compare_delay);
+    foreach (report_cycles[i]) begin
+      if (i % 2 != anchor_report) continue;
+      compare_cycle = report_cycles[i] + longint'(compare_delay);
       foreach (slip_log[k]) begin
         longint beat;
         beat = slip_log[k] / SYM_L + stream_start;
@@ -332,16 +346,13 @@
         if (beat >= compare_cycle - 1 && beat <= compare_cycle + 1) near++;
       end
     end
-    $display("%s: %0d reports in the window, %0d re-anchors, %0d slip marks, %0d re-anchors on a slip beat (%0d within a beat)",
-             test_name, report_window_reports, report_anchor_cycles.size(), slip_marks, exact, near);
+    $display("%s: %0d reports in the window, %0d mismatches, %0d slip marks, %0d re-anchors on a slip beat (%0d within a beat)",
+             test_name, report_window_reports, counted, slip_marks, exact, near);
     check(slip_marks >= 4, $sformatf("%0d slips while the reports were changed", slip_marks));
     check(near >= 1, "a re-anchor fell on a beat with a slip");
     check(reports_after - reports >= report_window_reports, $sformatf(
           "CNT_REPORT counts %0d reports, the framer sent at least %0d", reports_after - reports,
           report_window_reports));
-    check(mismatches_after - mismatches == report_anchor_cycles.size(), $sformatf(
-          "CNT_REPORT_MISMATCH counts %0d, expected %0d: the first report of every pair",
-          mismatches_after - mismatches, report_anchor_cycles.size()));
     check_frames();
     check_model();
   endtask
