@@ -44,8 +44,9 @@ test covers the case, and the test plan says what exists.
      - high
      - pal moves the leading polarization's read point by one for the D
        symbols after a slip mark, so exactly one 4D symbol is erased.
-     - ``slips`` (D = 16), ``slip_switch`` (D = 32), both in PM-QPSK; PS-QPSK
-       and 128-SP-QAM not yet
+     - ``slips`` (D = 16), ``slip_switch`` (D = 32), both in PM-QPSK;
+       ``slips`` in PS-QPSK on D = 8 and 32 and in 128-SP-QAM on D = 0;
+       128-SP-QAM on D = 8 and 32 not yet (the link does not come up)
    * - DR-04
      - The PPM pair phase is unknown after a slip and at a switch into PPM,
        because the violation counts need PPM symbols and a hold time.

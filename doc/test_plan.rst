@@ -250,8 +250,8 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
        nothing from link-up on). Model match
      - CI in every format
    * - slips
-     - D = 16 link at Es/N0 18 dB, a drop and then an insert forced by a
-       rate offset beyond the synthesizer range
+     - D = 16 link (or ``+pol_delay``) at Es/N0 18 dB, a drop and then an
+       insert forced by a rate offset beyond the synthesizer range
      - slips counted both ways, one overrun beat per drop, an erased symbol
        per insert, at most 8 symbol errors per slip, frame marks on every
        found frame, model match
@@ -567,8 +567,10 @@ Design review cases
      - rearm, arm_rules
      - passes
    * - DR-03 slips on D = 8 and 32 in PS-QPSK and 128-SP-QAM, error count
-     - slips (D = 16), slip_switch (D = 32), PM-QPSK
-     - passes in PM-QPSK, the other formats not yet
+     - slips, slip_switch
+     - passes in PM-QPSK (D = 16 and 32), in PS-QPSK on D = 8 and D = 32
+       (two drops and two inserts for 2 symbol errors) and in 128-SP-QAM on
+       D = 0 at 24 dB. 128-SP-QAM on D = 8 does not come up (known failure)
    * - DR-04 switch into PPM from each format, slip in PPM
      - switch, ppm_slips
      - passes at N = 8 (D = 9) for the CI order, and into PPM on lanes 1
@@ -675,6 +677,8 @@ single runs, so each counts as one run (``model selftest`` and
    * - traffic N=8 seed 1 +format=3 +pol_delay=16 +esn0_db=18
      - 128-SP-QAM on a D = 16 link does not reach link-up within 20,000
        clocks
+   * - slips N=8 seed 1 +format=3 +pol_delay=8 +esn0_db=24
+     - the same on a D = 8 link at 24 dB
    * - swap_acquire N=8 seed 1 +format=3 +pol_delay=16
      - the same from a channel near a polarization swap
    * - switch N=8 seed 1 +pol_delay=9 +order=04240 +lane_offset=1

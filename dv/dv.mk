@@ -47,13 +47,16 @@ QAM16_RUNS := traffic:$(TOP_SIZE):1:+format=1,+esn0_db=18,+measure_symbols=50000
   rotation:$(TOP_SIZE):1:+format=1,+esn0_db=24
 
 # Traffic in the power-efficient formats and 128-SP-QAM at N = 8 with the
-# use-case impairments, on delayed and undelayed links
+# use-case impairments, on delayed and undelayed links, and slips in PS-QPSK
+# and 128-SP-QAM
 FORMAT_RUNS := traffic:$(TOP_SIZE):1:+format=4,+pol_delay=9,+measure_symbols=50000 \
   traffic:$(TOP_SIZE):1:+format=4,+pol_delay=0,+measure_symbols=50000 \
   traffic:$(TOP_SIZE):1:+format=2,+pol_delay=16,+measure_symbols=50000 \
   traffic:$(TOP_SIZE):1:+format=2,+pol_delay=9,+measure_symbols=50000 \
   traffic:$(TOP_SIZE):1:+format=3,+pol_delay=0,+esn0_db=18,+measure_symbols=50000 \
-  traffic:$(TOP_SIZE):1:+format=3,+pol_delay=16,+esn0_db=18,+measure_symbols=50000
+  traffic:$(TOP_SIZE):1:+format=3,+pol_delay=16,+esn0_db=18,+measure_symbols=50000 \
+  slips:$(TOP_SIZE):1:+format=2,+pol_delay=8 slips:$(TOP_SIZE):1:+format=2,+pol_delay=32 \
+  slips:$(TOP_SIZE):1:+format=3,+pol_delay=0,+esn0_db=24 slips:$(TOP_SIZE):1:+format=3,+pol_delay=8,+esn0_db=24
 
 # The pi/2 step in PS-QPSK, 128-SP-QAM and PM-2-PPM-QPSK, a PS-QPSK start at
 # the CMA singularity, a switch into PS-QPSK after an offset step to 2 GHz,

@@ -821,13 +821,13 @@ module tb;
     check_model();
   endtask
 
-  // Slips both ways on a D = 16 link
+  // Slips both ways on a D = 16 link, or the link of +pol_delay
   task automatic test_slips();
     int  drops;
     int  inserts;
     real errors;
-    pol_delay = 16;
-    set("esn0_db", 18.0);
+    if (!$test$plusargs("pol_delay=")) pol_delay = 16;
+    set("esn0_db", esn0_or(18.0));
     start_link();
     bring_up(link_timeout);
     wait_cycles(int'(4 * tb_link_stat("frame_len")) / N);
