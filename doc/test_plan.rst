@@ -204,7 +204,7 @@ The soft restart check counts from the CTRL write. csr hands the command to
 ctl in the second access clock t, ctl raises ``clear`` in t + 1, and every
 beat inside the datapath at that edge is dropped. fe and tr then refill, so
 the first valid output beat must appear in clock t + L + 2, where
-L = ``total_latency(N)`` (90 clocks at N = 8). That beat was tagged while the
+L = ``total_latency(N)`` (144 clocks at N = 8). That beat was tagged while the
 state was still ACQ_RESET, so its TUSER has the not-locked flag set and the
 search flag clear. Every test that brings up a link does a soft restart
 during bring-up, where the output has not been valid yet and the same clock
@@ -494,14 +494,14 @@ listed in ``dv/tests/known_failures.txt`` with its reason.
        outside CI
    * - live format switch, 20 pairs, 64 lanes, equal latency
      - switch (CI subset at N = 8), accept-switch
-     - at N = 8 on a D = 9 link all 20 pairs commit on their frames with the
-       latency unchanged (90 clocks) and no error in the frame after. At
-       N = 64, seed 2 (D = 32, lane offset 36) passes all 20 the same way with
-       the latency at 73 clocks, the y boundary 7 times in the commit beat
-       and 13 times in the next. In seeds 1, 3 (D = 8) and 4 (D = 32) every
-       switch commits on its frame with the latency unchanged, but the frames
-       after switches into PS-QPSK and 128-SP-QAM are not decoded (known
-       failures). The run with slips was not run
+     - at N = 8 on a D = 9 link the CI order commits every switch on its
+       frame with the latency unchanged (144 clocks) and no error in the
+       frame after, and so do switches into PPM on lanes 1 and 3 and out of
+       it on lanes 3, 5 and 7. The switch from PS-QPSK into PPM on lane 5 is
+       a known failure. At N = 64 (seeds 1 and 2, D = 8 and 32) 19 of the 20
+       pairs commit exactly with the latency at 114 clocks and no error in
+       the frame after, and PS-QPSK to PM-16-QAM fails (known failures).
+       Seeds 3 and 4 and the run with slips were not run on this version
    * - timing lock through Doppler at N = 64
      - accept-timing
      - seeds 1 to 3 at 9.3 dB: steady RMS timing error 0.013, 0.015 and
@@ -701,11 +701,11 @@ single runs, so each counts as one run (``model selftest`` and
 Latest results
 --------------
 
-The last run of ``make -f dv/dv.mk test`` ended with ``dv: 8 passed, 0
-failed``, with three known failures in CI. It took 7 min 50 s of wall time
-and 9 min 15 s of CPU on a machine shared with other jobs (the same set took
-2 min 25 s and 6 min 50 s of CPU on a quiet machine before the control and
-PM-16-QAM groups were added).
+The last run of ``make test`` ended with ``dv: 12 passed, 0 failed``, with
+nine known failures in CI. It took 26 min of wall time and 24 min of CPU
+with ``DV_JOBS=2`` on a machine shared with other jobs. The groups took, one
+run after another, from 21 s (random start) to 6 min 45 s (cases), and
+5 min 30 s for the unit runs.
 
 .. list-table::
    :header-rows: 1
@@ -718,19 +718,22 @@ PM-16-QAM groups were added).
      - 34 checks of the link models
    * - model selftest, awgn ber
      - pass
-     - 202 self-test checks and the three BER crossings
-   * - unit tr, unit eq
+     - 204 self-test checks and the BER crossings
+   * - unit tr, unit eq, unit cpe
      - pass
-     - 29 runs at N = 4, 8 and 64, and from a random start, bit exact
+     - 45 runs at N = 4, 8 and 64, and from a random start, bit exact
+   * - mutants with a catching test
+     - pass
+     - 19 killed, 2 waived
    * - traffic, offset_edge, rotation, slips, registers, restart, los,
        late_report, rearm
      - pass
      - bit exact with the model
    * - commit
      - pass
-     - commits on all 8 lanes, latency 89.996 to 90.003 clocks over 76
-       frames (LATENCY 90)
-   * - arm_rules, outage, capture
+     - commits on all 8 lanes, latency 143.998 to 144.003 clocks over 74
+       frames (LATENCY 144)
+   * - arm_rules, outage with a far-end change to PM-16-QAM, capture
      - pass
      - 4,095 captured symbols equal to the output stream
    * - slip_switch, both directions
@@ -742,12 +745,26 @@ PM-16-QAM groups were added).
    * - rotation in PM-16-QAM
      - pass
      - one symbol error at the pi/2 step, no slip counted across it
+   * - traffic in PS-QPSK, 128-SP-QAM (D = 0) and PPM, slips in PS-QPSK
+       (D = 8 and 32) and 128-SP-QAM (D = 0)
+     - pass
+     - bit exact with the model
+   * - rotation in PS-QPSK, 128-SP-QAM and PPM, singularity, offset_switch,
+       ppm_slips, switch into and out of PPM on odd lanes
+     - pass
+     - see Use cases and Design review cases
+   * - swap_acquire, every format on D = 0 and D = 16 but 128-SP-QAM on
+       D = 16
+     - pass
+     - POL_SWAP set after one flip in every run
    * - restart from a random start, traffic at N = 64
      - pass
      -
-   * - inflight, outage into PM-16-QAM, traffic in PM-16-QAM
+   * - inflight, outage, traffic in PM-16-QAM, 128-SP-QAM on D = 8 and 16
+       (traffic, slips, swap_acquire), the PS-QPSK to PPM switch on lane 5,
+       wrong_report
      - known failure
-     - see above
+     - see Known failures
 
 Running
 -------

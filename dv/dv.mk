@@ -207,8 +207,9 @@ SMOKE_RUN := traffic:$(SMOKE_SIZE):1:$(subst $(space),$(comma),$(SMOKE_ARGS))
 
 # Every CI check of dv/, each run even when another one fails, two at a time.
 # Each target's output is shown in one piece when it ends.
-DV_CI_TARGETS := test-mutants test-top test-control test-smoke test-qam16 test-formats test-cases \
-  test-swap ci-unit ci-model ci-channel test-random-start
+# The longest first, so that the last to start are short
+DV_CI_TARGETS := test-mutants test-cases test-formats ci-unit test-control test-top test-swap \
+  test-smoke test-qam16 ci-model ci-channel test-random-start
 DV_JOBS ?= 4
 DV_CI_DIR := $(DV_BUILD)/ci
 
