@@ -1124,6 +1124,8 @@ module tb;
     int target;
     int lane_offset;
     int lane_step;
+    int slips_y;
+    int slips_y_armed;
     int same_beat;
     int next_beat;
     real earlier;
@@ -1175,8 +1177,13 @@ module tb;
       if (slips != 0) force_slip((step % 2 != 0) ? 1 : -1);
       earlier = tb_link_stat("latency");
       tb_link_reset_counts();
+      reg_read("CNT_CPE_SLIP_Y", slips_y_armed);
 
+      // A change of cpe's joint lock at a switch counts as a slip of y
       wait_commit(frame, (N + 4) * length / N);
+      reg_read("CNT_CPE_SLIP_Y", slips_y);
+      $display("%s: %0d cycle slips of y counted from the arm of frame %0d", test_name,
+               slips_y - slips_y_armed, frame);
       check(tb_link_stat("last_commit_frame") == frame, $sformatf(
             "commit of %0d to %0d lands on the first symbol of frame %0d, last commit on %0.0f",
             order[step-1],
