@@ -1174,10 +1174,11 @@ module tb;
       reg_read("STATUS", data);
       check(data[5], $sformatf(
             "switch %0d to %0d at frame %0d is pending", order[step-1], order[step], frame));
-      if (slips != 0) force_slip((step % 2 != 0) ? 1 : -1);
+      // The commit may come while the slip is forced, so the counts start first
       earlier = tb_link_stat("latency");
       tb_link_reset_counts();
       reg_read("CNT_CPE_SLIP_Y", slips_y_armed);
+      if (slips != 0) force_slip((step % 2 != 0) ? 1 : -1);
 
       // A change of cpe's joint lock at a switch counts as a slip of y
       wait_commit(frame, (N + 4) * length / N);
