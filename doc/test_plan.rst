@@ -275,9 +275,11 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
        target after it
      - CI
    * - inflight
-     - D = 16 link, a switch to PM-16-QAM, and a soft restart
+     - D = 16 link at Es/N0 18 dB, a switch to PM-16-QAM, and a soft restart
        (``+cause=restart``) or a loss of signal (``+cause=los``, with a
-       4-beat hold in the new set) while STATUS.IN_FLIGHT is set
+       4-beat hold in the new set) while STATUS.IN_FLIGHT is set. The run
+       uses the Es/N0 of the PM-16-QAM traffic run, because the chain itself
+       crosses the BER target near 17.3 dB
      - COMMITTED and no ARM_CANCELLED, link back up in the new format with
        the BER within the target, model match
      - CI (restart)
@@ -662,7 +664,8 @@ single runs, so each counts as one run (``model selftest`` and
      - reason
    * - inflight N=8 seed 1
      - after a soft restart with the token in flight the PM-16-QAM link comes
-       back, but its BER at 16 dB is 3.4e-2, while RTL and model agree
+       back, but its BER at 18 dB is 1.6e-2 (1.0e-2 after a loss of signal
+       instead), while RTL and model agree
    * - outage N=8 seed 1
      - the first frames after a 1,000-clock outage give BER 4.6e-3, because
        tr's loop runs on noise during the outage

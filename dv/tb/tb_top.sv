@@ -1367,8 +1367,10 @@ module tb;
     int frame;
     int waited;
     if (!$value$plusargs("cause=%s", cause)) cause = "restart";
+    // 18 dB as in the PM-16-QAM traffic run, because the chain itself
+    // crosses the BER target near 17.3 dB
     pol_delay = 16;
-    set("esn0_db", 16.0);
+    set("esn0_db", esn0_or(18.0));
     start_link();
     bring_up(link_timeout);
     wait_cycles(4 * frame_len / N);
