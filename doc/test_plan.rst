@@ -705,10 +705,12 @@ Latest results
 --------------
 
 The last run of ``make test`` ended with ``dv: 12 passed, 0 failed``, with
-nine known failures in CI. It took 26 min of wall time and 24 min of CPU
-with ``DV_JOBS=2`` on a machine shared with other jobs. The groups took, one
-run after another, from 21 s (random start) to 6 min 45 s (cases), and
-5 min 30 s for the unit runs.
+nine known failures in CI. It took 28 min 28 s of wall time and 26 min of CPU
+with ``DV_JOBS=2`` on a machine with a load average of about 55 from other
+jobs (the run before it, at a lighter load, took 26 min). The groups took,
+one run after another, from 21 s (random start) to 6 min 45 s (cases), and
+5 min 30 s for the unit runs. inflight moved from 16 dB to 18 dB after that
+run and still fails.
 
 .. list-table::
    :header-rows: 1
