@@ -106,11 +106,13 @@ after four clocks.
        slip report, which makes this a timing jump rather than a slip
    * - ``rate_ppm`` beyond +/-1953 ppm
      - the synthesizer word saturates and the Farrow phase drifts until it
-       wraps. The tests force a slip this way (+2,300 ppm for a drop,
-       -2,300 ppm for an insert), keep the drift for half a slip period after
-       the slip counter moves so that the phase is back at mid-window, then
-       jump to the rate that the saturated synthesizer follows and slew back
-       at 0.02 ppm per symbol
+       wraps. The tests force a slip this way, ramping towards +2,300 ppm for
+       a drop or -2,300 ppm for an insert, keep the drift for half a slip
+       period after the slip counter moves so that the phase is back at
+       mid-window, then slew back. The ramp is 0.05 ppm per symbol up to
+       N = 8 and 6 / N^2 above, because tr's integrator follows a ramp of at
+       most about 122 / N^2 ppm per symbol, and a loop that loses the ramp
+       slides through whole symbols without a counted slip
    * - ``los``
      - removes the signal and its optical noise, leaving a receiver noise
        floor of 1 LSB RMS per lane
