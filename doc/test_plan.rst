@@ -572,7 +572,8 @@ Design review cases
      - passes
    * - DR-03 slips on D = 8 and 32 in PS-QPSK and 128-SP-QAM, error count
      - slips, slip_switch
-     - passes in PM-QPSK (D = 16 and 32), in PS-QPSK on D = 8 and D = 32
+     - passes in PM-QPSK (D = 16 and 32, and at N = 64 on D = 16 with two
+       drops and two inserts for 3 symbol errors, outside CI), in PS-QPSK on D = 8 and D = 32
        (two drops and two inserts for 2 symbol errors) and in 128-SP-QAM on
        D = 0 at 24 dB. 128-SP-QAM on D = 8 does not come up (known failure)
    * - DR-04 switch into PPM from each format, slip in PPM
