@@ -39,7 +39,7 @@ SMOKE_ARGS := +measure_symbols=100000 +link_timeout=8000 +max_cycles=60000
 # reports, one seed each
 CONTROL_RUNS := commit:$(TOP_SIZE):1: arm_rules:$(TOP_SIZE):1: outage:$(TOP_SIZE):1: \
   outage:$(TOP_SIZE):1:+new_format=1 slip_switch:$(TOP_SIZE):1: \
-  slip_switch:$(TOP_SIZE):2:+slip_direction=-1 capture:$(TOP_SIZE):1: wrong_report:$(TOP_SIZE):1:
+  slip_switch:$(TOP_SIZE):2:+slip_direction=-1,+max_slips=48,+max_cycles=800000 capture:$(TOP_SIZE):1: wrong_report:$(TOP_SIZE):1:
 
 # PM-16-QAM at N = 8 with the use-case impairments and its pi/2 step, and a
 # short N = 64 run outside CI
@@ -47,13 +47,16 @@ QAM16_RUNS := traffic:$(TOP_SIZE):1:+format=1,+esn0_db=18,+measure_symbols=50000
   rotation:$(TOP_SIZE):1:+format=1,+esn0_db=24
 
 # Traffic in the power-efficient formats and 128-SP-QAM at N = 8 with the
-# use-case impairments, on delayed and undelayed links
+# use-case impairments, on delayed and undelayed links, and slips in PS-QPSK
+# and 128-SP-QAM
 FORMAT_RUNS := traffic:$(TOP_SIZE):1:+format=4,+pol_delay=9,+measure_symbols=50000 \
   traffic:$(TOP_SIZE):1:+format=4,+pol_delay=0,+measure_symbols=50000 \
   traffic:$(TOP_SIZE):1:+format=2,+pol_delay=16,+measure_symbols=50000 \
   traffic:$(TOP_SIZE):1:+format=2,+pol_delay=9,+measure_symbols=50000 \
   traffic:$(TOP_SIZE):1:+format=3,+pol_delay=0,+esn0_db=18,+measure_symbols=50000 \
-  traffic:$(TOP_SIZE):1:+format=3,+pol_delay=16,+esn0_db=18,+measure_symbols=50000
+  traffic:$(TOP_SIZE):1:+format=3,+pol_delay=16,+esn0_db=18,+measure_symbols=50000 \
+  slips:$(TOP_SIZE):1:+format=2,+pol_delay=8 slips:$(TOP_SIZE):1:+format=2,+pol_delay=32 \
+  slips:$(TOP_SIZE):1:+format=3,+pol_delay=0,+esn0_db=24 slips:$(TOP_SIZE):1:+format=3,+pol_delay=8,+esn0_db=24
 
 # The pi/2 step in PS-QPSK, 128-SP-QAM and PM-2-PPM-QPSK, a PS-QPSK start at
 # the CMA singularity, a switch into PS-QPSK after an offset step to 2 GHz,
@@ -208,8 +211,9 @@ SMOKE_RUN := traffic:$(SMOKE_SIZE):1:$(subst $(space),$(comma),$(SMOKE_ARGS))
 
 # Every CI check of dv/, each run even when another one fails, two at a time.
 # Each target's output is shown in one piece when it ends.
-DV_CI_TARGETS := test-mutants test-top test-control test-smoke test-qam16 test-formats test-cases \
-  test-swap ci-unit ci-model ci-channel test-random-start test-readouts
+# The longest first, so that the last to start are short
+DV_CI_TARGETS := test-mutants test-cases test-formats ci-unit test-control test-top test-swap \
+  test-readouts test-smoke test-qam16 ci-model ci-channel test-random-start
 DV_JOBS ?= 4
 DV_CI_DIR := $(DV_BUILD)/ci
 

@@ -36,7 +36,10 @@ module tb;
 
   // Forced slips: rate offset beyond the synthesizer range, and the longest wait
   localparam real SLIP_RATE_PPM = 2300.0;
-  localparam real SLIP_RAMP_PPM = 0.05;
+  // The integrator follows a ramp of at most about 122 / N^2 ppm per symbol,
+  // so the ramp slows down above N = 8 to keep the loop with it until the
+  // synthesizer range
+  localparam real SLIP_RAMP_PPM = 6.0 / (N * N) < 0.05 ? 6.0 / (N * N) : 0.05;
   localparam longint SLIP_TIMEOUT = 40000;
 
   // Clocks from the ADC input to the output, and the longest wait for a soft
@@ -821,13 +824,13 @@ module tb;
     check_model();
   endtask
 
-  // Slips both ways on a D = 16 link
+  // Slips both ways on a D = 16 link, or the link of +pol_delay
   task automatic test_slips();
     int  drops;
     int  inserts;
     real errors;
-    pol_delay = 16;
-    set("esn0_db", 18.0);
+    if (!$test$plusargs("pol_delay=")) pol_delay = 16;
+    set("esn0_db", esn0_or(18.0));
     start_link();
     bring_up(link_timeout);
     wait_cycles(int'(4 * tb_link_stat("frame_len")) / N);
@@ -1124,6 +1127,8 @@ module tb;
     int target;
     int lane_offset;
     int lane_step;
+    int slips_y;
+    int slips_y_armed;
     int same_beat;
     int next_beat;
     real earlier;
@@ -1172,11 +1177,17 @@ module tb;
       reg_read("STATUS", data);
       check(data[5], $sformatf(
             "switch %0d to %0d at frame %0d is pending", order[step-1], order[step], frame));
-      if (slips != 0) force_slip((step % 2 != 0) ? 1 : -1);
+      // The commit may come while the slip is forced, so the counts start first
       earlier = tb_link_stat("latency");
       tb_link_reset_counts();
+      reg_read("CNT_CPE_SLIP_Y", slips_y_armed);
+      if (slips != 0) force_slip((step % 2 != 0) ? 1 : -1);
 
+      // A change of cpe's joint lock at a switch counts as a slip of y
       wait_commit(frame, (N + 4) * length / N);
+      reg_read("CNT_CPE_SLIP_Y", slips_y);
+      $display("%s: %0d cycle slips of y counted from the arm of frame %0d", test_name,
+               slips_y - slips_y_armed, frame);
       check(tb_link_stat("last_commit_frame") == frame, $sformatf(
             "commit of %0d to %0d lands on the first symbol of frame %0d, last commit on %0.0f",
             order[step-1],
@@ -1359,8 +1370,10 @@ module tb;
     int frame;
     int waited;
     if (!$value$plusargs("cause=%s", cause)) cause = "restart";
+    // 18 dB as in the PM-16-QAM traffic run, because the chain itself
+    // crosses the BER target near 17.3 dB
     pol_delay = 16;
-    set("esn0_db", 16.0);
+    set("esn0_db", esn0_or(18.0));
     start_link();
     bring_up(link_timeout);
     wait_cycles(4 * frame_len / N);
