@@ -167,8 +167,10 @@ to 2^23.
 
 The integrator has twice the range of the word. The part that the
 synthesizer cannot take goes to the Farrow phase as a steady step per beat,
-so the loop follows a symbol rate up to twice the synthesizer range and
-slips exactly once per symbol of drift beyond it. ``fstep`` is registered
+so the loop follows a symbol rate up to twice the synthesizer range, and
+between the synthesizer range and twice that range it slips exactly once
+per symbol of drift. The rate must get there slowly enough for the
+integrator to follow, see Tracking limits below. ``fstep`` is registered
 every cycle from the ``acc`` held in that cycle, and as zero while the loop
 is held:
 
@@ -502,3 +504,79 @@ present window the same excursions keep at least 0.54 sample of margin. A
 frequency preset from the phase drift of the block estimate would remove
 most of the pull-in travel. At N = 8 the same ramp stays within -0.06 to
 +0.23 sample.
+
+Tracking limits
+~~~~~~~~~~~~~~~
+
+At N = 64 the symbol rate must reach the loop slowly, and there are two
+reasons. First, the proportional step is clipped at 2^16, a quarter of a
+sample per beat. That is 15,625 ppm at N = 8, but at N = 64 a beat has 128
+samples and the clip is only 1,953 ppm, the synthesizer range. The
+proportional path therefore cannot take up a rate error of that size at
+N = 64, and the integrator has to carry the whole rate. At the end of the
+integrator range ``fstep`` alone reaches the clip, so at N = 64 nothing
+beyond 3,906 ppm can be followed.
+
+Second, the integrator moves by ``istep`` per beat, and ``istep`` is
+bounded by the largest mean the detector gives, about 2^15 at half a sample
+of error. With ``ki_shift = 4 + L2N`` that is 2^(19 - L2N) word LSB per
+beat, or about ``122 / N^2`` ppm per symbol (0.03 at N = 64, 1.9 at N = 8).
+The recentring term and the loop delay take their share of that, so in
+practice the loop follows a ramp of about a fifth of the bound.
+
+A faster ramp, or a rate beyond twice the synthesizer range, lets the
+sampling phase slide through whole symbols without a wrap, and those symbols
+are lost without a slip report. Note that ``locked`` stays set while this
+happens, because the detector mean of a sliding phase averages out close to
+zero.
+
+The table lists closed-loop runs of the model with the testbench's channel
+(PM-QPSK at 18 dB, roll-off 0.2, seed 1), in which the symbol rate was
+ramped from 0 ppm to the target after the loop had locked. A run is clean
+when the symbols the channel sent, less the counted drops plus inserts,
+stayed within one symbol of the symbols that left tr.
+
+.. list-table::
+   :header-rows: 1
+
+   * - N
+     - target (ppm)
+     - ramp (ppm per symbol)
+     - result
+   * - 8
+     - 2,300
+     - 0.05 to 2
+     - clean, one drop per 360 clocks
+   * - 32
+     - 2,300
+     - 0.0117
+     - clean
+   * - 32
+     - 2,300
+     - 0.05
+     - symbols lost during the ramp, no slip counted
+   * - 64
+     - +2,300 and -2,300
+     - 0.003
+     - clean, one drop (insert) per 45 clocks
+   * - 64
+     - 2,300
+     - 0.005
+     - clean
+   * - 64
+     - 2,300
+     - 0.007 to 0.05
+     - symbols lost during the ramp, no slip counted
+   * - 64
+     - 3,800
+     - 0.003
+     - clean
+   * - 64
+     - 4,500
+     - 0.005
+     - symbols lost from about 4,000 ppm on
+
+A ramp of at most ``12 / N^2`` ppm per symbol (0.0029 at N = 64, capped at
+0.05 for small N) keeps about a factor of two of margin. The Doppler ramp
+of the loop design above, 100 ppm in 10^6 symbols, is 10^-4 ppm per symbol
+and far below this at every N.
