@@ -508,33 +508,44 @@ most of the pull-in travel. At N = 8 the same ramp stays within -0.06 to
 Tracking limits
 ~~~~~~~~~~~~~~~
 
-At N = 64 the symbol rate must reach the loop slowly, and there are two
-reasons. First, the proportional step is clipped at 2^16, a quarter of a
-sample per beat. That is 15,625 ppm at N = 8, but at N = 64 a beat has 128
-samples and the clip is only 1,953 ppm, the synthesizer range. The
-proportional path therefore cannot take up a rate error of that size at
-N = 64, and the integrator has to carry the whole rate. At the end of the
-integrator range ``fstep`` alone reaches the clip, so at N = 64 nothing
-beyond 3,906 ppm can be followed.
+At N = 64 the symbol rate must change slowly, and there are three reasons.
+First, the proportional step is clipped at 2^16, a quarter of a sample per
+beat. That is 15,625 ppm at N = 8, but at N = 64 a beat has 128 samples and
+the clip is only 1,953 ppm, the synthesizer range. The proportional path
+therefore cannot take up a rate error of that size at N = 64, and the
+integrator has to carry the whole rate. At the end of the integrator range
+``fstep`` alone reaches the clip, so at N = 64 no rate beyond 3,906 ppm can
+be followed.
 
 Second, the integrator moves by ``istep`` per beat, and ``istep`` is
 bounded by the largest mean the detector gives, about 2^15 at half a sample
 of error. With ``ki_shift = 4 + L2N`` that is 2^(19 - L2N) word LSB per
 beat, or about ``122 / N^2`` ppm per symbol (0.03 at N = 64, 1.9 at N = 8).
-The recentring term and the loop delay take their share of that, so in
-practice the loop follows a ramp of about a fifth of the bound.
+The recentring term and the loop delay take their share, and in practice
+the loop keeps up with about a fifth of this bound.
 
-A faster ramp, or a rate beyond twice the synthesizer range, lets the
-sampling phase slide through whole symbols without a wrap, and those symbols
-are lost without a slip report. Note that ``locked`` stays set while this
-happens, because the detector mean of a sliding phase averages out close to
-zero.
+Third, in a ramp of r word LSB per beat the Farrow phase sits at
+``r / k_c`` samples from mid-window (see Loop design). A ramp of 0.003 ppm
+per symbol at N = 64 is 805 LSB per beat, which puts the phase at 1.6
+samples, outside the window, so it wraps while the word is still well
+inside the synthesizer range. Those wraps are counted and marked like any
+other slip, but they come long before the rate leaves the synthesizer
+range.
+
+A faster ramp than the integrator can follow, or a rate beyond twice the
+synthesizer range, lets the sampling phase slide through whole symbols
+without a wrap, and those symbols are lost without a slip report. Note that
+``locked`` stays set while this happens, because the detector mean of a
+sliding phase averages out close to zero.
 
 The table lists closed-loop runs of the model with the testbench's channel
 (PM-QPSK at 18 dB, roll-off 0.2, seed 1), in which the symbol rate was
-ramped from 0 ppm to the target after the loop had locked. A run is clean
-when the symbols the channel sent, less the counted drops plus inserts,
-stayed within one symbol of the symbols that left tr.
+ramped from 0 ppm to the target after the loop had locked. "Counted" means
+that the symbols the channel sent, less the counted drops plus inserts,
+kept their distance from the symbols that left tr to within one symbol
+(three at 3,800 ppm, where the symbols in flight in fe and tr account for
+the difference). A symbol lost without a slip report moves the distance by
+one for good, and in the failing runs it grew into the thousands.
 
 .. list-table::
    :header-rows: 1
@@ -542,41 +553,66 @@ stayed within one symbol of the symbols that left tr.
    * - N
      - target (ppm)
      - ramp (ppm per symbol)
+     - first slip at (ppm)
      - result
    * - 8
      - 2,300
      - 0.05 to 2
-     - clean, one drop per 360 clocks
+     - 2,186 (at 0.05)
+     - counted, one drop per 360 clocks
+   * - 16
+     - 2,300
+     - 0.023
+     - 2,084
+     - counted
+   * - 32
+     - 2,300
+     - 0.0059
+     - 2,018
+     - counted
    * - 32
      - 2,300
      - 0.0117
-     - clean
+     - 497
+     - counted
    * - 32
      - 2,300
      - 0.05
-     - symbols lost during the ramp, no slip counted
+     - none
+     - symbols lost during the ramp
    * - 64
      - +2,300 and -2,300
-     - 0.003
-     - clean, one drop (insert) per 45 clocks
+     - 0.0015
+     - +1,985 and -1,985
+     - counted, one drop (insert) per 45 clocks
    * - 64
      - 2,300
-     - 0.005
-     - clean
+     - 0.001
+     - 1,984
+     - counted
+   * - 64
+     - 2,300
+     - 0.003 and 0.005
+     - 218 and 143
+     - counted
    * - 64
      - 2,300
      - 0.007 to 0.05
-     - symbols lost during the ramp, no slip counted
+     - none
+     - symbols lost during the ramp
    * - 64
      - 3,800
      - 0.003
-     - clean
+     - 218
+     - counted
    * - 64
      - 4,500
      - 0.005
+     - 143
      - symbols lost from about 4,000 ppm on
 
-A ramp of at most ``12 / N^2`` ppm per symbol (0.0029 at N = 64, capped at
-0.05 for small N) keeps about a factor of two of margin. The Doppler ramp
-of the loop design above, 100 ppm in 10^6 symbols, is 10^-4 ppm per symbol
-and far below this at every N.
+A ramp of at most ``6 / N^2`` ppm per symbol, capped at 0.05 for small N,
+keeps the phase inside the window and the first slip beyond the synthesizer
+range (0.0015 ppm per symbol at N = 64, where 2,300 ppm is reached after
+about 24,000 clocks). The Doppler ramp of the loop design above, 100 ppm in
+10^6 symbols, is 10^-4 ppm per symbol and far below this at every N.
