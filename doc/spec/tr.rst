@@ -526,7 +526,7 @@ the loop keeps up with about a fifth of this bound.
 
 Third, in a ramp of r word LSB per beat the Farrow phase sits at
 ``r / k_c`` samples from mid-window (see Loop design). A ramp of 0.003 ppm
-per symbol at N = 64 is 805 LSB per beat, which puts the phase at 1.6
+per symbol at N = 64 is about 820 LSB per beat, which puts the phase at 1.6
 samples, outside the window, so it wraps while the word is still well
 inside the synthesizer range. Those wraps are counted and marked like any
 other slip, but they come long before the rate leaves the synthesizer
@@ -584,7 +584,7 @@ one for good, and in the failing runs it grew into the thousands.
      - +2,300 and -2,300
      - 0.0015
      - +1,985 and -1,985
-     - counted, one drop (insert) per 45 clocks
+     - counted, one drop (insert) per about 45 clocks
    * - 64
      - 2,300
      - 0.001
