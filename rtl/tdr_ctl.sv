@@ -175,20 +175,53 @@ module tdr_ctl
   // the counts with the difference of the slips. An ambiguous report also
   // agrees one symbol earlier. The beat after a start holds its count without
   // the frame length, and a report cannot agree there within the limits.
-  function automatic logic agrees(logic signed [TRACK_W-1:0] count, logic signed [1:0] delta,
-                                  logic after_start, logic [FRAME_NUM_W-1:0] number);
+  typedef struct packed {
+    logic signed [TRACK_W-1:0] count;
+    logic signed [1:0] delta;
+    logic after_start;
+    logic [FRAME_NUM_W-1:0] number;
+  } prediction_t;
+
+  typedef struct packed {
+    logic signed [TRACK_W-1:0] count;
+    logic signed [1:0] delta;
+    logic [FRAME_NUM_W-1:0] number;
+    logic ambiguous;
+  } implied_t;
+
+  function automatic logic agrees(prediction_t prediction, implied_t implied);
     logic signed [TRACK_W-1:0] distance;
     logic signed [TRACK_W-1:0] gap;
-    distance = report_count_x - count;
-    gap = TRACK_W'(delta) - TRACK_W'(report_delta);
-    return !after_start && (report_number == number)
-        && ((distance == gap) || (report_ambiguous && (distance == gap + TRACK_W'(1))));
+    distance = implied.count - prediction.count;
+    gap = TRACK_W'(prediction.delta) - TRACK_W'(implied.delta);
+    return !prediction.after_start && (implied.number == prediction.number)
+        && ((distance == gap) || (implied.ambiguous && (distance == gap + TRACK_W'(1))));
   endfunction
 
+  implied_t implied;
+
+  assign implied = '{
+          count: report_count_x,
+          delta: report_delta,
+          number: report_number,
+          ambiguous: report_ambiguous
+      };
+
   assign link_up = (acq_q == ACQ_UP);
-  assign x_agree = agrees(x_count, x_delta, x_after_start, x_number);
+  assign x_agree = agrees(
+      prediction_t
+'{count: x_count, delta: x_delta, after_start: x_after_start, number: x_number},
+      implied
+  );
   assign candidate_agree = candidate_valid_q && agrees(
-      candidate_count, candidate_delta, candidate_after_start, candidate_number
+      prediction_t
+'{
+          count: candidate_count,
+          delta: candidate_delta,
+          after_start: candidate_after_start,
+          number: candidate_number
+      },
+      implied
   );
   assign mismatch = report_valid && link_up && !x_agree;
   assign confirm = mismatch && candidate_agree;
