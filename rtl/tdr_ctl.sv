@@ -199,6 +199,8 @@ module tdr_ctl
   endfunction
 
   implied_t implied;
+  prediction_t x_prediction;
+  prediction_t candidate_prediction;
 
   assign implied = '{
           count: report_count_x,
@@ -206,23 +208,22 @@ module tdr_ctl
           number: report_number,
           ambiguous: report_ambiguous
       };
-
-  assign link_up = (acq_q == ACQ_UP);
-  assign x_agree = agrees(
-      prediction_t
-'{count: x_count, delta: x_delta, after_start: x_after_start, number: x_number},
-      implied
-  );
-  assign candidate_agree = candidate_valid_q && agrees(
-      prediction_t
-'{
+  assign x_prediction = '{
+          count: x_count,
+          delta: x_delta,
+          after_start: x_after_start,
+          number: x_number
+      };
+  assign candidate_prediction = '{
           count: candidate_count,
           delta: candidate_delta,
           after_start: candidate_after_start,
           number: candidate_number
-      },
-      implied
-  );
+      };
+
+  assign link_up = (acq_q == ACQ_UP);
+  assign x_agree = agrees(x_prediction, implied);
+  assign candidate_agree = candidate_valid_q && agrees(candidate_prediction, implied);
   assign mismatch = report_valid && link_up && !x_agree;
   assign confirm = mismatch && candidate_agree;
   assign anchor = report_valid && ((acq_q == ACQ_SEARCH) || confirm);
