@@ -345,7 +345,21 @@ $(BER_SWEEP_DOUBLE): $(BER_SWEEP_DEPS) $(MODEL_LIB_DOUBLE)
 # link, within 0.3 dB of each other, then one RTL run at the fixed crossing
 # to show that the RTL follows the fixed-point chain there. The sweeps are
 # kept as files, so a second call after an RTL change runs only the RTL.
+#
+# A point of 10^6 symbols takes about 40 s on an idle machine, so a 0.1 dB
+# walk over the whole range would take hours per chain. Each sweep first
+# brackets the crossing in 1 dB steps down from ACCEPT_STOP_DB on a tenth of
+# the symbols (at least 20,000), stopping at the first point above 3.8e-3.
+# From that point it walks up in 0.1 dB steps at the full symbol count and
+# interpolates log BER between the last point above the target and the
+# first one below. A point whose link does not come up within 10^6 symbols
+# counts as above the target, and where one comes just before the first
+# point below, that point is taken as the crossing. A sweep that finds no
+# crossing, or whose first 0.1 dB point is already below the target, prints
+# "crossing none" and fails.
 ACCEPT_SIZE ?= 8
+# The sweep's own bring-up limit of 10^6 symbols, in clocks
+ACCEPT_LINK_TIMEOUT = $$(( 1000000 / $(ACCEPT_SIZE) ))
 
 $(ACCEPT_DIR)/fixed_%.txt: $(BER_SWEEP_FIXED)
 	@mkdir -p $(ACCEPT_DIR)
@@ -370,7 +384,8 @@ accept-ber: $(foreach format,$(ACCEPT_FORMATS),$(ACCEPT_DIR)/fixed_$(format).txt
 	    log=$(ACCEPT_DIR)/rtl_$$format.log; \
 	    if $(SIM) -f $(TB_LIST) $(TB_INCLUDES) $(TB_TOP) $(TB_C) --top tb --seed 1 \
 	         -GSYM_PER_CLK=$(ACCEPT_SIZE) +test=ber_point +seed=1 +format=$$format +esn0_db=$$point \
-	         +measure_symbols=$(ACCEPT_SYMBOLS) +max_cycles=4000000 > $$log 2>&1 \
+	         +measure_symbols=$(ACCEPT_SYMBOLS) +link_timeout=$(ACCEPT_LINK_TIMEOUT) +max_cycles=4000000 \
+	         > $$log 2>&1 \
 	       && grep -q "^ber_point: [0-9]* passed, 0 failed" $$log; then \
 	      pass=$$((pass + 1)); \
 	      echo "pass format $$format: fixed $$fixed dB, double $$double dB, RTL at $$point dB:" \

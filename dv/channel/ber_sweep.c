@@ -13,7 +13,7 @@
 #include "tdr_model.h"
 
 #define TARGET_BER 3.8e-3
-#define LINK_TIMEOUT_SYMBOLS 4000000L
+#define LINK_TIMEOUT_SYMBOLS 1000000L
 
 typedef struct {
   int sym_per_clk;
@@ -125,7 +125,10 @@ int main(int argc, char **argv) {
     for (double esn0 = stop; esn0 >= start - 1e-9; esn0 -= 1.0) {
       double bits = 0.0;
       double ber = run_point(&quick, esn0, &bits);
-      printf("format %d bracket %.1f ber %.4e bits %.0f\n", sweep.format, esn0, ber, bits);
+      if (ber < 0.0)
+        printf("format %d bracket %.1f no link within %ld symbols\n", sweep.format, esn0, LINK_TIMEOUT_SYMBOLS);
+      else
+        printf("format %d bracket %.1f ber %.4e bits %.0f\n", sweep.format, esn0, ber, bits);
       fflush(stdout);
       if (ber < 0.0 || ber > TARGET_BER) {
         above = esn0;
@@ -135,23 +138,38 @@ int main(int argc, char **argv) {
     start = above;
   }
 
-  /* Walk up in 0.1 dB steps and interpolate log BER at the target */
+  /*
+   * Walk up in 0.1 dB steps and interpolate log BER at the target. A point
+   * whose link does not come up counts as above the target. When the first
+   * point below the target follows such a point there is nothing to
+   * interpolate from, so that point itself is taken, which overstates the
+   * crossing by less than 0.1 dB.
+   */
   double previous_db = 0.0;
   double previous_ber = -1.0;
+  int previous_up = 0;
   int steps = (int)lround((stop - start) * 10.0);
   for (int step = 0; step <= steps; step++) {
     double esn0 = start + 0.1 * step;
     double bits = 0.0;
     double ber = run_point(&sweep, esn0, &bits);
+    if (ber < 0.0) {
+      printf("format %d esn0 %.1f no link within %ld symbols\n", sweep.format, esn0, LINK_TIMEOUT_SYMBOLS);
+      fflush(stdout);
+      previous_db = esn0;
+      previous_up = 0;
+      continue;
+    }
     printf("format %d esn0 %.1f ber %.4e bits %.0f\n", sweep.format, esn0, ber, bits);
     fflush(stdout);
-    if (ber < 0.0) {
-      printf("format %d crossing none: the link did not come up\n", sweep.format);
-      return 1;
-    }
     if (ber <= TARGET_BER && step == 0) {
       printf("format %d crossing none: BER is already below the target at %.1f dB\n", sweep.format, esn0);
       return 1;
+    }
+    if (ber <= TARGET_BER && !previous_up) {
+      printf("format %d crossing %.2f (first point below the target, no link at %.1f dB)\n", sweep.format,
+             esn0, previous_db);
+      return 0;
     }
     if (ber <= TARGET_BER && previous_ber > TARGET_BER) {
       double low = log10(previous_ber);
@@ -162,7 +180,9 @@ int main(int argc, char **argv) {
     }
     previous_db = esn0;
     previous_ber = ber;
+    previous_up = 1;
   }
-  printf("format %d crossing none: BER stays above the target up to %.1f dB\n", sweep.format, stop);
+  printf("format %d crossing none: BER stays above the target or the link stays down up to %.1f dB\n",
+         sweep.format, stop);
   return 1;
 }
