@@ -59,8 +59,9 @@ SWITCH_CI_RUN := switch:$(TOP_SIZE):4:+pol_delay=9,+order=01030420
 QAM16_SMOKE_RUN := traffic:$(SMOKE_SIZE):1:+format=1,+esn0_db=18,+measure_symbols=50000,+link_timeout=8000,+max_cycles=40000
 
 # Longer runs outside CI: decision-directed tracking at 2 GHz on a D = 32
-# link, 36 to 40 switches each armed across a slip, and the capture at N = 64
-LONG_RUNS := traffic:$(TOP_SIZE):1:+format=1,+pol_delay=32,+esn0_db=18 $(QAM16_SMOKE_RUN) \
+# link, the other formats at N = 64, 36 to 40 switches each armed across a
+# slip, and the capture at N = 64
+LONG_RUNS := traffic:$(TOP_SIZE):1:+format=1,+pol_delay=32,+esn0_db=18 $(QAM16_SMOKE_RUN) $(FORMAT_SMOKE_RUNS) \
   slip_switch:$(TOP_SIZE):3:+all_slips,+max_slips=40 slip_switch:$(TOP_SIZE):5:+all_slips,+max_slips=36 \
   slip_switch:$(TOP_SIZE):4:+all_slips,+max_slips=40,+slip_direction=-1 capture:64:2:+captures=1
 
