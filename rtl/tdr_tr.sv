@@ -18,6 +18,7 @@ module tdr_tr
     /* verilator lint_on SYNCASYNCNET */
     input  logic                         clear_i,
     input  logic                         acquire_i,
+    input  logic                         los_i,
     input  smp_t     [2*SYM_PER_CLK-1:0] x_i,
     input  smp_t     [2*SYM_PER_CLK-1:0] y_i,
     input  tr_cfg_t                      cfg_pend_i,
@@ -76,6 +77,9 @@ module tdr_tr
   localparam int HOLD_COUNT_W = $clog2(HOLD_CYCLES + 1);
   localparam int HOLD_LEFT_AT_PRESET = HOLD_CYCLES - PRESET_CYCLES + 1;
   localparam int VALID_COUNT_W = $clog2(VALID_DELAY + 1);
+  localparam int BOOST_CYCLES = 512;
+  localparam int BOOST_COUNT_W = $clog2(BOOST_CYCLES + 1);
+  localparam int SHIFT_W = 5;
 
   // The window is a sample wider than the wrap. A wrapped tau lands a quarter
   // to half a sample from mid-window, so the next wrap is a sample away.
@@ -225,9 +229,43 @@ module tdr_tr
   logic signed [PSTEP_W-1:0] pstep_q;
   logic signed [ISTEP_W-1:0] istep_q;
   logic signed [ERROR_W-1:0] avg_q;
-  logic signed [  ERROR_W:0] avg_error;
+  logic signed [ERROR_W:0] avg_error;
 
-  assign pstep_shifted = timing_error >>> cfg_q.kp_shift;
+  // Acquisition boost: double proportional and quadruple integral gain for
+  // the first cycles after acquire_i, which keeps the damping
+  logic boost_q;
+  logic [BOOST_COUNT_W-1:0] boost_count_q;
+  logic [SHIFT_W-1:0] kp_shift;
+  logic [SHIFT_W-1:0] ki_shift;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      boost_q <= 1'b0;
+      boost_count_q <= '0;
+    end else if (clear_i) begin
+      boost_q <= 1'b0;
+      boost_count_q <= '0;
+    end else if (acquire_i) begin
+      boost_q <= 1'b1;
+      boost_count_q <= BOOST_COUNT_W'(BOOST_CYCLES);
+    end else if (boost_q) begin
+      boost_count_q <= boost_count_q - 1'b1;
+      if (boost_count_q == BOOST_COUNT_W'(1)) begin
+        boost_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    kp_shift = cfg_q.kp_shift;
+    ki_shift = cfg_q.ki_shift;
+    if (boost_q) begin
+      kp_shift = (cfg_q.kp_shift > SHIFT_W'(1)) ? cfg_q.kp_shift - SHIFT_W'(1) : '0;
+      ki_shift = (cfg_q.ki_shift > SHIFT_W'(2)) ? cfg_q.ki_shift - SHIFT_W'(2) : '0;
+    end
+  end
+
+  assign pstep_shifted = timing_error >>> kp_shift;
   assign avg_error = (ERROR_W + 1)'(timing_error) - (ERROR_W + 1)'(avg_q);
 
   always_comb begin
@@ -264,6 +302,12 @@ module tdr_tr
     end
   end
 
+  // Held for the preset and through a loss of signal, when the recentring
+  // term would otherwise walk the word away
+  logic loop_held;
+
+  assign loop_held = hold_q || los_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pstep_q <= '0;
@@ -275,12 +319,12 @@ module tdr_tr
       avg_q   <= '0;
     end else begin
       avg_q <= avg_q + ERROR_W'(avg_error >>> AVG_SHIFT);
-      if (hold_q) begin
+      if (loop_held) begin
         pstep_q <= '0;
         istep_q <= '0;
       end else begin
         pstep_q <= pstep_d;
-        istep_q <= (ISTEP_W'(timing_error) <<< ISTEP_LEFT) >>> cfg_q.ki_shift;
+        istep_q <= (ISTEP_W'(timing_error) <<< ISTEP_LEFT) >>> ki_shift;
       end
     end
   end
@@ -433,7 +477,7 @@ module tdr_tr
       fsum_carry_q <= 1'b0;
       fsum_plain_q <= '0;
       fsum_borrow_q <= '0;
-    end else if (clear_i || hold_q) begin
+    end else if (clear_i || loop_held) begin
       fsum_low_q <= '0;
       fsum_carry_q <= 1'b0;
       fsum_plain_q <= '0;
@@ -497,7 +541,7 @@ module tdr_tr
       // The recentring term is a cycle older than the phase, which the slow
       // path does not notice, so the shifter gets a stage of its own
       centre_q <= (KC_W'(tau_q) <<< KC_LEFT) >>> cfg_q.kc_shift;
-      if (hold_q) begin
+      if (loop_held) begin
         fstep_q <= '0;
       end else begin
         fstep_q <= FSTEP_W'(over >>> (FSTEP_SHIFT - LOG2_N));
