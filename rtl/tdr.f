@@ -10,9 +10,10 @@ ${TDR_ROOT}/rtl/tdr_gen_track.sv
 ${TDR_ROOT}/rtl/tdr_lane_format.sv
 ${TDR_ROOT}/rtl/tdr_rotate_table.sv
 ${TDR_ROOT}/rtl/tdr_rotate_index.sv
-${TDR_ROOT}/rtl/tdr_rotate_lookup.sv
+${TDR_ROOT}/rtl/tdr_rotate_read.sv
+${TDR_ROOT}/rtl/tdr_rotate_sign.sv
 ${TDR_ROOT}/rtl/tdr_rotate_coef.sv
-${TDR_ROOT}/rtl/tdr_rotate_indexed.sv
+${TDR_ROOT}/rtl/tdr_rotate_core.sv
 ${TDR_ROOT}/rtl/tdr_rotate.sv
 ${TDR_ROOT}/rtl/tdr_cpe_fourth.sv
 ${TDR_ROOT}/rtl/tdr_cpe_angle.sv
@@ -20,6 +21,10 @@ ${TDR_ROOT}/rtl/tdr_cpe_prefix.sv
 ${TDR_ROOT}/rtl/tdr_cpe_history.sv
 ${TDR_ROOT}/rtl/tdr_cpe_delay.sv
 ${TDR_ROOT}/rtl/tdr_cpe_unwrap.sv
+${TDR_ROOT}/rtl/tdr_cpe_window.sv
+${TDR_ROOT}/rtl/tdr_cpe_coarse.sv
+${TDR_ROOT}/rtl/tdr_cpe_return.sv
+${TDR_ROOT}/rtl/tdr_cpe_status.sv
 ${TDR_ROOT}/rtl/tdr_cpe_fine.sv
 ${TDR_ROOT}/rtl/tdr_cpe_joint.sv
 ${TDR_ROOT}/rtl/tdr_foe_sum.sv
@@ -35,6 +40,7 @@ ${TDR_ROOT}/rtl/tdr_tr.sv
 ${TDR_ROOT}/rtl/tdr_eq_lane.sv
 ${TDR_ROOT}/rtl/tdr_eq_hist.sv
 ${TDR_ROOT}/rtl/tdr_eq_lead.sv
+${TDR_ROOT}/rtl/tdr_eq_turn.sv
 ${TDR_ROOT}/rtl/tdr_eq_error.sv
 ${TDR_ROOT}/rtl/tdr_eq_adapt.sv
 ${TDR_ROOT}/rtl/tdr_eq.sv

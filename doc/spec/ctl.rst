@@ -501,6 +501,23 @@ do not:
 5. ``pal_stat.lead_swap`` in ACQ_CARRIER or ACQ_SEARCH toggles ``pol_swap_o``,
    pulses ``assign_flip`` and puts the state in ACQ_CARRIER. It is ignored in
    the other states.
+6. ``cpe_stat.pair_random`` in ACQ_CARRIER or ACQ_SEARCH toggles
+   ``pol_swap_o``, pulses ``assign_flip`` and puts the state in ACQ_CARRIER,
+   when the active format is 128-SP-QAM, D is not 0 and the pair timer
+   (below) has reached H = total_latency(N) + 512.
+
+The pair timer counts clocks and saturates at H. It returns to zero at the
+end of every clock in which the assignment flips (by any rule), in which
+``cpe_stat.locked`` is low, or in which the state is neither ACQ_CARRIER nor
+ACQ_SEARCH. cpe raises ``pair_random`` when the pairs of its last block of
+256 beats have a random 128-SP-QAM parity, which is what a wrong assignment
+gives on a delayed link (cpe.rst, Pair test). After a flip the pairs formed
+on the new assignment need total_latency(N) clocks to reach cpe and at most
+two blocks to fill a whole one, so H keeps the cue from acting again on a
+block that still holds pairs of the old assignment, or pairs taken before
+the carrier was locked. A wrong first assignment then costs about H clocks
+plus cpe's lock time instead of the search timeout of rule 4, which still
+applies.
 
 ACQ_EQUALIZE also ends when foe locks, because the convergence flag alone
 cannot end it in the 16-QAM formats. The flag is a level test of a filtered
@@ -519,12 +536,13 @@ shrinks to its rounding residue, which can hold a steady fourth-power tone,
 and foe could lock on it and keep that lock after the signal returns. foe
 therefore restarts its lock count at every block that holds a beat tagged
 ACQ_RESET or ACQ_TIMING (foe.rst), so the lock falls during the outage or
-right after it and forms again only on blocks that eq has started to adapt. ctl counts a foe
-lock, in ACQ_EQUALIZE and in ACQ_CARRIER alike, only when it is fresh:
-``foe_stat.locked`` must have been low in an earlier clock since the state
-last left ACQ_RESET. This covers the clocks in which the old lock is still
-shown because the first block with such a beat has not yet been estimated. After a reset or soft restart foe starts unlocked, so every
-later lock is fresh.
+right after it and forms again only on blocks that eq has started to adapt.
+ctl counts a foe lock, in ACQ_EQUALIZE and in ACQ_CARRIER alike, only when it
+is fresh: ``foe_stat.locked`` must have been low in an earlier clock since the
+state last left ACQ_RESET. This covers the clocks in which the old lock is
+still shown because the first block with such a beat has not yet been
+estimated. After a reset or soft restart foe starts unlocked, so every later
+lock is fresh.
 
 The active format is the format in ``cfg_pend_o`` in the last clock in which
 ``cfg_force_o`` or ``cfg_load_o`` was high, and PM-QPSK before the first such
@@ -615,7 +633,8 @@ into sticky interrupt causes and mon counts them.
      - a report reached the compare stage in ACQ_SEARCH or ACQ_UP
    * - ``report_mismatch``
      - pulse
-     - the report disagreed with the prediction
+     - a report in ACQ_UP disagreed with the x prediction (whether or not
+       it re-anchored the trackers)
    * - ``assign_flip``
      - pulse
      - the polarization assignment toggled

@@ -50,6 +50,7 @@ typedef struct {
   int cpe_window;
   int cpe_window_fine;
   int foe_block;
+  int tr_kp;
 } study_case_t;
 
 typedef struct {
@@ -106,6 +107,10 @@ typedef struct {
   double image_blocks[2];
   double image_total[2];
   long image_count[2];
+  /* Phase of cpe's output against the true phase, folded to a quarter turn */
+  double cpe_error_power;
+  long cpe_error_count;
+  long cpe_error_large;
 } study_t;
 
 static const int psi_lags[5] = {1, 8, 32, 128, 512};
@@ -118,6 +123,14 @@ static double pulse_spectrum(double f, double rolloff) {
   if (a <= low) return 1.0;
   if (a >= high) return 0.0;
   return 0.5 * (1.0 + cos(M_PI / rolloff * (a - low)));
+}
+
+/* The line's raised-cosine pulse in time, unit at the centre */
+static double line_pulse(double u, double rolloff) {
+  if (fabs(u) < 1e-12) return 1.0;
+  double den = 1.0 - 4.0 * rolloff * rolloff * u * u;
+  if (fabs(den) < 1e-9) return (M_PI / 4.0) * sin(M_PI * 0.5 / rolloff) / (M_PI * 0.5 / rolloff);
+  return sin(M_PI * u) / (M_PI * u) * cos(M_PI * rolloff * u) / den;
 }
 
 static double folded_power(double f, double rolloff) {
@@ -149,14 +162,41 @@ static double design_zero_forcing(study_t *s, double rolloff) {
   s->h_energy = 0.0;
   for (int j = 0; j <= 2 * EQ_HALF; j++) s->h_energy += s->h[j] * s->h[j];
 
-  /* The same cut to eq's nine taps, with its gain at DC kept at one */
-  double dc = 0.0;
+  /*
+   * The best nine T/2 taps, as eq has: the least mean square error filter
+   * for the line pulse in white noise at 17 dB, scaled to a unit response at
+   * the symbol centre.
+   */
+  double noise = 2.0 * pow(10.0, -1.7);
+  double a[9][10];
+  for (int j = 0; j < 9; j++) {
+    for (int l = 0; l < 9; l++) {
+      double sum = j == l ? noise : 0.0;
+      for (int m = -40; m <= 40; m++)
+        sum += line_pulse(0.5 * (j - 4) - m, rolloff) * line_pulse(0.5 * (l - 4) - m, rolloff);
+      a[j][l] = sum;
+    }
+    a[j][9] = line_pulse(0.5 * (j - 4), rolloff);
+  }
+  for (int col = 0; col < 9; col++) {
+    for (int row = col + 1; row < 9; row++) {
+      double factor = a[row][col] / a[col][col];
+      for (int k = col; k < 10; k++) a[row][k] -= factor * a[col][k];
+    }
+  }
+  double w[9];
+  for (int row = 8; row >= 0; row--) {
+    double sum = a[row][9];
+    for (int k = row + 1; k < 9; k++) sum -= a[row][k] * w[k];
+    w[row] = sum / a[row][row];
+  }
+  double centre = 0.0;
+  for (int j = 0; j < 9; j++) centre += w[j] * line_pulse(0.5 * (j - 4), rolloff);
   memset(s->h9, 0, sizeof(s->h9));
-  for (int j = -4; j <= 4; j++) dc += s->h[j + EQ_HALF];
   s->h9_energy = 0.0;
-  for (int j = -4; j <= 4; j++) {
-    s->h9[j + EQ_HALF] = s->h[j + EQ_HALF] / dc;
-    s->h9_energy += s->h9[j + EQ_HALF] * s->h9[j + EQ_HALF];
+  for (int j = 0; j < 9; j++) {
+    s->h9[j - 4 + EQ_HALF] = w[j] / centre;
+    s->h9_energy += s->h9[j - 4 + EQ_HALF] * s->h9[j - 4 + EQ_HALF];
   }
 
   double penalty = 0.0;
@@ -356,8 +396,8 @@ static void cpe_standin(void *context, const tdr_cpe_in_t *in, tdr_cpe_out_t *ou
     cpe_align(s);
   }
 
-  /* Replace the beat leaving now by its symbols turned by the true phase */
-  long source = call - latency;
+  /* Replace the beat leaving now, which entered latency - 1 calls ago, by its symbols turned by the true phase */
+  long source = call - (latency - 1);
   if (source < 0 || !s->aligned) return;
   typeof(s->cpe_ring[0]) *leaving = &s->cpe_ring[source % CPE_RING];
   if (!leaving->valid || s->symbols - leaving->first > CPE_SYMBOLS / 2) return;
@@ -421,8 +461,19 @@ static void cpe_standin(void *context, const tdr_cpe_in_t *in, tdr_cpe_out_t *ou
         }
         s->sent_power[pol] += creal(ref[2] * conj(ref[2]));
       }
-      if (s->observe) continue;
       double complex turn = line_phase(s, slot) * (cabs(sum) > 0.0 ? conj(sum) / cabs(sum) : 1.0);
+      if (s->observe) {
+        const tdr_cplx_t *real = pol == 0 ? &out->data.x[k] : &out->data.y[k];
+        double complex genie = s->symbol[pol][m % CPE_SYMBOLS] * turn;
+        double complex seen = (double)real->re + I * (double)real->im;
+        if (s->usable[m % CPE_SYMBOLS] && cabs(genie) > 0.0 && cabs(seen) > 0.0) {
+          double error = remainder(carg(seen * conj(genie)), M_PI / 2.0);
+          s->cpe_error_power += error * error;
+          s->cpe_error_count++;
+          s->cpe_error_large += fabs(error) > M_PI / 8.0;
+        }
+        continue;
+      }
       double complex value = s->symbol[pol][m % CPE_SYMBOLS] * turn;
       tdr_cplx_t *target = pol == 0 ? &out->data.x[k] : &out->data.y[k];
       target->re = to_num(creal(value));
@@ -473,6 +524,12 @@ static double run_point(const study_case_t *c, int sym_per_clk, long symbols, ui
   if (c->cpe_window >= 0) cfg.gen.cpe.window = (unsigned)c->cpe_window;
   if (c->cpe_window_fine >= 0) cfg.gen.cpe.window_fine = (unsigned)c->cpe_window_fine;
   if (c->foe_block >= 0) cfg.gen.foe.block_log2 = (unsigned)c->foe_block;
+  if (c->tr_kp > 0) {
+    /* A narrower timing loop with the damping kept: ki and kc move twice as fast as kp */
+    cfg.gen.tr.kp_shift = (unsigned)c->tr_kp;
+    cfg.gen.tr.ki_shift = 2 * (unsigned)c->tr_kp + 3;
+    cfg.gen.tr.kc_shift = 2 * (unsigned)c->tr_kp + 2;
+  }
   chan_framer_init(framer, sym_per_clk, (int)cfg.link.report_delay, tx);
 
   tdr_model_t *model = tdr_model_new(sym_per_clk, &cfg);
@@ -528,6 +585,9 @@ static double run_point(const study_case_t *c, int sym_per_clk, long symbols, ui
       s->blocks = 0;
       memset(s->image_total, 0, sizeof(s->image_total));
       memset(s->image_blocks, 0, sizeof(s->image_blocks));
+      s->cpe_error_power = 0.0;
+      s->cpe_error_count = 0;
+      s->cpe_error_large = 0;
     }
     if (up_at >= 0 && cycle == up_at + settle + measure_beats) {
       ber = framer->bits ? (double)framer->bit_errors / (double)framer->bits : 1.0;
@@ -586,6 +646,9 @@ static double run_point(const study_case_t *c, int sym_per_clk, long symbols, ui
     printf("  %-24s IQ image x %.4f y %.4f (noise alone about %.4f)\n", c->name,
            s->image_total[0] / (s->image_blocks[0] + 1e-9), s->image_total[1] / (s->image_blocks[1] + 1e-9),
            sqrt(M_PI / 4.0 * s->error_power[0] / s->signal_power[0] / 512.0));
+    printf("  %-24s cpe phase error against the true phase: rms %.4f rad, %ld of %ld beyond pi/8\n", c->name,
+           s->cpe_error_count ? sqrt(s->cpe_error_power / s->cpe_error_count) : -1.0, s->cpe_error_large,
+           s->cpe_error_count);
     printf("  %-24s cpe slips x %ld y %ld, blocks of 256 symbols below 13 dB: %ld of %ld\n", c->name, s->slips[0],
            s->slips[1], s->low_blocks, s->blocks);
     for (int pol = 0; pol < 2; pol++) {
@@ -634,34 +697,40 @@ static double crossing(const study_case_t *c, int sym_per_clk, long symbols, uin
   return low_db + (high_db - low_db) * (a - log10(TARGET_BER)) / (a - b);
 }
 
-/* Cases: name, phase noise, carrier, rate, rotation, ADC rms, ideal tr, eq, cpe, knobs */
+/* Cases: name, phase noise, carrier, rate, rotation, ADC rms, ideal tr, eq, cpe, then the knobs
+   mu_shift, cpe window, cpe fine window, foe block and tr's kp_shift (-1 or 0 keep the reset value) */
 static const study_case_t cases[] = {
-    {"link", 1, 1, 1, 1, 0, 0, 0, 0, -1, -1, -1, -1},
-    {"no-phase-noise", 0, 1, 1, 1, 0, 0, 0, 0, -1, -1, -1, -1},
-    {"no-carrier-offset", 1, 0, 1, 1, 0, 0, 0, 0, -1, -1, -1, -1},
-    {"no-rate-offset", 1, 1, 0, 1, 0, 0, 0, 0, -1, -1, -1, -1},
-    {"no-rotation", 1, 1, 1, 0, 0, 0, 0, 0, -1, -1, -1, -1},
-    {"adc-rms-16", 1, 1, 1, 1, 16, 0, 0, 0, -1, -1, -1, -1},
-    {"awgn", 0, 0, 0, 0, 0, 0, 0, 0, -1, -1, -1, -1},
-    {"link-ideal-tr", 1, 1, 0, 1, 0, 1, 0, 0, -1, -1, -1, -1},
-    {"link-ideal-eq", 1, 1, 1, 1, 0, 0, 1, 0, -1, -1, -1, -1},
-    {"link-ideal-eq9", 1, 1, 1, 1, 0, 0, 2, 0, -1, -1, -1, -1},
-    {"link-ideal-cpe", 1, 1, 1, 1, 0, 0, 0, 1, -1, -1, -1, -1},
-    {"link-ideal-eq-cpe", 1, 1, 1, 1, 0, 0, 1, 1, -1, -1, -1, -1},
-    {"link-ideal-tr-eq-cpe", 1, 1, 0, 1, 0, 1, 1, 1, -1, -1, -1, -1},
-    {"awgn-ideal-tr", 0, 0, 0, 0, 0, 1, 0, 0, -1, -1, -1, -1},
-    {"awgn-ideal-eq", 0, 0, 0, 0, 0, 0, 1, 0, -1, -1, -1, -1},
-    {"awgn-ideal-tr-eq", 0, 0, 0, 0, 0, 1, 1, 0, -1, -1, -1, -1},
-    {"awgn-ideal-tr-eq-cpe", 0, 0, 0, 0, 0, 1, 1, 1, -1, -1, -1, -1},
-    {"link-eq-mu-6", 1, 1, 1, 1, 0, 0, 0, 0, 6, -1, -1, -1},
-    {"link-eq-mu-8", 1, 1, 1, 1, 0, 0, 0, 0, 8, -1, -1, -1},
-    {"link-cpe-window-64", 1, 1, 1, 1, 0, 0, 0, 0, -1, 64, -1, -1},
-    {"link-cpe-window-128", 1, 1, 1, 1, 0, 0, 0, 0, -1, 128, -1, -1},
-    {"link-cpe-fine-64", 1, 1, 1, 1, 0, 0, 0, 0, -1, -1, 64, -1},
-    {"link-foe-block-12", 1, 1, 1, 1, 0, 0, 0, 0, -1, -1, -1, 12},
-    {"probe-link", 1, 1, 1, 1, 0, 0, 0, 2, -1, -1, -1, -1},
-    {"probe-no-rotation", 1, 1, 1, 0, 0, 0, 0, 2, -1, -1, -1, -1},
-    {"probe-link-ideal-eq", 1, 1, 1, 1, 0, 0, 1, 2, -1, -1, -1, -1},
+    {"link", 1, 1, 1, 1, 0, 0, 0, 0, -1, -1, -1, -1, 0},
+    {"no-phase-noise", 0, 1, 1, 1, 0, 0, 0, 0, -1, -1, -1, -1, 0},
+    {"no-carrier-offset", 1, 0, 1, 1, 0, 0, 0, 0, -1, -1, -1, -1, 0},
+    {"no-rate-offset", 1, 1, 0, 1, 0, 0, 0, 0, -1, -1, -1, -1, 0},
+    {"no-rotation", 1, 1, 1, 0, 0, 0, 0, 0, -1, -1, -1, -1, 0},
+    {"adc-rms-24", 1, 1, 1, 1, 24, 0, 0, 0, -1, -1, -1, -1, 0},
+    {"awgn", 0, 0, 0, 0, 0, 0, 0, 0, -1, -1, -1, -1, 0},
+    {"link-ideal-tr", 1, 1, 0, 1, 0, 1, 0, 0, -1, -1, -1, -1, 0},
+    {"link-ideal-eq", 1, 1, 1, 1, 0, 0, 1, 0, -1, -1, -1, -1, 0},
+    {"link-ideal-eq9", 1, 1, 1, 1, 0, 0, 2, 0, -1, -1, -1, -1, 0},
+    {"link-ideal-cpe", 1, 1, 1, 1, 0, 0, 0, 1, -1, -1, -1, -1, 0},
+    {"link-ideal-eq-cpe", 1, 1, 1, 1, 0, 0, 1, 1, -1, -1, -1, -1, 0},
+    {"link-ideal-tr-eq-cpe", 1, 1, 0, 1, 0, 1, 1, 1, -1, -1, -1, -1, 0},
+    {"awgn-ideal-tr", 0, 0, 0, 0, 0, 1, 0, 0, -1, -1, -1, -1, 0},
+    {"awgn-ideal-eq", 0, 0, 0, 0, 0, 0, 1, 0, -1, -1, -1, -1, 0},
+    {"awgn-ideal-tr-eq", 0, 0, 0, 0, 0, 1, 1, 0, -1, -1, -1, -1, 0},
+    {"awgn-ideal-tr-eq-cpe", 0, 0, 0, 0, 0, 1, 1, 1, -1, -1, -1, -1, 0},
+    {"link-eq-mu-6", 1, 1, 1, 1, 0, 0, 0, 0, 6, -1, -1, -1, 0},
+    {"link-eq-mu-8", 1, 1, 1, 1, 0, 0, 0, 0, 8, -1, -1, -1, 0},
+    {"link-cpe-window-64", 1, 1, 1, 1, 0, 0, 0, 0, -1, 64, -1, -1, 0},
+    {"link-cpe-window-128", 1, 1, 1, 1, 0, 0, 0, 0, -1, 128, -1, -1, 0},
+    {"link-cpe-fine-64", 1, 1, 1, 1, 0, 0, 0, 0, -1, -1, 64, -1, 0},
+    {"link-foe-block-12", 1, 1, 1, 1, 0, 0, 0, 0, -1, -1, -1, 12, 0},
+    {"link-tr-gains-3", 1, 1, 1, 1, 0, 0, 0, 0, -1, -1, -1, -1, 3},
+    {"link-tr-gains-4", 1, 1, 1, 1, 0, 0, 0, 0, -1, -1, -1, -1, 4},
+    {"probe-link", 1, 1, 1, 1, 0, 0, 0, 2, -1, -1, -1, -1, 0},
+    {"probe-no-rotation", 1, 1, 1, 0, 0, 0, 0, 2, -1, -1, -1, -1, 0},
+    {"probe-link-ideal-eq", 1, 1, 1, 1, 0, 0, 1, 2, -1, -1, -1, -1, 0},
+    {"probe-link-cpe-window-64", 1, 1, 1, 1, 0, 0, 0, 2, -1, 64, -1, -1, 0},
+    {"probe-link-cpe-window-128", 1, 1, 1, 1, 0, 0, 0, 2, -1, 128, -1, -1, 0},
+    {"probe-link-cpe-fine-0", 1, 1, 1, 1, 0, 0, 0, 2, -1, -1, 0, -1, 0},
 };
 
 int main(int argc, char **argv) {
@@ -675,6 +744,9 @@ int main(int argc, char **argv) {
   double penalty = design_zero_forcing(&study, 0.2);
   printf("zero-forcing receiver on the raised-cosine line: %.2f dB behind a matched Nyquist receiver\n",
          penalty);
+  printf("nine-tap least-squares filter:");
+  for (int j = -4; j <= 4; j++) printf(" %.4f", study.h9[j + EQ_HALF]);
+  printf("\n");
   int failed = 0;
   for (size_t i = 0; i < sizeof(cases) / sizeof(cases[0]); i++) {
     if (only && strcmp(cases[i].name, only) != 0 && !(only[0] == '~' && strstr(cases[i].name, only + 1))) continue;
