@@ -38,7 +38,7 @@ SMOKE_ARGS := +measure_symbols=100000 +link_timeout=8000 +max_cycles=60000
 # Control runs at N = 8: commits, arm rules and outages, one seed each
 CONTROL_RUNS := commit:$(TOP_SIZE):1: arm_rules:$(TOP_SIZE):1: outage:$(TOP_SIZE):1: \
   outage:$(TOP_SIZE):1:+new_format=1 slip_switch:$(TOP_SIZE):1: \
-  slip_switch:$(TOP_SIZE):2:+slip_direction=-1 capture:$(TOP_SIZE):1:
+  slip_switch:$(TOP_SIZE):2:+slip_direction=-1,+max_slips=48,+max_cycles=800000 capture:$(TOP_SIZE):1:
 
 # PM-16-QAM at N = 8 with the use-case impairments and its pi/2 step, and a
 # short N = 64 run outside CI

@@ -36,7 +36,10 @@ module tb;
 
   // Forced slips: rate offset beyond the synthesizer range, and the longest wait
   localparam real SLIP_RATE_PPM = 2300.0;
-  localparam real SLIP_RAMP_PPM = 0.05;
+  // The integrator follows a ramp of at most about 122 / N^2 ppm per symbol,
+  // so the ramp slows down above N = 8 to keep the loop with it until the
+  // synthesizer range
+  localparam real SLIP_RAMP_PPM = 6.0 / (N * N) < 0.05 ? 6.0 / (N * N) : 0.05;
   localparam longint SLIP_TIMEOUT = 40000;
 
   // Clocks from the ADC input to the output, and the longest wait for a soft
