@@ -322,13 +322,13 @@
     reg_read("CNT_REPORT", reports_after);
     reg_read("CNT_REPORT_MISMATCH", mismatches_after);
 
-    // The mismatch count tells which report of each pair re-anchored
+    // Both reports of a pair disagree with the prediction, and the second one
+    // confirms the candidate and re-anchors
     pairs = report_window_reports / 2;
     counted = mismatches_after - mismatches;
-    check(counted == pairs || counted == 2 * pairs, $sformatf(
-          "CNT_REPORT_MISMATCH counts %0d for %0d pairs: one or two for each pair",
-          counted, pairs));
-    anchor_report = (counted == 2 * pairs) ? 1 : 0;
+    check(counted == 2 * pairs, $sformatf(
+          "CNT_REPORT_MISMATCH counts %0d for %0d pairs: two for each pair", counted, pairs));
+    anchor_report = 1;
 
     // Which re-anchors fell on a beat with a slip: the compare beat is K + 4
     // beats after the reported one, which left R clocks before the report
