@@ -210,10 +210,10 @@ SMOKE_RUN := traffic:$(SMOKE_SIZE):1:$(subst $(space),$(comma),$(SMOKE_ARGS))
   test-smoke test-long test-readouts \
   ci-channel ci-model ci-unit coverage ci-coverage test-mutants accept accept-ber accept-timing accept-switch
 
-# Every CI check of dv/, each run even when another one fails, two at a time.
-# Each target's output is shown in one piece when it ends.
-# The longest first, so that the last to start are short
-DV_CI_TARGETS := test-mutants test-cases test-formats ci-unit test-control test-top test-swap \
+# Every CI check of dv/, each run even when another one fails, DV_JOBS at a
+# time. Each target's output is shown in one piece when it ends. The longest
+# start first, so that the last to start are short.
+DV_CI_TARGETS := ci-coverage test-mutants test-cases test-formats ci-unit test-control test-top test-swap \
   test-readouts test-smoke test-qam16 ci-model ci-channel test-random-start
 DV_JOBS ?= 4
 DV_CI_DIR := $(DV_BUILD)/ci
@@ -361,8 +361,7 @@ coverage: $(COVERAGE_BIN)
 	  > $(COVERAGE_DIR)/summary.txt; report=$$?; cat $(COVERAGE_DIR)/summary.txt; \
 	test $$runs -eq 0 && test $$report -eq 0
 
-# The coverage check as one run of the known-failures list, for CI while the
-# figures are below the target
+# The coverage check as one leaf of the known-failures list
 ci-coverage:
 	@{ $(call leaf,whole,coverage,$(TDR_ROOT)/dv/dv.mk,coverage); } | $(call known_filter,coverage)
 
