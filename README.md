@@ -75,6 +75,7 @@ the test plan in `doc/test_plan.rst`.
 | `dv/tb/`, `dv/unit/` | top-level testbench and the tr, eq and cpe unit testbenches |
 | `dv/formal/` | D4 and PS-QPSK decision proofs and their assertions |
 | `dv/mutants/` | mutation table and runner |
+| `dv/coverage/` | coverage report and its exclusion list |
 | `doc/` | specification |
 | `syn/` | constraints and layout settings |
 | `sw/` | register header |
@@ -84,149 +85,157 @@ the test plan in `doc/test_plan.rst`.
 
 `make lint test elab formal` is the check that CI runs (`.ci/run` installs
 what it needs first). It lints the design at N = 4, 8 and 64 and the
-testbench, runs the self-checking tests and the mutants that have a catching
-test (`dv/dv.mk`, about ten minutes on eight cores), reads the design for
+testbench, runs the self-checking tests, the mutants that have a catching
+test and the line and branch coverage (`dv/dv.mk`), reads the design for
 latches, loops and undriven or multiply driven nets, and runs the D4 and
-PS-QPSK decision proofs. The other targets are `make coverage`,
-`make mutants`, `make synth`, `make synth-units`, `make pnr` and the long
-acceptance runs in `dv/dv.mk` (`accept-ber`, `accept-phase`, `accept-timing`,
-`accept-switch`).
+PS-QPSK decision proofs. The other targets are `make mutants` (every row,
+equivalence proofs included), `make synth`, `make synth-units`, `make pnr`,
+the long acceptance runs in `dv/dv.mk` (`accept-ber`, `accept-phase`,
+`accept-timing`, `accept-switch`, `test-long`) and the PM-16-QAM loss study
+of the model (`make -f dv/model/model.mk loss-study`).
 
 ## Results
 
 Every figure below names the make target that measured it. Simulation
-figures are from the fixed seeds of that target. The acceptance runs outside
-CI were each run once, `accept-ber` only for PM-16-QAM and `accept-switch`
-for two of its seeds. `accept-ber`, `accept-phase` and `accept-timing` ran on
-this version before its last commits (eq's PS-QPSK and PPM refinements, fe's
-AGC hold through a loss of signal and a register move in cpe) and were not
-repeated after them.
+figures are from the fixed seeds of that target. The `make test` figures are
+from the landed version. The acceptance runs outside CI (`accept-ber`,
+`accept-timing`, `accept-switch`, `test-long`) ran once each on the merged
+units shortly before the last merge (ctl's framer-report and foe-lock rules
+and the last cpe and eq commits) and were not repeated on the landed version,
+except the two `inflight` runs. `accept-phase` ran on the previous version.
 
 | figure | result | target | make target |
 |---|---|---|---|
-| double-precision model against closed-form AWGN BER at 3.8e-3, PM-QPSK | 0.10 dB | 0.2 dB | `make test` (model, awgn ber) |
-| the same, PM-16-QAM | 0.09 dB | 0.2 dB | `make test` (model, awgn ber) |
-| PM-QPSK at N = 8 with every impairment of the first use case, Es/N0 12 dB | BER 1.3e-3, every output beat equal to the bit-exact model | bit exact | `make test` (top, traffic) |
-| the same at N = 64 | BER 3.2e-3, bit exact | bit exact | `make test` (smoke) |
-| PM-2-PPM-QPSK at N = 8, use-case impairments, 12 dB, D = 9 and D = 0 | BER 2.0e-5 and 3.3e-5, bit exact | bit exact | `make test` (formats) |
-| PS-QPSK at N = 8, use-case impairments, 12 dB, D = 16 and D = 9 | BER 4.0e-5 and 3.6e-4, bit exact | bit exact | `make test` (formats) |
-| 128-SP-QAM at N = 8, use-case impairments, 18 dB, D = 0 | BER 9.6e-4, bit exact | bit exact | `make test` (formats) |
-| PM-16-QAM BER crossing of 3.8e-3, fixed-point against double chain, N = 8 | 17.28 dB against 17.24 dB, and the RTL at 17.3 dB bit exact with BER 4.6e-3 over 8e6 bits | within 0.3 dB | `make -f dv/dv.mk accept-ber ACCEPT_FORMATS=1` |
-| PM-16-QAM phase error of the two-stage estimator, RTL against the double model, windows of 20 and 200 symbols, 6 to 20 dB | every one of 16 points within 1% | within 10% | `make -f dv/dv.mk accept-phase` |
+| double-precision model against closed-form AWGN BER at 3.8e-3, PM-QPSK | 9.33 against 9.23 dB | within 0.2 dB | `make test` (model, awgn ber) |
+| the same, PM-16-QAM | 15.84 against 15.75 dB | within 0.2 dB | `make test` (model, awgn ber) |
+| BER crossing of 3.8e-3 with every use-case impairment, fixed-point against double chain, N = 8, PM-QPSK | 10.13 against 10.13 dB, RTL at 10.1 dB bit exact (BER 3.9e-3) | within 0.3 dB | `make -f dv/dv.mk accept-ber` |
+| the same, PM-16-QAM | 17.28 against 17.23 dB, RTL at 17.3 dB bit exact (3.7e-3) | within 0.3 dB | `make -f dv/dv.mk accept-ber` |
+| the same, PS-QPSK (D = 16) | 8.05 against 8.05 dB, RTL at 8.1 dB bit exact (3.8e-3) | within 0.3 dB | `make -f dv/dv.mk accept-ber` |
+| the same, 128-SP-QAM | 15.41 against 15.39 dB, RTL at 15.4 dB bit exact (3.9e-3) | within 0.3 dB | `make -f dv/dv.mk accept-ber` |
+| the same, PM-2-PPM-QPSK | 7.71 against 7.76 dB, RTL at 7.7 dB bit exact (3.9e-3) | within 0.3 dB | `make -f dv/dv.mk accept-ber` |
+| PM-QPSK at N = 8 with every use-case impairment, 12 dB | BER 3.7e-4, every output beat equal to the bit-exact model | bit exact | `make test` (top, traffic) |
+| the same at N = 64 | BER 3.5e-4, bit exact | bit exact | `make test` (smoke) |
+| PM-16-QAM at N = 8, use-case impairments, 18 dB | BER 2.6e-3, bit exact | bit exact, below 3.8e-3 | `make test` (qam16) |
+| PM-2-PPM-QPSK at N = 8, use-case impairments, 12 dB, D = 9 and D = 0 | no bit error in 150,000 bits each, bit exact | bit exact | `make test` (formats) |
+| PS-QPSK at N = 8, use-case impairments, 12 dB, D = 16 and D = 9 | no bit error in 150,000 bits each, bit exact | bit exact | `make test` (formats) |
+| 128-SP-QAM at N = 8, use-case impairments, 18 dB, D = 0 and D = 16 | BER 8.9e-5 and 1.5e-4, bit exact | bit exact | `make test` (formats) |
+| N = 64 traffic, PM-16-QAM (18 dB), PS-QPSK (12 dB), 128-SP-QAM (18 dB), PPM (12 dB) | BER 2.0e-3, 8.0e-5, 1.1e-3 and 6.7e-6, bit exact | bit exact | `make -f dv/dv.mk test-long` |
+| PM-16-QAM decision-directed tracking at 2 GHz on a D = 32 link, 18 dB | BER 2.0e-3, bit exact | below 3.8e-3 | `make -f dv/dv.mk test-long` |
+| phase error of the PM-16-QAM two-stage estimator, RTL against the double model, windows of 20 and 200 symbols, 6 to 20 dB | every one of 16 points within 1% | within 10% | `make -f dv/dv.mk accept-phase` |
 | the same, fine stage against coarse stage at 16 dB | 0.0554 against 0.0659 rad (W = 20), 0.0342 against 0.0364 rad (W = 200) | fine better | `make -f dv/dv.mk accept-phase` |
-| pi/2 rotation of one polarization, PM-QPSK and PM-16-QAM | 1 and 2 symbol errors | at most 4 | `make test` (top and qam16, rotation) |
-| four forced timing slips on a D = 16 link | 6 symbol errors, every frame mark kept | a few per slip | `make test` (top, slips) |
-| carrier offset drifting through the Rs/8 edge, N = 8 | tracked to -0.139 Rs, BER 1.2e-4 | no alias | `make test` (top, offset_edge) |
-| configuration commit at N = 8 on every start lane | first symbol of the armed frame on all lanes, latency 144 clocks within 0.003 over 74 frames | exact, latency unchanged | `make test` (control, commit) |
-| eight switches among all five formats at N = 8 on a D = 9 link | each on the first symbol of its frame, latency 144.000 clocks throughout, no bit error in the frame after | exact | `make test` (qam16, switch) |
-| format switches at N = 64, all 20 ordered pairs on a D = 8 and a D = 32 link | 19 pairs exact on both links with the latency at 114.000 clocks and no bit error in the frame after, PS-QPSK to PM-16-QAM failing | all 20 exact | `make -f dv/dv.mk accept-switch` (seeds 1 and 2) |
-| switches armed across slips (drop and insert, before, in and after the boundary beat, inside D) on a D = 32 link | every commit exact | exact | `make test` (control, slip_switch) |
-| arm replaced, late, refused in flight, accepted after exit, disarmed | as specified | as specified | `make test` (control, arm_rules and top, rearm) |
-| capture of the cpe output at a random index off lane 0 | 4,095 captured symbols decided equal to the output stream | equal | `make test` (control, capture) |
-| timing at N = 64, random sampling phase, symbol rate ramping across +/-50 ppm, 9.3 dB, 3 seeds | no slip in 10^6 symbols, RMS timing error 0.013, 0.015 and 0.013 symbol | no slip, 0.02 symbol | `make -f dv/dv.mk accept-timing` |
-| the same, lock time (error within 0.15 symbol of its mean from then on) | 50,496, 42,816 and 143,936 symbols (missed) | 16,384 symbols | `make -f dv/dv.mk accept-timing` |
+| pi/2 rotation of one polarization: PM-QPSK, PM-16-QAM, PS-QPSK, 128-SP-QAM, PPM | 1, 1, 2, 2 and 1 symbol errors, counted as a y slip in PS-QPSK and 128-SP-QAM | at most 4, counted where visible | `make test` (top, qam16, cases) |
+| four forced timing slips: PM-QPSK D = 16, PS-QPSK D = 8 and 32, 128-SP-QAM D = 0 and 8 | 3, 3, 1, 4 and 6 symbol errors, every frame mark kept | a few per slip | `make test` (top, cases) |
+| four forced slips in PPM on a D = 9 link | 7 symbol errors, pair phase right without a correction, no error after | bounded, counted | `make test` (cases, ppm_slips) |
+| PS-QPSK start at the CMA singularity | one rebuild of y, link up, no bit error after | link up | `make test` (cases, singularity) |
+| acquisition near a polarization swap, every format on D = 0 and D = 16 | link up in every case, bit exact | link up | `make test` (swap) |
+| switch into PS-QPSK after a carrier step to 2 GHz | no bit error in the frame after the switch | within target | `make test` (cases, offset_switch) |
+| carrier offset drifting through the Rs/8 edge, N = 8 | tracked to -0.139 Rs, BER 5e-6 | no alias | `make test` (top, offset_edge) |
+| configuration commit at N = 8 on every start lane | first symbol of the armed frame, latency 143.997 to 144.004 clocks over 69 frames | exact, latency unchanged | `make test` (control, commit) |
+| switches among all five formats at N = 8 on a D = 9 link, into and out of PPM on odd lanes | each on the first symbol of its frame, latency 144.000 clocks, no bit error in the frame after | exact | `make test` (qam16, cases) |
+| format switches at N = 64, all 20 ordered pairs, D = 8 and 32, four lane offsets together reaching every lane | 20 of 20 exact in each of seeds 1 to 4, latency 114.000 clocks, no bit error in the frame after | all 20 exact | `make -f dv/dv.mk accept-switch` |
+| the same at N = 8 on a D = 9 link | 20 of 20, latency 144.000 clocks | all 20 exact | `make -f dv/dv.mk accept-switch` |
+| switches armed across slips (drop and insert, before, in and after the boundary beat, inside D) | every commit exact | exact | `make test` (control, slip_switch) |
+| wrong framer reports (single, paired, lasting) and re-anchoring on a slipping link | one mismatch and no move for a single wrong report, two for a lasting shift, frames and beats equal to the model | as specified | `make test` (control, readouts) |
+| EVM windows, across a soft restart and under hold | equal to the model's sums | equal | `make test` (readouts, evm) |
+| capture of the cpe output at random indices off lane 0 | 4,095 and 255 captured symbols decided equal to the output stream | equal | `make test` (control, capture) |
+| outage of 1,000 clocks, and restart or loss of signal with the token in flight | link back, BER target met after reacquisition | below 3.8e-3 | `make test` (control, top), `make -f dv/dv.mk accept-switch` (inflight) |
+| timing at N = 64, random sampling phase, rate ramping across +/-50 ppm, 9.3 dB, 3 seeds | within 0.15 symbol from the first readout (symbol 7,040) on, RMS error 0.013, 0.015 and 0.013 symbol, no slip in 10^6 symbols | 16,384 symbols, 0.02 symbol, no slip | `make -f dv/dv.mk accept-timing` |
 | tr, eq and cpe unit testbenches at N = 4, 8 and 64 | bit exact with the model | bit exact | `make test` (unit) |
 | D4 decision: even parity and nearest point | proved at 3-bit components over all 256 points, parity and tie rule at 6 bits, bounded depth 3 (covers the two-stage pipeline) | proved | `make formal` |
 | PS-QPSK decision against the rotated polarization rule | proved for every input at 5-bit components | proved | `make formal` |
-| mutation table, 29 deliberate one-line test bugs | 19 killed by their named tests, 2 proved equivalent, 2 waived, 6 without a catching test | all caught | `make -f dv/dv.mk test-mutants`, `make mutants` |
-| worst estimated setup slack at 400 MHz, N = 64, over every module of the unit | pal +0.3 ps, det +3.0 ps, mon +11.8 ps, eq -13.7 ps (missed), cpe -28.4 ps (missed) | 0 | `make synth-full-pal` (and `-det`, `-mon`, `-eq`, `-cpe`) |
-| the same for ctl, changed in this version | +201 ps, 7,060 cells | 0 | `make synth-full-ctl` |
-| the same for fe, tr, foe, csr and dif, previous version | every unit met, tr with 8 ps to spare | 0 | `make synth-full-tr` and the others |
-| cells at N = 64 | eq 3.73 million, cpe 2.97 million, det 251k, pal 65k, mon 60k | | `make synth-full-<unit>` |
-| unit synthesis at N = 8, this version before its last commits to eq, pal and cpe | cpe 305k cells (+4.2 ps), eq 704k (+172.8 ps), det 31k (+394.2 ps), pal 22k (+20.6 ps), mon 12k (+0.7 ps) | 0 | `make synth-unit-<unit>` |
-| layout of mon with the capture RAM at N = 8 | 24,262 cells, every net routed, no DRC violation, setup +264.4 ps, hold +20.9 ps, routed netlist proved equal to its RTL | no violation | `make pnr-mon` |
-| layout at N = 8 of dif, csr, ctl, pal and det, previous version of those units | every net routed, no router DRC violation, setup slack +292 to +1667 ps, hold slack +6.9 to +28 ps, each routed netlist proved equal to its RTL | no violation | `make pnr` |
+| line and branch coverage of the CI runs at N = 8 | COVERAGE_FIGURES | 90% | `make test` (coverage) |
+| mutation table, 31 deliberate one-line test bugs (30 on live lines) | 25 killed by their named tests, 4 proved equivalent, 2 waived | all caught | `make -f dv/dv.mk test-mutants`, `make mutants` |
+| worst estimated setup slack at 400 MHz, N = 64, over every module of the unit | eq -7.6 ps and cpe -10.2 ps (both missed), pal +0.3 ps, det +3.0 ps, mon +11.8 ps (previous version) | 0 | `make synth-full-eq` (and `-cpe`, `-pal`, `-det`, `-mon`) |
+| the same for fe, tr, foe, csr, dif and ctl, previous versions | every unit met, tr with 8 ps to spare, ctl with 201 ps | 0 | `make synth-full-tr` and the others |
+| cells at N = 64 | eq 3.74 million, cpe 3.00 million, det 251k, pal 65k, mon 60k | | `make synth-full-<unit>` |
+| unit synthesis at N = 8 of units changed in this version | tr +21.7 ps, ctl +14 ps (7,384 cells) | 0 | `make synth-unit-tr`, `make synth-unit-ctl` |
+| layout of mon with the capture RAM at N = 8, previous version | 24,262 cells, every net routed, no DRC violation, setup +264.4 ps, hold +20.9 ps, routed netlist proved equal to its RTL | no violation | `make pnr-mon` |
+| layout at N = 8 of dif, csr, ctl, pal and det, earlier versions of those units | every net routed, no router DRC violation, setup slack +292 to +1667 ps, hold slack +6.9 to +28 ps, each routed netlist proved equal to its RTL | no violation | `make pnr` |
 
 `make pnr` lays out the units one at a time at N = 8 from one configuration
 (`syn/config.mk`) and one SDC (`syn/constraint.sdc`). It covers dif, csr, ctl,
-mon, pal and det. fe, tr, eq, foe and cpe were not laid out, and of the layouts
-only mon's was repeated on this version. `make synth` synthesizes each unit of
-the N = 64 design alone and the top with the units as black boxes, because one
-run of the whole design went past 16 GB. The slack figures above are the worst
-over every module of a unit, because the unit summary of `make synth-full-*`
-reads only the unit's own module.
+mon, pal and det. fe, tr, eq, foe and cpe were not laid out, and no layout was
+repeated on this version. `make synth` synthesizes each unit of the N = 64
+design alone and the top with the units as black boxes, because one run of the
+whole design went past 16 GB. The first line of each unit's summary gives the
+worst estimated slack over every kept module of that unit.
+
+PM-16-QAM crosses 3.8e-3 1.5 dB behind ideal differential 16-QAM (15.75 dB).
+The model's loss study (`make -f dv/model/model.mk loss-study`, fixed point,
+one seed) replaces one unit at a time by an ideal one and finds where it goes:
+0.35 dB is the raised-cosine line seen without a matched filter, about 0.5 dB
+the span of nine T/2 taps in eq (the best fixed nine-tap filter gives 17.21 dB,
+a long filter 16.73 dB), about 0.35 dB cpe's phase jitter (a window of 64
+instead of the reset 32 buys back 0.14 dB), about 0.15 dB tr's timing jitter
+at N = 8, and under 0.1 dB the ADC, fe, det and the fixed point together.
+Phase noise, carrier offset and rate offset cost under 0.05 dB each. eq's taps
+start from a nine-tap lowpass of the line pulse, because from a centre spike
+they took the out-of-band noise rejection so slowly that a link without
+polarization mixing lost another 0.8 dB.
 
 ## Known issues
 
-The checks that CI does not run, with the reason:
+Checks outside CI and runs not repeated, with the reason:
 
-- Line and branch coverage (`make coverage`) was measured on the previous
-  version of the design only (91.0% of lines and 90.1% of branches, with no
-  exclusion). Its build took over two hours on a loaded machine, so it is not
-  in CI and was not repeated on this version. The testbench declares three of
-  the test plan's cover points.
-- `make mutants` fails: six of the 29 rows have no catching test (M04 and M09
-  in mon and M24 in det need the tap and EVM readouts checked against the
-  model, M06 in ctl needs a framer report mismatch, M14 in ctl survives the
-  switch runs, and the equivalence proof of M16 in tr did not finish). CI runs
-  the 19 rows that have one (`test-mutants`). One drawn row left the table
-  because its line in pal is gone, and no row has been drawn to replace it.
-- The use-case BER acceptance (`accept-ber`) was run for PM-16-QAM only.
+- `make mutants` (the 25 killing tests and the four equivalence proofs) takes
+  about half an hour, so CI runs only the 25 rows that have a catching test
+  (`test-mutants`). PROOF_STATUS M17 and M23 are waived: each is equivalent by
+  the argument written in `dv/mutants/mutants.tsv`, but its proof did not
+  finish within 40 minutes.
+- The acceptance runs were each run once, on one seed per format or link, and
+  before the last merge (see Results). `switch N=64 seed 5` (slips between arm
+  and commit) is a known failure that was not rerun with the slower forcing
+  ramp the testbench now uses. It needs about 24,000 clocks of ramp per slip.
+  The RTL run of `accept-ber` draws its own channel, so it shows bit exactness
+  at the crossing. The crossing itself comes from the fixed-point sweep.
+- The tap snapshot's values are not compared with the model at the top level
+  (its mutant, M04, is proved equivalent instead), and the capture's
+  equalizer-output source is not compared with the model.
 
 Design and verification issues:
 
-- PM-16-QAM crosses 3.8e-3 near 17.3 dB on the acceptance link, about 1.6 dB
-  behind ideal differential 16-QAM, and where the loss comes from is not
-  known. With every use-case impairment at 18 dB its BER is 8.3e-3, and a
-  soft restart with the token in flight at 16 dB leaves a BER of 3.4e-2
-  (known failures, RTL and model agreeing).
-- 128-SP-QAM does not reach link-up on a D = 16 link at 18 dB, while the same
-  run on a D = 0 link does (known failure).
-- The switch from PS-QPSK to PM-16-QAM fails at N = 64 (`accept-switch`,
-  seeds 1 and 2): on a D = 8 link it does not commit on its frame, and on a
-  D = 32 link the frame after it has BER 1.8e-1. The other 19 ordered pairs
-  commit on the first symbol of their frame with the latency at 114.000 clocks
-  and no bit error in the frame after. Seeds 3 and 4, the run with slips and
-  the loss of signal in flight were not run on this version.
-- The timing loop at N = 64 settles in 42,000 to 144,000 symbols from a random
-  phase, against 16,384 (`accept-timing`). The AGC starts at about 1/16 of its
-  target, so the detector gain starts low. At N = 8 the steady RMS timing error
-  is 0.030 symbol. tr's lock flag rises 32 beats after acquisition and does not
-  show the pull-in, so the figures come from the sampling-instant readout.
-- tr's loop runs on noise during a loss of signal (the synthesizer word drifted
-  by about -138 ppm in a 1,000-clock outage), so the first frames after
-  reacquisition can miss the BER target (known failure `outage`). After a loss
-  of signal foe can also lock on the rounding residue of a collapsed equalizer
-  output, and the step from ACQ_CARRIER to ACQ_SEARCH accepts a stale foe lock.
+- At N = 64 tr's loop follows a rate ramp of at most about 0.005 ppm per
+  symbol and no rate beyond 3,906 ppm, because the proportional clip there
+  equals the synthesizer range and the integrator must carry the whole rate.
+  Beyond either, symbols are lost without a slip report while the lock flag
+  stays set. The use-case ramp is about 1e-4 ppm per symbol. In a forcing at
+  4,500 ppm (outside that range) RTL and model disagreed on the data lanes
+  while the synthesizer word agreed, and the cause was not found.
+- At N = 8 the steady RMS timing error is 0.030 symbol at 11 dB (0.037 at
+  9.3 dB) against 0.02, which the use case sets at N = 64 and which is met
+  there. A lower tracking bandwidth meets 0.02 at N = 8 but no longer follows
+  the testbench's forced-slip ramp.
+- The timing lock time is resolved only to the first readout (7,040 symbols).
 - eq's convergence flag is noise-bound in the 16-point formats near 16 dB, so
-  ACQ_EQUALIZE ends on a fresh foe lock as well.
-- PS-QPSK takes psi from cpe's returned phases, which the joint lock leaves
-  open by a quarter turn of y, and the joint lock window is fixed at 32
-  symbols. The PS-QPSK start at the CMA singularity, acquisition near a
-  polarization swap (DR-05), a switch into PS-QPSK after an offset step
-  (DR-10), and the fifth use case in PS-QPSK and 128-SP-QAM were not run at
-  the top level.
+  ACQ_EQUALIZE also ends on a fresh foe lock.
+- A PS-QPSK start at the CMA singularity comes up only after about 49,000
+  clocks, because the rebuild comes about 37,000 clocks after eq converges.
+- After a carrier step to 2 GHz PM-QPSK runs at BER 6e-2 to 1.3e-1 for about
+  three frame lengths before foe follows.
 - A pi/2 rotation of one polarization cannot be seen by the blind
   fourth-power estimator in PM-QPSK, PM-16-QAM and PM-2-PPM-QPSK, so it is
   not counted there. The differential code keeps its cost to a symbol or two.
-- PPM with forced slips (a wrong pair phase after a timing slip) and a switch
-  into PPM on an odd lane were not run at the top level.
+- The joint lock window is fixed at 32 symbols. On a delayed 128-SP-QAM link
+  a wrong first polarization assignment is flipped on cpe's random-pair test
+  after a hold-off of the total latency plus 512 clocks, which was checked
+  only at N = 8.
 - pal moves the y read point by at most four positions either way, so slip
   marks closer than tr ever makes them (five beats) would erase the pairs
   concerned. Two slips closer than D cannot be made at the top level, and the
   rule is checked only against the specification's worked examples in the
   model's self-test.
 - Timing at 400 MHz rests on the synthesis estimate of layout, which moves by
-  tens of picoseconds from run to run. At N = 64 eq misses by 13.7 ps on the
-  path from the polarization assignment through the returned-phase select into
-  the error derotator, and cpe misses by 28.4 ps on the path from the coarse
-  phase register into the table lookup of the coarse derotation. Without
-  layout buffering the high fan-out nets give -3.5 ns in cpe (the fine
-  stage's history address) and -1.6 ns in eq at N = 64. fe, tr, eq, foe and
-  cpe have not been laid out.
-- At N = 64 the pull-in of the timing loop from a +/-50 ppm start can bring
-  the Farrow phase close to the window edge, and a carrier offset drifting
-  faster than the frequency estimator's block rate near Rs/8 can lock foe on
-  the Rs/4 alias.
-- One framer report with a wrong frame number re-anchors the trackers and
-  cancels a pending arm, and a report of a frame whose first symbol was
-  dropped at a slip costs two report mismatches before the tracker is right
-  again. The framer model accepts a header shifted by a dropped symbol about
-  one time in sixteen.
-- The capture is checked by decisions in PM-QPSK only, its equalizer-output
-  source is not compared with the model, and erased lanes are not marked in
-  the captured data.
-
-Runs that fail today stay in the suite and are listed, each with its reason,
-in `dv/tests/known_failures.txt`. The test runner reports them as known
-failures and fails if one of them starts to pass while still listed.
+  tens of picoseconds from run to run. At N = 64 eq misses by 7.6 ps (from the
+  configuration selected at a commit into the adaptation's block setting) and
+  cpe by 10.2 ps (window pipe, prefix trees and the coarse table read), after
+  two attempts each. fe's new gain preset meets by 5.2 ps alone at N = 8 and
+  misses by 13.4 ps unbuffered. fe, tr and foe were not synthesized at N = 64
+  on this version, and fe, tr, eq, foe and cpe have not been laid out.
+- At N = 64 a carrier offset drifting faster than the frequency estimator's
+  block rate near Rs/8 can lock foe on the Rs/4 alias.
+- An ambiguous framer report that re-anchors the trackers puts the start one
+  symbol late, and the next two reports correct it at the cost of two
+  mismatches. The framer model accepts a header shifted by a dropped symbol
+  about one time in sixteen.
+- The capture word has no spare bit, so erased lanes are not marked in the
+  captured data.
