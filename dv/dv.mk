@@ -51,6 +51,7 @@ QAM16_RUNS := traffic:$(TOP_SIZE):1:+format=1,+esn0_db=18,+measure_symbols=50000
 # and 128-SP-QAM
 FORMAT_RUNS := traffic:$(TOP_SIZE):1:+format=4,+pol_delay=9,+measure_symbols=50000 \
   traffic:$(TOP_SIZE):1:+format=4,+pol_delay=0,+measure_symbols=50000 \
+  traffic:$(TOP_SIZE):1:+format=4,+pol_delay=16,+measure_symbols=50000 \
   traffic:$(TOP_SIZE):1:+format=2,+pol_delay=16,+measure_symbols=50000 \
   traffic:$(TOP_SIZE):1:+format=2,+pol_delay=9,+measure_symbols=50000 \
   traffic:$(TOP_SIZE):1:+format=3,+pol_delay=0,+esn0_db=18,+measure_symbols=50000 \

@@ -116,7 +116,7 @@ except the two `inflight` runs. `accept-phase` ran on the previous version.
 | PM-QPSK at N = 8 with every use-case impairment, 12 dB | BER 3.7e-4, every output beat equal to the bit-exact model | bit exact | `make test` (top, traffic) |
 | the same at N = 64 | BER 3.5e-4, bit exact | bit exact | `make test` (smoke) |
 | PM-16-QAM at N = 8, use-case impairments, 18 dB | BER 2.6e-3, bit exact | bit exact, below 3.8e-3 | `make test` (qam16) |
-| PM-2-PPM-QPSK at N = 8, use-case impairments, 12 dB, D = 9 and D = 0 | no bit error in 150,000 bits each, bit exact | bit exact | `make test` (formats) |
+| PM-2-PPM-QPSK at N = 8, use-case impairments, 12 dB, D = 9, 0 and 16 | no bit error in 150,000 bits each, bit exact | bit exact | `make test` (formats) |
 | PS-QPSK at N = 8, use-case impairments, 12 dB, D = 16 and D = 9 | no bit error in 150,000 bits each, bit exact | bit exact | `make test` (formats) |
 | 128-SP-QAM at N = 8, use-case impairments, 18 dB, D = 0 and D = 16 | BER 8.9e-5 and 1.5e-4, bit exact | bit exact | `make test` (formats) |
 | N = 64 traffic, PM-16-QAM (18 dB), PS-QPSK (12 dB), 128-SP-QAM (18 dB), PPM (12 dB) | BER 2.0e-3, 8.0e-5, 1.1e-3 and 6.7e-6, bit exact | bit exact | `make -f dv/dv.mk test-long` |
