@@ -144,7 +144,7 @@ except the two `inflight` runs. `accept-phase` ran on the previous version.
 | D4 decision: even parity and nearest point | proved at 3-bit components over all 256 points, parity and tie rule at 6 bits, bounded depth 3 (covers the two-stage pipeline) | proved | `make formal` |
 | PS-QPSK decision against the rotated polarization rule | proved for every input at 5-bit components | proved | `make formal` |
 | line and branch coverage of the CI runs at N = 8 | COVERAGE_FIGURES | 90% | `make test` (coverage) |
-| mutation table, 31 deliberate one-line test bugs (30 on live lines) | 25 killed by their named tests, 4 proved equivalent, 2 waived | all caught | `make -f dv/dv.mk test-mutants`, `make mutants` |
+| mutation table, 31 deliberate one-line test bugs (30 on live lines) | 25 killed by their named tests, 4 proved equivalent, 2 waived | all caught | `make -f dv/dv.mk test-mutants`, and the proofs by `python3 dv/mutants/run_mutants.py run M04 M08 M11 M16` (part of `make mutants`) |
 | worst estimated setup slack at 400 MHz, N = 64, over every module of the unit | eq -7.6 ps and cpe -10.2 ps (both missed), pal +0.3 ps, det +3.0 ps, mon +11.8 ps (previous version) | 0 | `make synth-full-eq` (and `-cpe`, `-pal`, `-det`, `-mon`) |
 | the same for fe, tr, foe, csr, dif and ctl, previous versions | every unit met, tr with 8 ps to spare, ctl with 201 ps | 0 | `make synth-full-tr` and the others |
 | cells at N = 64 | eq 3.74 million, cpe 3.00 million, det 251k, pal 65k, mon 60k | | `make synth-full-<unit>` |
@@ -179,7 +179,8 @@ Checks outside CI and runs not repeated, with the reason:
 
 - `make mutants` (the 25 killing tests and the four equivalence proofs) takes
   about half an hour, so CI runs only the 25 rows that have a catching test
-  (`test-mutants`). PROOF_STATUS M17 and M23 are waived: each is equivalent by
+  (`test-mutants`). The four proofs (M04, M08, M11 and M16) were run again on
+  this version and hold. M17 and M23 are waived: each is equivalent by
   the argument written in `dv/mutants/mutants.tsv`, but its proof did not
   finish within 40 minutes.
 - The acceptance runs were each run once, on one seed per format or link, and
