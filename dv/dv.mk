@@ -281,14 +281,16 @@ ci-model:
 	@{ $(call leaf,whole,model selftest,$(TDR_ROOT)/dv/model/model.mk,test-model-selftest); \
 	   $(call leaf,runs,awgn ber,$(TDR_ROOT)/dv/model/model.mk,test-model-ber); } | $(call known_filter,model)
 
-# The cpe unit runs join as soon as their testbench is in the tree
+# The cpe and pal unit runs join as soon as their testbenches are in the tree
 UNIT_CPE_LEAF := $(if $(wildcard $(TDR_ROOT)/dv/unit/tb_cpe.sv),$(call \
   leaf,runs,unit cpe,$(TDR_ROOT)/dv/model/model.mk,test-unit-cpe);)
+UNIT_PAL_LEAF := $(if $(wildcard $(TDR_ROOT)/dv/unit/tb_pal.sv),$(call \
+  leaf,runs,unit pal,$(TDR_ROOT)/dv/model/model.mk,test-unit-pal);)
 
 ci-unit:
 	@{ $(call leaf,runs,unit tr,$(TDR_ROOT)/dv/model/model.mk,test-unit-tr); \
 	   $(call leaf,runs,unit eq,$(TDR_ROOT)/dv/model/model.mk,test-unit-eq); \
-	   $(UNIT_CPE_LEAF) } | $(call known_filter,unit)
+	   $(UNIT_CPE_LEAF) $(UNIT_PAL_LEAF) } | $(call known_filter,unit)
 
 # Line and branch coverage of the same testbench, built by Verilator. Its C++
 # compiler cannot take the C99 complex code, so the C side is built as a library.

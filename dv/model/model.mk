@@ -1,4 +1,4 @@
-# Reference model and the unit testbenches of tr, eq and cpe
+# Reference model and the unit testbenches of tr, eq, pal and cpe
 
 ifndef TDR_ROOT
 TDR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
@@ -31,12 +31,13 @@ UNIT_SIM_LIST := $(TDR_ROOT)/rtl/tdr_sim.f
 UNIT_TR_TESTS ?= steady late early events
 UNIT_EQ_TESTS ?= cma switch clear mixed singular
 UNIT_CPE_TESTS ?= qam commit mixed phase sp128
+UNIT_PAL_TESTS ?= drops inserts drop_insert far short
 UNIT_RUNS ?= 8:1 4:2 64:3
 UNIT_RANDOM_SEED ?= 7
 UNIT_OUT := $(TDR_ROOT)/build/model/unit
 
 .PHONY: model-lib model-lib-double model-selftest test-model test-model-selftest test-model-ber \
-  test-unit-tr test-unit-eq test-unit-cpe test-unit phase-model
+  test-unit-tr test-unit-eq test-unit-cpe test-unit-pal test-unit phase-model
 
 model-lib: $(MODEL_LIB)
 model-lib-double: $(MODEL_LIB_DOUBLE)
@@ -107,6 +108,7 @@ UNIT_STIM_C := $(UNIT_DIR)/unit_stim.c
 UNIT_C_tr := $(MODEL_SOURCES) $(UNIT_STIM_C) $(UNIT_DIR)/unit_tr.c
 UNIT_C_eq := $(MODEL_SOURCES) $(UNIT_STIM_C) $(UNIT_DIR)/unit_eq.c
 UNIT_C_cpe := $(MODEL_SOURCES) $(UNIT_DIR)/phase_stim.c $(UNIT_DIR)/unit_cpe.c
+UNIT_C_pal := $(MODEL_SOURCES) $(UNIT_DIR)/unit_pal.c
 
 test-unit-tr:
 	$(call unit_runs,tr,$(UNIT_TR_TESTS))
@@ -117,7 +119,10 @@ test-unit-eq:
 test-unit-cpe:
 	$(call unit_runs,cpe,$(UNIT_CPE_TESTS))
 
-test-unit: test-unit-tr test-unit-eq test-unit-cpe
+test-unit-pal:
+	$(call unit_runs,pal,$(UNIT_PAL_TESTS))
+
+test-unit: test-unit-tr test-unit-eq test-unit-cpe test-unit-pal
 
 # The cpe model alone over the phase stimulus of the cpe unit testbench, in
 # both builds, for the phase accuracy figures
