@@ -423,7 +423,39 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
 Two slips closer than D cannot be made at the top level. tr's wrap
 hysteresis needs more than a sample of travel between slips, at least five
 beats, which is 40 symbols at N = 8, so pal's rule for close slips is left to
-its unit tests.
+its unit testbench (``dv/unit/tb_pal.sv``, ``make -f dv/model/model.mk
+test-unit-pal``). It drives random symbols with erasures and random frame and
+y commit marks, places 60 pairs of slip marks per run, and compares every
+output beat (symbols, erasure mask, sideband and status) with the model's
+``pal`` step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - link and format
+     - slip pairs
+   * - drops
+     - D = 32, PS-QPSK
+     - two drops 8 symbols apart
+   * - inserts
+     - D = 32, 128-SP-QAM
+     - two inserts 8 symbols apart
+   * - drop_insert
+     - D = 32, PS-QPSK, polarizations swapped
+     - a drop and an insert 8 symbols apart, in both orders
+   * - far
+     - D = 32, 128-SP-QAM
+     - two slips 40 symbols apart, every pair of directions
+   * - short
+     - D = 8, PS-QPSK, polarizations swapped
+     - two slips 8 symbols apart, every pair of directions
+
+The second mark of a pair is always placed in a later beat, since a beat
+carries only one. The testbench also finds the offset at which the model read
+each y half and fails a run in which no pair was read two positions away
+(one for drop_insert, far and short), so a schedule that stops exercising the
+rule cannot pass unnoticed.
 
 BER acceptance
 --------------

@@ -221,8 +221,9 @@ Design and verification issues:
   only at N = 8.
 - pal moves the y read point by at most four positions either way, so slip
   marks closer than tr ever makes them (five beats) would erase the pairs
-  concerned. Two slips closer than D cannot be made at the top level, and the
-  rule is checked only against the specification's worked examples in the
+  concerned. Two slips closer than D cannot be made at the top level, so the
+  rule is checked in pal's unit testbench (slips 8 symbols apart on D = 32
+  and D = 8 links) and against the specification's worked examples in the
   model's self-test.
 - Timing at 400 MHz rests on the synthesis estimate of layout, which moves by
   tens of picoseconds from run to run. At N = 64 eq misses by 7.6 ps (from the
