@@ -72,7 +72,7 @@ the test plan in `doc/test_plan.rst`.
 | `rtl/` | the design, `tdr.f` (synthesis list) and `tdr_sim.f` (with the RAM macro models) |
 | `dv/model/` | C reference model, bit exact and double precision from one source |
 | `dv/channel/` | transmitters, channel, ADC, synthesizer, LO and framer models |
-| `dv/tb/`, `dv/unit/` | top-level testbench and the tr, eq and cpe unit testbenches |
+| `dv/tb/`, `dv/unit/` | top-level testbench and the tr, eq, cpe and pal unit testbenches |
 | `dv/formal/` | D4 and PS-QPSK decision proofs and their assertions |
 | `dv/mutants/` | mutation table and runner |
 | `dv/coverage/` | coverage report and its exclusion list |
@@ -140,7 +140,7 @@ except the two `inflight` runs. `accept-phase` ran on the previous version.
 | capture of the cpe output at random indices off lane 0 | 4,095 and 255 captured symbols decided equal to the output stream | equal | `make test` (control, capture) |
 | outage of 1,000 clocks, and restart or loss of signal with the token in flight | link back, BER target met after reacquisition | below 3.8e-3 | `make test` (control, top), `make -f dv/dv.mk accept-switch` (inflight) |
 | timing at N = 64, random sampling phase, rate ramping across +/-50 ppm, 9.3 dB, 3 seeds | within 0.15 symbol from the first readout (symbol 7,040) on, RMS error 0.013, 0.015 and 0.013 symbol, no slip in 10^6 symbols | 16,384 symbols, 0.02 symbol, no slip | `make -f dv/dv.mk accept-timing` |
-| tr, eq and cpe unit testbenches at N = 4, 8 and 64 | bit exact with the model | bit exact | `make test` (unit) |
+| tr, eq, cpe and pal unit testbenches at N = 4, 8 and 64, pal with slip pairs 8 symbols apart on D = 32 and D = 8 links | bit exact with the model | bit exact | `make test` (unit) |
 | D4 decision: even parity and nearest point | proved at 3-bit components over all 256 points, parity and tie rule at 6 bits, bounded depth 3 (covers the two-stage pipeline) | proved | `make formal` |
 | PS-QPSK decision against the rotated polarization rule | proved for every input at 5-bit components | proved | `make formal` |
 | line and branch coverage of the CI runs at N = 8 | COVERAGE_FIGURES | 90% | `make test` (coverage) |
