@@ -102,7 +102,8 @@ from the landed version. The acceptance runs outside CI (`accept-ber`,
 `accept-timing`, `accept-switch`, `test-long`) ran once each on the merged
 units shortly before the last merge (ctl's framer-report and foe-lock rules
 and the last cpe and eq commits) and were not repeated on the landed version,
-except the two `inflight` runs. `accept-phase` ran on the previous version.
+except the two `inflight` runs and the N = 64 switch run with slips (seed 5).
+`accept-phase` ran on the previous version.
 
 | figure | result | target | make target |
 |---|---|---|---|
@@ -135,6 +136,7 @@ except the two `inflight` runs. `accept-phase` ran on the previous version.
 | format switches at N = 64, all 20 ordered pairs, D = 8 and 32, four lane offsets together reaching every lane | 20 of 20 exact in each of seeds 1 to 4, latency 114.000 clocks, no bit error in the frame after | all 20 exact | `make -f dv/dv.mk accept-switch` |
 | the same at N = 8 on a D = 9 link | 20 of 20, latency 144.000 clocks | all 20 exact | `make -f dv/dv.mk accept-switch` |
 | switches armed across slips (drop and insert, before, in and after the boundary beat, inside D) | every commit exact | exact | `make test` (control, slip_switch) |
+| the 20 ordered pairs at N = 64 on a D = 8 link, each armed with a forced slip between arm and commit | 20 of 20 exact across 40 slip marks, latency 114.000 clocks within 0.006, no bit error in the frame after | all 20 exact | `make -f dv/dv.mk accept-switch` (seed 5) |
 | wrong framer reports (single, paired, lasting) and re-anchoring on a slipping link | one mismatch and no move for a single wrong report, two for a lasting shift, frames and beats equal to the model | as specified | `make test` (control, readouts) |
 | EVM windows, across a soft restart and under hold | equal to the model's sums | equal | `make test` (readouts, evm) |
 | capture of the cpe output at random indices off lane 0 | 4,095 and 255 captured symbols decided equal to the output stream | equal | `make test` (control, capture) |
@@ -143,7 +145,7 @@ except the two `inflight` runs. `accept-phase` ran on the previous version.
 | tr, eq, cpe and pal unit testbenches at N = 4, 8 and 64, pal with slip pairs 8 symbols apart on D = 32 and D = 8 links | bit exact with the model | bit exact | `make test` (unit) |
 | D4 decision: even parity and nearest point | proved at 3-bit components over all 256 points, parity and tie rule at 6 bits, bounded depth 3 (covers the two-stage pipeline) | proved | `make formal` |
 | PS-QPSK decision against the rotated polarization rule | proved for every input at 5-bit components | proved | `make formal` |
-| line and branch coverage of the CI runs at N = 8 | COVERAGE_FIGURES | 90% | `make test` (coverage) |
+| line and branch coverage of the CI runs at N = 8 | 92.7% of lines (1,360 of 1,467) and 94.4% of branches (765 of 810), no exclusion, 3 of 3 cover points | 90% | `make test` (coverage) |
 | mutation table, 31 deliberate one-line test bugs (30 on live lines) | 25 killed by their named tests, 4 proved equivalent, 2 waived | all caught | `make -f dv/dv.mk test-mutants`, and the proofs by `python3 dv/mutants/run_mutants.py run M04 M08 M11 M16` (part of `make mutants`) |
 | worst estimated setup slack at 400 MHz, N = 64, over every module of the unit | eq -7.6 ps and cpe -10.2 ps (both missed), pal +0.3 ps, det +3.0 ps, mon +11.8 ps (previous version) | 0 | `make synth-full-eq` (and `-cpe`, `-pal`, `-det`, `-mon`) |
 | the same for fe, tr, foe, csr, dif and ctl, previous versions | every unit met, tr with 8 ps to spare, ctl with 201 ps | 0 | `make synth-full-tr` and the others |
@@ -184,10 +186,7 @@ Checks outside CI and runs not repeated, with the reason:
   the argument written in `dv/mutants/mutants.tsv`, but its proof did not
   finish within 40 minutes.
 - The acceptance runs were each run once, on one seed per format or link, and
-  before the last merge (see Results). `switch N=64 seed 5` (slips between arm
-  and commit) is a known failure that was not rerun with the slower forcing
-  ramp the testbench now uses. It needs about 24,000 clocks of ramp per slip.
-  The RTL run of `accept-ber` draws its own channel, so it shows bit exactness
+  before the last merge (see Results). The RTL run of `accept-ber` draws its own channel, so it shows bit exactness
   at the crossing. The crossing itself comes from the fixed-point sweep.
 - The tap snapshot's values are not compared with the model at the top level
   (its mutant, M04, is proved equivalent instead), and the capture's
