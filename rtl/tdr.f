@@ -13,6 +13,7 @@ ${TDR_ROOT}/rtl/tdr_rotate_index.sv
 ${TDR_ROOT}/rtl/tdr_rotate_read.sv
 ${TDR_ROOT}/rtl/tdr_rotate_sign.sv
 ${TDR_ROOT}/rtl/tdr_rotate_coef.sv
+${TDR_ROOT}/rtl/tdr_rotate_mult.sv
 ${TDR_ROOT}/rtl/tdr_rotate_core.sv
 ${TDR_ROOT}/rtl/tdr_rotate.sv
 ${TDR_ROOT}/rtl/tdr_cpe_fourth.sv
