@@ -608,7 +608,7 @@ Monitor readouts
      - RO
      - 0
      - [0] LOS, [1] TR_LOCKED, [2] EQ_CONVERGED, [3] FOE_LOCKED,
-       [4] CPE_LOCKED
+       [4] CPE_LOCKED, [5] TR_TRACK_LOST
    * - 0x560
      - SYM_COUNT_LO
      - RO

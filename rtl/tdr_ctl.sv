@@ -731,7 +731,7 @@ module tdr_ctl
   // Status fields that ctl does not act on
   logic unused_stat;
   assign unused_stat = ^{fe_stat_i.power, fe_stat_i.gain_xi, fe_stat_i.gain_xq, fe_stat_i.gain_yi,
-                         fe_stat_i.gain_yq, tr_stat_i.slip_drop, tr_stat_i.slip_insert,
+                         fe_stat_i.gain_yq, tr_stat_i.track_lost, tr_stat_i.slip_drop, tr_stat_i.slip_insert,
                          tr_stat_i.timing_error, tr_stat_i.synth_word, tr_stat_i.phase,
                          eq_stat_i.snapshot_done, pal_stat_i.ppm_fix, pal_stat_i.ppm_phase,
                          foe_stat_i.freq, cpe_stat_i.slip_x, cpe_stat_i.slip_y, dif_stat_i.erased,

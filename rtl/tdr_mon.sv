@@ -171,7 +171,7 @@ module tdr_mon
   fe_stat_t fe_stat_q;
   tr_stat_t tr_stat_q;
   logic signed [FREQ_W-1:0] freq_q;
-  logic [4:0] unit_status_q;
+  logic [5:0] unit_status_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -207,7 +207,12 @@ module tdr_mon
       tr_stat_q <= tr_stat_i;
       freq_q <= foe_stat_i.freq;
       unit_status_q <= {
-        cpe_stat_i.locked, foe_stat_i.locked, eq_stat_i.converged, tr_stat_i.locked, fe_stat_i.los
+        tr_stat_i.track_lost,
+        cpe_stat_i.locked,
+        foe_stat_i.locked,
+        eq_stat_i.converged,
+        tr_stat_i.locked,
+        fe_stat_i.los
       };
     end
   end
@@ -525,7 +530,7 @@ module tdr_mon
 
   // Status fields that other registers carry
   logic unused_status;
-  assign unused_status = ^{eq_side_i, cpe_side_i, det_side_i, cpe_stat_i.pair_random, fe_stat_q.los, tr_stat_q.slip_drop,
+  assign unused_status = ^{eq_side_i, cpe_side_i, det_side_i, cpe_stat_i.pair_random, fe_stat_q.los, tr_stat_q.track_lost, tr_stat_q.slip_drop,
                            tr_stat_q.slip_insert, pal_stat_i.ppm_phase, ctl_status_i, tap_offset,
                            capture_config_merged, capture_high_merged};
 

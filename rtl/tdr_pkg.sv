@@ -171,6 +171,7 @@ package tdr_pkg;
 
   typedef struct packed {
     logic locked;
+    logic track_lost;
     logic slip_drop;
     logic slip_insert;
     logic signed [15:0] timing_error;

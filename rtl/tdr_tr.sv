@@ -654,6 +654,7 @@ module tdr_tr
 
   assign stat_o = '{
           locked: locked_q,
+          track_lost: 1'b0,
           slip_drop: slip_drop,
           slip_insert: slip_insert,
           timing_error: error_report,

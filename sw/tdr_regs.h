@@ -181,6 +181,7 @@
 #define TDR_UNIT_STATUS_EQ_CONVERGED (1u << 2)
 #define TDR_UNIT_STATUS_FOE_LOCKED (1u << 3)
 #define TDR_UNIT_STATUS_CPE_LOCKED (1u << 4)
+#define TDR_UNIT_STATUS_TR_TRACK_LOST (1u << 5)
 #define TDR_SYM_COUNT_LO 0x560u
 #define TDR_SYM_COUNT_HI 0x564u
 #define TDR_FE_GAIN_XQ 0x568u
@@ -319,7 +320,7 @@
   X(FE_POWER, 0x54Cu, TDR_ACCESS_RO, 0u, 0x0000FFFFu)                        \
   X(FE_GAIN_XI, 0x550u, TDR_ACCESS_RO, 0u, 0x0000FFFFu)                      \
   X(FE_GAIN_YI, 0x554u, TDR_ACCESS_RO, 0u, 0x0000FFFFu)                      \
-  X(UNIT_STATUS, 0x558u, TDR_ACCESS_RO, 0u, 0x0000001Fu)                     \
+  X(UNIT_STATUS, 0x558u, TDR_ACCESS_RO, 0u, 0x0000003Fu)                     \
   X(SYM_COUNT_LO, 0x560u, TDR_ACCESS_RO, 0u, 0xFFFFFFFFu)                    \
   X(SYM_COUNT_HI, 0x564u, TDR_ACCESS_RO, 0u, 0x0000FFFFu)                    \
   X(FE_GAIN_XQ, 0x568u, TDR_ACCESS_RO, 0u, 0x0000FFFFu)                      \

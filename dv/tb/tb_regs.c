@@ -95,7 +95,7 @@ static const tb_reg_t regs[] = {
     {"FE_POWER", 0x54c, ACCESS_RO, RESET_VOLATILE, 0, 0xffffu},
     {"FE_GAIN_XI", 0x550, ACCESS_RO, RESET_VOLATILE, 0, 0xffffu},
     {"FE_GAIN_YI", 0x554, ACCESS_RO, RESET_VOLATILE, 0, 0xffffu},
-    {"UNIT_STATUS", 0x558, ACCESS_RO, RESET_VOLATILE, 0, 0x1fu},
+    {"UNIT_STATUS", 0x558, ACCESS_RO, RESET_VOLATILE, 0, 0x3fu},
     {"SYM_COUNT_LO", 0x560, ACCESS_RO, RESET_VOLATILE, 0, 0xffffffffu},
     {"SYM_COUNT_HI", 0x564, ACCESS_RO, RESET_VOLATILE, 0, 0xffffu},
     {"FE_GAIN_XQ", 0x568, ACCESS_RO, RESET_VOLATILE, 0, 0xffffu},
