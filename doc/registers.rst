@@ -246,6 +246,11 @@ event and a W1C write to the same bit meet in one clock, the bit stays set.
    * - 11
      - OVERRUN
      - an output beat carried the overrun flag
+   * - 12
+     - TRACK_LOST
+     - the timing loop reports that it cannot follow the drift (rising edge
+       of the track-lost flag). The link drops to ACQ_TIMING, as the control
+       unit specification describes.
 
 Shadow configuration
 --------------------

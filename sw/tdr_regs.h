@@ -78,7 +78,8 @@
 #define TDR_IRQ_REPORT_MISMATCH (1u << 9)
 #define TDR_IRQ_ASSIGN_FLIP (1u << 10)
 #define TDR_IRQ_OVERRUN (1u << 11)
-#define TDR_IRQ_ALL 0x00000FFFu
+#define TDR_IRQ_TRACK_LOST (1u << 12)
+#define TDR_IRQ_ALL 0x00001FFFu
 
 /* Shadow configuration, one field per register */
 #define TDR_FORMAT 0x100u
@@ -255,8 +256,8 @@
   X(COMMIT_INDEX_LO, 0x020u, TDR_ACCESS_RO, 0x0u, 0xFFFFFFFFu)               \
   X(COMMIT_INDEX_HI, 0x024u, TDR_ACCESS_RO, 0x0u, 0x0000FFFFu)               \
   X(COMMIT_LANE, 0x028u, TDR_ACCESS_RO, 0x0u, 0x0000003Fu)                   \
-  X(IRQ_STATUS, 0x040u, TDR_ACCESS_W1C, 0x0u, 0x00000FFFu)                   \
-  X(IRQ_ENABLE, 0x044u, TDR_ACCESS_RW, 0x0u, 0x00000FFFu)                    \
+  X(IRQ_STATUS, 0x040u, TDR_ACCESS_W1C, 0x0u, 0x00001FFFu)                   \
+  X(IRQ_ENABLE, 0x044u, TDR_ACCESS_RW, 0x0u, 0x00001FFFu)                    \
   X(FORMAT, 0x100u, TDR_ACCESS_RW, 0u, 0x00000007u)                          \
   X(FRAME_LEN, 0x104u, TDR_ACCESS_RW, 16384u, 0x00FFFFFFu)                   \
   X(FE_DC_SHIFT, 0x140u, TDR_ACCESS_RW, 8u, 0x0000000Fu)                     \

@@ -47,7 +47,8 @@ Ports
      - frame start report from the framer
    * - ``*_stat_i``
      - in
-     - unit status (locks, loss of signal, singularity, lead swap, overrun)
+     - unit status (locks, loss of signal, track loss, singularity, lead
+       swap, overrun)
    * - ``det_side_i``
      - in
      - sideband at the det output, used to see the token leave
@@ -213,20 +214,26 @@ implied start, as a countdown from that beat before its own slip, and number
 n + 1 with the x prediction held at the start of that clock. The report
 agrees with a prediction when both the start and the number are equal. A
 report whose start P holds a recorded drop (a drop at s = P) is ambiguous,
-because the frame may have lost its first symbol (see Slip history), and it
-also agrees with a prediction one symbol earlier than its implied start.
+because the frame may have lost its first symbol (see Ambiguous reports), and
+it also agrees with the x prediction when that lies one symbol earlier than
+its implied start.
 
-- In ACQ_SEARCH the report anchors both trackers and the state moves to
-  ACQ_UP. No mismatch is counted.
+- In ACQ_SEARCH a report that is neither ambiguous nor stale anchors both
+  trackers and the state moves to ACQ_UP. No mismatch is counted. A report is
+  stale when the state was ACQ_RESET or ACQ_TIMING in any of the K + 4 clocks
+  before its compare clock, because the beat it names may then have been
+  processed before the timing loop locked (see Track loss). An ambiguous or
+  stale report anchors nothing and the state stays in ACQ_SEARCH, but the
+  search time of rule 5 (Acquisition sequencer) starts again from zero.
 - In ACQ_UP a report that agrees with the x prediction changes nothing, and
   it drops the candidate (below) if one is held.
 - In ACQ_UP a report that does not agree with the x prediction pulses
   ``report_mismatch``. If a candidate is held and the report agrees with it,
-  the report confirms the candidate. Both trackers are then re-anchored, x to
-  the implied start and y to the implied start plus D, both with number
-  n + 1, the candidate is dropped and a pending arm is cancelled. Otherwise
-  the report becomes the candidate, replacing any candidate held, and the
-  trackers, their marks and a pending arm stay as they were.
+  the report confirms the candidate. Both trackers are then re-anchored with
+  number n + 1, x to the confirmed start and y to that start plus D, the
+  candidate is dropped and a pending arm is cancelled. Otherwise the report
+  becomes the candidate, replacing any candidate held, and the trackers,
+  their marks and a pending arm stay as they were.
 - In any other state the report is ignored.
 
 The candidate is a third prediction of the x start that produces no marks.
@@ -235,7 +242,38 @@ would be, advanced by every valid beat with the same rules (steps 1 to 5)
 and dropped at a soft restart and whenever the state is not ACQ_UP. Its frame
 length is the x length held at the start of each clock, so the pending length
 of an armed frame reaches the candidate only after the token has been
-inserted.
+inserted. A candidate taken from an ambiguous report is itself ambiguous.
+
+A report agrees with the candidate when the numbers are equal and one of
+these holds. The confirmed start is the one given in the last column.
+
+.. list-table::
+   :header-rows: 1
+
+   * - report
+     - candidate
+     - candidate start against the implied start
+     - confirmed start
+   * - not ambiguous
+     - not ambiguous
+     - equal
+     - the implied start
+   * - ambiguous
+     - not ambiguous
+     - equal
+     - the implied start
+   * - ambiguous
+     - not ambiguous
+     - one symbol earlier
+     - the candidate start, one symbol before the implied start
+   * - not ambiguous
+     - ambiguous
+     - equal or one symbol later
+     - the implied start
+
+An ambiguous report never agrees with an ambiguous candidate. So the start
+that a confirmation anchors always comes from a report or a candidate that
+was not ambiguous, and it is exact.
 
 So a single wrong report costs one mismatch and moves nothing. When the
 framer settles on a new alignment, its first two reports each count a
@@ -268,21 +306,52 @@ one window lose the oldest, and the reports of that window then count
 mismatches and can re-anchor the trackers to a start that is off by the lost
 slips, until later reports put it right.
 
-A report cannot tell a drop of the frame's first symbol from a drop just
-before the frame. The tracker marks a start on a dropped symbol on the symbol
-that followed, at s, and predicts the next start one symbol earlier than a
-start just after the drop would give. A report of such a frame names the
-same symbol s, so it agrees with the tracker through the ambiguity rule above
-and costs no mismatch. When an ambiguous report anchors the trackers (in
-ACQ_SEARCH or as a confirmation), ctl takes it as a drop just before the
-frame. The start is then one symbol late, and the next two reports put it
-right through the candidate rule at the cost of two mismatches.
-
 Example (N = 8, K = 59, frame length 16384): a report of frame 7 at lane 3
 arrives while ctl processes the beat with S = 80000, so P = 80000 - 472 + 3 =
 79531. A drop at index 79600 and an insert at 79700 are in the history and
 the beats of the next three clocks carry no slip, so frame 8 is expected at
 79531 + 16384 + 1 - 1 = 95915.
+
+Ambiguous reports
+~~~~~~~~~~~~~~~~~
+
+A report cannot tell a drop of the frame's first symbol from a drop just
+before the frame, and the next start differs by one symbol between the two.
+Take N = 8, frame length L and a drop recorded at index 5000:
+
+- If frame 7 started on the dropped symbol, its first symbol is gone and
+  5000 holds its second one. Frame 8 starts at 5000 + L - 1.
+- If frame 7 started on the symbol after the dropped one, 5000 holds its
+  first symbol. Frame 8 starts at 5000 + L.
+
+In both cases the framer reports frame 7 at index 5000 (in the first case
+when it accepts the header without its first symbol), and the slip history
+holds the same drop at 5000. Nothing that ctl receives tells the two apart,
+so no rule that uses the report alone can anchor exactly. The implied start
+of an ambiguous report is therefore taken as the second reading (a drop just
+before the frame), and ctl uses it only where a prediction made before the
+drop settles the question:
+
+- The trackers and the candidate follow a start from before the drop. The
+  tracker marks a start on a dropped symbol on the symbol that followed, at
+  s, and predicts the next start one symbol earlier than the implied start of
+  an ambiguous report. That is why an ambiguous report also agrees with a
+  prediction or a candidate one symbol earlier, and why such a confirmation
+  anchors on the candidate's start.
+- In ACQ_SEARCH there is no prediction, so an ambiguous report does not
+  anchor and the link comes up on the next report, one frame later. That
+  report is ambiguous only if another drop falls on its own start.
+- An ambiguous candidate may be one symbol late, so the report that confirms
+  it may lie one symbol earlier, and the anchor then comes from that report.
+
+For example, with the link up and the x prediction right, the framer moves to
+a new alignment whose first report (frame 20) is ambiguous because a drop
+fell on its start. That report disagrees with the x prediction and becomes an
+ambiguous candidate. If frame 20 had lost its first symbol, the candidate
+predicts frame 22 one symbol late, and the report of frame 21 implies a start
+of frame 22 one symbol before the candidate's. The two agree, the trackers
+are anchored to the start implied by the report of frame 21, and the mark of
+frame 22 is on its exact symbol, after two mismatches.
 
 Limits
 ~~~~~~
@@ -431,7 +500,8 @@ Cancel and restart
 ~~~~~~~~~~~~~~~~~~
 
 A pending arm that was not inserted is cancelled (``arm_cancelled``) by a
-disarm, by any exit from ACQ_UP (soft restart, loss of signal, singularity)
+disarm, by any exit from ACQ_UP (soft restart, loss of signal, track loss,
+singularity)
 and by a confirmed re-anchor (not by a single mismatching report). A token already inserted is never cancelled, it
 counts as committed. If the state leaves ACQ_UP while the token is in flight,
 ctl ends the flight and forces the in-flight generation into every unit, so
@@ -463,7 +533,7 @@ units see it with the data.
    * - ACQ_TIMING
      - tr locks
      - ACQ_EQUALIZE
-     - ``tr_stat.locked``
+     - ``tr_stat.locked`` and not ``tr_stat.track_lost``
    * - ACQ_EQUALIZE
      - eq converges
      - ACQ_CARRIER
@@ -475,7 +545,8 @@ units see it with the data.
    * - ACQ_SEARCH
      - the framer searches (search flag on the output)
      - ACQ_UP
-     - a report reaches the compare stage (clock t + 4)
+     - a report that is neither ambiguous nor stale reaches the compare
+       stage (clock t + 4)
    * - ACQ_UP
      - link up, arms accepted
      - 
@@ -488,20 +559,26 @@ do not:
    next clock.
 2. ``fe_stat.los`` high in any state other than ACQ_RESET puts it in
    ACQ_RESET. The state stays there while ``los`` is high.
-3. ``eq_stat.singular`` in ACQ_CARRIER, ACQ_SEARCH or ACQ_UP puts it in
+3. ``tr_stat.track_lost`` high in ACQ_EQUALIZE, ACQ_CARRIER, ACQ_SEARCH or
+   ACQ_UP puts it in ACQ_TIMING (see Track loss). The datapath is not
+   cleared and ``acquire_o`` does not pulse.
+4. ``eq_stat.singular`` in ACQ_CARRIER, ACQ_SEARCH or ACQ_UP puts it in
    ACQ_CARRIER, so the assignment is trialled again. ``pol_swap_o`` keeps its
    value.
-4. ACQ_SEARCH lasts at most T = ``link.flip_timeout`` clocks. If no report
-   reaches the compare stage in the T-th clock or before, the state returns to
-   ACQ_CARRIER after that clock, ``pol_swap_o`` toggles and ``assign_flip``
-   pulses. A timeout of 0 never flips. A report in the T-th clock wins. The
-   rule does not act while the active format is PS-QPSK and D is not 0,
-   because pal's lead test (rule 5) decides the assignment there, and the
-   search then goes on until a report arrives.
-5. ``pal_stat.lead_swap`` in ACQ_CARRIER or ACQ_SEARCH toggles ``pol_swap_o``,
+5. The search time counts the clocks in ACQ_SEARCH. The clock in which the
+   state entered it is the first, and the count starts again at one in the
+   clock after a report (ambiguous or stale) reaches the compare stage. If no
+   report reaches the compare stage in the T-th clock, with
+   T = ``link.flip_timeout``, the state returns to ACQ_CARRIER after that
+   clock, ``pol_swap_o`` toggles and ``assign_flip`` pulses. A timeout of
+   0 never flips. A report in the T-th clock wins. The rule does not act while
+   the active format is PS-QPSK and D is not 0, because pal's lead test
+   (rule 6) decides the assignment there, and the search then goes on until a
+   report arrives.
+6. ``pal_stat.lead_swap`` in ACQ_CARRIER or ACQ_SEARCH toggles ``pol_swap_o``,
    pulses ``assign_flip`` and puts the state in ACQ_CARRIER. It is ignored in
    the other states.
-6. ``cpe_stat.pair_random`` in ACQ_CARRIER or ACQ_SEARCH toggles
+7. ``cpe_stat.pair_random`` in ACQ_CARRIER or ACQ_SEARCH toggles
    ``pol_swap_o``, pulses ``assign_flip`` and puts the state in ACQ_CARRIER,
    when the active format is 128-SP-QAM, D is not 0 and the pair timer
    (below) has reached H = total_latency(N) + 512.
@@ -516,7 +593,7 @@ on the new assignment need total_latency(N) clocks to reach cpe and at most
 two blocks to fill a whole one, so H keeps the cue from acting again on a
 block that still holds pairs of the old assignment, or pairs taken before
 the carrier was locked. A wrong first assignment then costs about H clocks
-plus cpe's lock time instead of the search timeout of rule 4, which still
+plus cpe's lock time instead of the search timeout of rule 5, which still
 applies.
 
 ACQ_EQUALIZE also ends when foe locks, because the convergence flag alone
@@ -539,10 +616,63 @@ ACQ_RESET or ACQ_TIMING (foe.rst), so the lock falls during the outage or
 right after it and forms again only on blocks that eq has started to adapt.
 ctl counts a foe lock, in ACQ_EQUALIZE and in ACQ_CARRIER alike, only when it
 is fresh: ``foe_stat.locked`` must have been low in an earlier clock since the
-state last left ACQ_RESET. This covers the clocks in which the old lock is
-still shown because the first block with such a beat has not yet been
-estimated. After a reset or soft restart foe starts unlocked, so every later
-lock is fresh.
+state last left ACQ_TIMING (a clock in ACQ_EQUALIZE or later). This covers
+the clocks in which the old lock is still shown because the first block with
+such a beat has not yet been estimated. After a reset or soft restart foe
+starts unlocked, so every later lock is fresh.
+
+Track loss
+~~~~~~~~~~
+
+tr raises ``tr_stat.track_lost`` while its loop cannot follow the drift, and
+``tr_stat.locked`` is low whenever it is high. tr may then lose symbols that
+it does not report as slips, so the frame prediction and the equalizer input
+can no longer be trusted. Rule 3 takes the state back to ACQ_TIMING from
+ACQ_EQUALIZE, ACQ_CARRIER, ACQ_SEARCH or ACQ_UP in the clock after the flag
+is seen, and the state stays there while the flag is high. From there the
+link comes back by the normal sequence, without a clear and without a new
+timing preset:
+
+- ACQ_TIMING ends on ``tr_stat.locked`` with ``track_lost`` low.
+- eq holds its taps on beats tagged ACQ_TIMING, so its convergence flag
+  usually ends ACQ_EQUALIZE at once.
+- foe sets its lock count to zero at the first block that holds a beat
+  tagged ACQ_TIMING, and at least one such beat is sent because ACQ_TIMING
+  lasts a clock or more. Its lock therefore falls and forms again only on
+  four blocks after the track loss. ctl takes that lock as fresh in
+  ACQ_EQUALIZE and ACQ_CARRIER, and never a lock left over from before the
+  loss, because freshness counts only from the clock the state left
+  ACQ_TIMING. Neither state can wait on a lock that cannot fall.
+- ACQ_SEARCH waits for the next report that is neither ambiguous nor stale,
+  with the search timeout of rule 5.
+
+Rule 3 comes after a soft restart and a loss of signal and before every other
+rule, so in that clock no assignment flip acts. A track loss that leaves
+ACQ_UP acts on the arm, the token and the trackers like any exit from ACQ_UP:
+
+- A pending arm that was not inserted is cancelled (``arm_cancelled``), and
+  the frame whose start is in the beat of that clock gets no token.
+- A token in flight counts as committed. ctl ends the flight and forces the
+  in-flight generation into every unit in the next clock, without
+  ``clear_o``, so every unit runs the armed format when the link comes back.
+  ``commit_done`` does not pulse.
+- Arms are refused in that clock and until the link is up again, which needs
+  a report in ACQ_SEARCH, so no arm can fire at an index predicted across the
+  loss.
+- The candidate is dropped. The trackers go on applying the per-beat rules
+  to every valid beat and reported slip, but they mark nothing outside
+  ACQ_UP and no rule reads them, because slips that tr did not report may lie
+  in the same stretch. The slip history keeps recording every reported slip.
+  The first report in ACQ_SEARCH that is neither ambiguous nor stale
+  replaces the prediction with an exact one. The stale rule keeps out a
+  report queued by the framer before the loss, whose beat may lie before
+  symbols that were lost without a slip report. Such a report can reach
+  ACQ_SEARCH only when foe locks again in fewer than about K clocks (short
+  foe blocks and a long report delay).
+
+In ACQ_RESET and ACQ_TIMING the flag has no effect beyond holding ACQ_TIMING.
+``status.track_lost`` shows it one clock late, and csr raises the TRACK_LOST
+interrupt cause on its rising edge.
 
 The active format is the format in ``cfg_pend_o`` in the last clock in which
 ``cfg_force_o`` or ``cfg_load_o`` was high, and PM-QPSK before the first such
@@ -551,7 +681,8 @@ is in flight there. A pending arm that was cancelled does not change it,
 although it leaves its set in ``cfg_pend_o``.
 
 Locks that drop in later states are not followed: once past a state, only the
-rules above bring the sequencer back. ``pol_swap_o`` is 0 after reset and is
+rules above bring the sequencer back. tr's lock is followed only through
+``track_lost``. ``pol_swap_o`` is 0 after reset and is
 held across format switches and restarts.
 
 Soft restart
@@ -598,6 +729,9 @@ into sticky interrupt causes and mon counts them.
    * - ``los``
      - level
      - ``fe_stat.los``, registered
+   * - ``track_lost``
+     - level
+     - ``tr_stat.track_lost``, registered
    * - ``arm_pending``
      - level
      - an arm waits for its frame
@@ -630,7 +764,8 @@ into sticky interrupt causes and mon counts them.
      - an accepted load-now loaded the shadow set
    * - ``report``
      - pulse
-     - a report reached the compare stage in ACQ_SEARCH or ACQ_UP
+     - a report reached the compare stage in ACQ_SEARCH or ACQ_UP, whether
+       or not it anchored
    * - ``report_mismatch``
      - pulse
      - a report in ACQ_UP disagreed with the x prediction (whether or not
