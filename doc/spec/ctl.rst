@@ -301,10 +301,16 @@ eight slips (index and direction, ``SLIP_HISTORY``) in a history that a soft
 restart or reset empties. At the specified rate offset of at most 50 ppm tr
 slips at most once in 20,000 symbols, so eight slips cover a report window of
 160,000 symbols. Software must keep N * K at or below that (report_delay up
-to about 2,400 clocks at N = 64, less the output latency). More slips inside
-one window lose the oldest, and the reports of that window then count
-mismatches and can re-anchor the trackers to a start that is off by the lost
-slips, until later reports put it right.
+to about 2,400 clocks at N = 64, less the output latency).
+
+The report looks into the history in clock t + 1, where it holds the last
+eight slips of the beats processed up to and including clock t. The slips of
+the beats of clocks t + 1 to t + 3 are counted on top of those, so a report
+counts at most eleven slips: the history entries after P and every slip of
+those three beats. If more than eight slips with index after P lie in beats
+up to clock t, the oldest of them are lost. The report then counts mismatches
+and can re-anchor the trackers to a start that is off by the lost slips,
+until later reports put it right.
 
 Example (N = 8, K = 59, frame length 16384): a report of frame 7 at lane 3
 arrives while ctl processes the beat with S = 80000, so P = 80000 - 472 + 3 =
