@@ -38,7 +38,7 @@ module tdr_csr
 
   localparam int DATA_W = APB_DATA_W;
   localparam int STRB_W = APB_DATA_W / 8;
-  localparam int IRQ_W = 12;
+  localparam int IRQ_W = 13;
   localparam logic [DATA_W-1:0] ID_VALUE = 32'h5444_5201;
 
   // Register addresses
@@ -174,6 +174,7 @@ module tdr_csr
   ctl_cmd_t cmd_q;
   logic link_up_q;
   logic los_q;
+  logic track_lost_q;
 
   // Read mux and access checks
   logic [DATA_W-1:0] read_value;
@@ -460,6 +461,7 @@ module tdr_csr
   logic [IRQ_W-1:0] irq_enable_d;
 
   assign irq_event = {
+    ctl_status_i.track_lost && !track_lost_q,
     ctl_status_i.overrun,
     ctl_status_i.assign_flip,
     ctl_status_i.report_mismatch,
@@ -510,6 +512,7 @@ module tdr_csr
       cmd_q <= '0;
       link_up_q <= 1'b0;
       los_q <= 1'b0;
+      track_lost_q <= 1'b0;
     end else begin
       second_q <= access;
       if (access) begin
@@ -537,6 +540,7 @@ module tdr_csr
       cmd_q <= cmd_d;
       link_up_q <= ctl_status_i.link_up;
       los_q <= ctl_status_i.los;
+      track_lost_q <= ctl_status_i.track_lost;
     end
   end
 

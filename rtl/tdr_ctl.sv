@@ -55,6 +55,9 @@ module tdr_ctl
   // Two of cpe's pair-test blocks after the flipped pairs reach it
   localparam int PAIR_HOLD = total_latency(N) + 512;
   localparam int PAIR_TIMER_W = $clog2(PAIR_HOLD + 1);
+  // Clocks from a reported beat's processing to its compare, K + REPORT_STAGES
+  localparam int REACH_W = 17;
+  localparam int REACH_FIXED = total_latency(N) - IN_LATENCY + 1 + REPORT_STAGES;
 
   // Stream state
   logic clear_q;
@@ -91,6 +94,7 @@ module tdr_ctl
   logic [FRAME_NUM_W-1:0] anchor_number;
   logic [FRAME_NUM_W-1:0] report_number;
   logic report_ambiguous;
+  logic anchor_early;
   logic [FRAME_LEN_W-1:0] x_len_q;
 
   tdr_ctl_report #(
@@ -108,6 +112,7 @@ module tdr_ctl
       .report_delay_i (link_i.report_delay),
       .pol_delay_i    (link_i.pol_delay),
       .frame_len_i    (x_len_q),
+      .early_i        (anchor_early),
       .valid_o        (report_valid),
       .count_x_o      (report_count_x),
       .delta_o        (report_delta),
@@ -140,6 +145,7 @@ module tdr_ctl
   logic singular;
   logic link_up;
   logic leaving_up;
+  logic track_lost;
 
   // Tracker state seen by the arm and report logic
   mark_t x_mark;
@@ -162,19 +168,24 @@ module tdr_ctl
 
   // Candidate prediction from a report that disagreed, never marked
   logic candidate_valid_q;
+  logic candidate_ambiguous_q;
   logic candidate_anchor_q;
   logic signed [TRACK_W-1:0] candidate_count;
   logic signed [1:0] candidate_delta;
   logic candidate_after_start;
   logic [FRAME_NUM_W-1:0] candidate_number;
   logic candidate_agree;
+  logic candidate_equal;
+  logic candidate_earlier;
+  logic candidate_later;
   mark_t unused_candidate_mark;
   logic [FRAME_NUM_W-1:0] unused_candidate_start;
 
   // Both sides are a count plus a pending slip, so compare the difference of
-  // the counts with the difference of the slips. An ambiguous report also
-  // agrees one symbol earlier. The beat after a start holds its count without
-  // the frame length, and a report cannot agree there within the limits.
+  // the counts with the difference of the slips, for a prediction that lies
+  // offset symbols after the implied start. The beat after a start holds its
+  // count without the frame length, and a report cannot agree there within
+  // the limits.
   typedef struct packed {
     logic signed [TRACK_W-1:0] count;
     logic signed [1:0] delta;
@@ -186,28 +197,23 @@ module tdr_ctl
     logic signed [TRACK_W-1:0] count;
     logic signed [1:0] delta;
     logic [FRAME_NUM_W-1:0] number;
-    logic ambiguous;
   } implied_t;
 
-  function automatic logic agrees(prediction_t prediction, implied_t implied);
+  function automatic logic agrees(prediction_t prediction, implied_t implied,
+                                  logic signed [1:0] offset);
     logic signed [TRACK_W-1:0] distance;
     logic signed [TRACK_W-1:0] gap;
     distance = implied.count - prediction.count;
     gap = TRACK_W'(prediction.delta) - TRACK_W'(implied.delta);
     return !prediction.after_start && (implied.number == prediction.number)
-        && ((distance == gap) || (implied.ambiguous && (distance == gap + TRACK_W'(1))));
+        && (distance == gap - TRACK_W'(offset));
   endfunction
 
   implied_t implied;
   prediction_t x_prediction;
   prediction_t candidate_prediction;
 
-  assign implied = '{
-          count: report_count_x,
-          delta: report_delta,
-          number: report_number,
-          ambiguous: report_ambiguous
-      };
+  assign implied = '{count: report_count_x, delta: report_delta, number: report_number};
   assign x_prediction = '{
           count: x_count,
           delta: x_delta,
@@ -222,11 +228,39 @@ module tdr_ctl
       };
 
   assign link_up = (acq_q == ACQ_UP);
-  assign x_agree = agrees(x_prediction, implied);
-  assign candidate_agree = candidate_valid_q && agrees(candidate_prediction, implied);
+
+  // An ambiguous report also agrees with a prediction one symbol earlier
+  logic x_equal;
+  logic x_earlier;
+
+  assign x_equal = agrees(x_prediction, implied, 2'sd0);
+  assign x_earlier = agrees(x_prediction, implied, -2'sd1);
+  assign x_agree = x_equal || (report_ambiguous && x_earlier);
+
+  // A candidate taken from an ambiguous report may be one symbol late. Two
+  // ambiguous sides never agree, so the confirmed start is always exact.
+  assign candidate_equal = agrees(candidate_prediction, implied, 2'sd0);
+  assign candidate_earlier = agrees(candidate_prediction, implied, -2'sd1);
+  assign candidate_later = agrees(candidate_prediction, implied, 2'sd1);
+  assign anchor_early = candidate_valid_q && report_ambiguous && !candidate_ambiguous_q
+                     && candidate_earlier;
+  assign candidate_agree = candidate_valid_q
+                        && ((candidate_equal && !(report_ambiguous && candidate_ambiguous_q))
+                            || (report_ambiguous && !candidate_ambiguous_q && candidate_earlier)
+                            || (candidate_ambiguous_q && !report_ambiguous && candidate_later));
   assign mismatch = report_valid && link_up && !x_agree;
   assign confirm = mismatch && candidate_agree;
-  assign anchor = report_valid && ((acq_q == ACQ_SEARCH) || confirm);
+
+  // A search report must be exact and must name a beat after the timing lock
+  logic [REACH_W-1:0] report_reach_q;
+  logic [REACH_W-1:0] since_timing_q;
+  logic report_current;
+  logic search_anchor;
+
+  assign report_current = (since_timing_q >= report_reach_q);
+  assign search_anchor = report_valid && (acq_q == ACQ_SEARCH) && !report_ambiguous
+                      && report_current;
+  assign anchor = search_anchor || confirm;
 
   // The trackers and the candidate take the report one clock after the compare
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -251,6 +285,8 @@ module tdr_ctl
                   && ((acq_q == ACQ_CARRIER) || (acq_q == ACQ_SEARCH));
   assign singular = eq_stat_i.singular
                  && ((acq_q == ACQ_CARRIER) || (acq_q == ACQ_SEARCH) || (acq_q == ACQ_UP));
+  // A lost track sends every state past ACQ_TIMING back there, without a clear
+  assign track_lost = tr_stat_i.track_lost && (acq_q != ACQ_RESET) && (acq_q != ACQ_TIMING);
 
   always_comb begin
     acq_d = acq_q;
@@ -260,6 +296,8 @@ module tdr_ctl
       acq_d = ACQ_RESET;
     end else if (fe_stat_i.los && (acq_q != ACQ_RESET)) begin
       acq_d = ACQ_RESET;
+    end else if (track_lost) begin
+      acq_d = ACQ_TIMING;
     end else if (singular) begin
       acq_d = ACQ_CARRIER;
     end else if (timeout || lead_swap || pair_swap) begin
@@ -274,7 +312,7 @@ module tdr_ctl
           end
         end
         ACQ_TIMING: begin
-          if (tr_stat_i.locked) begin
+          if (tr_stat_i.locked && !tr_stat_i.track_lost) begin
             acq_d = ACQ_EQUALIZE;
           end
         end
@@ -289,7 +327,7 @@ module tdr_ctl
           end
         end
         ACQ_SEARCH: begin
-          if (report_valid) begin
+          if (search_anchor) begin
             acq_d = ACQ_UP;
           end
         end
@@ -314,8 +352,17 @@ module tdr_ctl
       pol_swap_q <= 1'b0;
       acquire_q <= 1'b0;
       foe_unlocked_q <= 1'b0;
+      report_reach_q <= '0;
+      since_timing_q <= '0;
     end else begin
-      if (acq_q == ACQ_RESET) begin
+      report_reach_q <= REACH_W'(link_i.report_delay) + REACH_W'(REACH_FIXED);
+      if ((acq_q == ACQ_RESET) || (acq_q == ACQ_TIMING)) begin
+        since_timing_q <= '0;
+      end else if (since_timing_q != '1) begin
+        since_timing_q <= since_timing_q + REACH_W'(1);
+      end
+      // A lock counts only after it fell past the last clock of ACQ_TIMING
+      if ((acq_q == ACQ_RESET) || (acq_q == ACQ_TIMING)) begin
         foe_unlocked_q <= 1'b0;
       end else if (!foe_stat_i.locked) begin
         foe_unlocked_q <= 1'b1;
@@ -327,7 +374,7 @@ module tdr_ctl
       if (flip) begin
         pol_swap_q <= !pol_swap_q;
       end
-      if ((acq_q == ACQ_SEARCH) && (acq_d == ACQ_SEARCH)) begin
+      if ((acq_q == ACQ_SEARCH) && (acq_d == ACQ_SEARCH) && !report_valid) begin
         flip_timer_q <= flip_timer_q + FLIP_W'(1);
       end else begin
         flip_timer_q <= '0;
@@ -343,14 +390,17 @@ module tdr_ctl
   // A candidate lives only while the link stays up
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      candidate_valid_q  <= 1'b0;
+      candidate_valid_q <= 1'b0;
+      candidate_ambiguous_q <= 1'b0;
       candidate_anchor_q <= 1'b0;
     end else begin
       candidate_anchor_q <= mismatch && !confirm && !restart && (acq_d == ACQ_UP);
       if (restart || (acq_d != ACQ_UP)) begin
         candidate_valid_q <= 1'b0;
+        candidate_ambiguous_q <= 1'b0;
       end else if (report_valid && link_up) begin
         candidate_valid_q <= mismatch && !confirm;
+        candidate_ambiguous_q <= mismatch && !confirm && report_ambiguous;
       end
     end
   end
@@ -638,6 +688,7 @@ module tdr_ctl
   logic [COUNT_W-1:0] commit_index_q;
   lane_t commit_lane_q;
   logic los_q;
+  logic track_lost_q;
   logic arm_accepted_q;
   logic arm_refused_q;
   logic arm_late_q;
@@ -659,6 +710,7 @@ module tdr_ctl
       commit_index_q <= '0;
       commit_lane_q <= '0;
       los_q <= 1'b0;
+      track_lost_q <= 1'b0;
       arm_accepted_q <= 1'b0;
       arm_refused_q <= 1'b0;
       arm_late_q <= 1'b0;
@@ -680,6 +732,7 @@ module tdr_ctl
         commit_lane_q  <= x_mark.lane;
       end
       los_q <= fe_stat_i.los;
+      track_lost_q <= tr_stat_i.track_lost;
       arm_accepted_q <= arm_accept;
       arm_refused_q <= arm_refuse || load_refuse;
       arm_late_q <= arm_late;
@@ -708,6 +761,7 @@ module tdr_ctl
     status_o.acq = acq_q;
     status_o.link_up = link_up;
     status_o.los = los_q;
+    status_o.track_lost = track_lost_q;
     status_o.arm_pending = (arm_q == ARM_PENDING);
     status_o.in_flight = (arm_q == ARM_FLIGHT);
     status_o.pol_swap = pol_swap_q;
@@ -731,7 +785,7 @@ module tdr_ctl
   // Status fields that ctl does not act on
   logic unused_stat;
   assign unused_stat = ^{fe_stat_i.power, fe_stat_i.gain_xi, fe_stat_i.gain_xq, fe_stat_i.gain_yi,
-                         fe_stat_i.gain_yq, tr_stat_i.track_lost, tr_stat_i.slip_drop, tr_stat_i.slip_insert,
+                         fe_stat_i.gain_yq, tr_stat_i.slip_drop, tr_stat_i.slip_insert,
                          tr_stat_i.timing_error, tr_stat_i.synth_word, tr_stat_i.phase,
                          eq_stat_i.snapshot_done, pal_stat_i.ppm_fix, pal_stat_i.ppm_phase,
                          foe_stat_i.freq, cpe_stat_i.slip_x, cpe_stat_i.slip_y, dif_stat_i.erased,
@@ -763,6 +817,14 @@ module tdr_ctl
   `TDR_ASSERT(arm_needs_link, (arm_q != ARM_IDLE) |-> link_up, clk_i, rst_ni)
   // A candidate is only ever held on a live link
   `TDR_ASSERT(candidate_needs_link, candidate_valid_q |-> link_up, clk_i, rst_ni)
+  `TDR_ASSERT(ambiguous_needs_candidate, candidate_ambiguous_q |-> candidate_valid_q, clk_i, rst_ni)
+  // tr never shows a lock while it has lost the track
+  `TDR_ASSERT(track_lost_unlocked, tr_stat_i.track_lost |-> !tr_stat_i.locked, clk_i, rst_ni)
+  // Only an exact, current report brings the link up from the search
+  `TDR_ASSERT(
+      search_ends_on_anchor,
+      ((acq_q == ACQ_SEARCH) && (acq_d == ACQ_UP)) |-> (anchor && report_current && !report_ambiguous),
+      clk_i, rst_ni)
   `TDR_ASSERT(count_on_beats, side_o.valid |-> (sym_count_o[$clog2(N)-1:0] == '0), clk_i, rst_ni)
 
   `TDR_ASSERT_KNOWN(side_known, side_o, clk_i, rst_ni)

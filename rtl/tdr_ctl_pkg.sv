@@ -33,6 +33,7 @@ package tdr_ctl_pkg;
     acq_e acq;
     logic link_up;
     logic los;
+    logic track_lost;
     logic arm_pending;
     logic in_flight;
     logic pol_swap;
