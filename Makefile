@@ -33,9 +33,9 @@ include $(TDR_ROOT)/syn/asap7.mk
 include $(TDR_ROOT)/tools/tools.mk
 
 .PHONY: all lint lint-verilator lint-testbench lint-slang lint-format format elab test coverage \
-  mutants synth synth-units pnr clean
+  mutants mutants-all synth synth-units pnr clean
 
-all: lint test elab formal
+all: lint test elab coverage formal mutants
 
 # Lint
 lint: lint-verilator lint-testbench lint-slang lint-format
@@ -76,9 +76,14 @@ test:
 	$(DV_MAKE) test
 
 coverage:
-	$(DV_MAKE) coverage
+	$(DV_MAKE) ci-coverage
 
+# The rows that have a catching test. mutants-all runs the whole table,
+# equivalence proofs included, which takes too long for every landing.
 mutants:
+	$(DV_MAKE) test-mutants
+
+mutants-all:
 	python3 $(TDR_ROOT)/dv/mutants/run_mutants.py run --all
 
 # Slack columns: the estimate with layout's buffers on wide nets, then the

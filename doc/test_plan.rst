@@ -850,14 +850,17 @@ A single run is started with the simulator on ``rtl/tdr_sim.f``,
 power-efficient formats and 128-SP-QAM sit in ``dv/tb/test_formats.svh``,
 which ``tb_top.sv`` includes.
 
-``make -f dv/dv.mk test`` runs its groups (``test-mutants``, ``test-top``,
-``test-control``, ``test-smoke``, ``test-qam16``, ``test-formats``,
-``test-cases``, ``test-swap``, ``ci-unit``, ``ci-model``, ``ci-channel``
+``make -f dv/dv.mk test`` runs its groups (``test-top``, ``test-control``,
+``test-smoke``, ``test-qam16``, ``test-formats``, ``test-cases``,
+``test-swap``, ``test-readouts``, ``ci-unit``, ``ci-model``, ``ci-channel``
 and ``test-random-start``) as many at a time as ``DV_JOBS`` sets (4 by
-default), and shows each group's output in one piece when it ends. Every group closes with ``NAME: N passed, M failed``, and the whole
-set with ``dv: N passed, M failed``, counting groups. The ``ci-`` groups run
-the model and unit targets of ``dv/model/model.mk`` through the known-failures
-list. A single group can be run alone, for example
+default), and shows each group's output in one piece when it ends. Every
+group closes with ``NAME: N passed, M failed``, and the whole set with
+``dv: N passed, M failed``, counting groups. The ``ci-`` groups run the model
+and unit targets of ``dv/model/model.mk`` through the known-failures list.
+Coverage (``ci-coverage``) and the mutants (``test-mutants``) are the
+top-level targets ``make coverage`` and ``make mutants``, which CI runs beside
+``make test``. A single group can be run alone, for example
 ``make -f dv/dv.mk test-top TOP_TESTS="restart los"``.
 
 The testbench lints clean with the design under Verilator at every size:

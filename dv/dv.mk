@@ -214,7 +214,7 @@ SMOKE_RUN := traffic:$(SMOKE_SIZE):1:$(subst $(space),$(comma),$(SMOKE_ARGS))
 # Every CI check of dv/, each run even when another one fails, DV_JOBS at a
 # time. Each target's output is shown in one piece when it ends. The longest
 # start first, so that the last to start are short.
-DV_CI_TARGETS := ci-coverage test-mutants test-cases test-formats ci-unit test-control test-top test-swap \
+DV_CI_TARGETS := test-cases test-formats ci-unit test-control test-top test-swap \
   test-readouts test-smoke test-qam16 ci-model ci-channel test-random-start
 DV_JOBS ?= 4
 DV_CI_DIR := $(DV_BUILD)/ci
@@ -373,9 +373,11 @@ ci-coverage:
 # fails the target. The equivalence proofs take minutes each, so only make
 # mutants, which runs the whole table, proves them again.
 MUTANT_UNITS ?= fe tr eq pal foe cpe det dif ctl mon csr
+MUTANT_JOBS ?= 2
 
 test-mutants:
-	python3 $(TDR_ROOT)/dv/mutants/run_mutants.py run --tested --no-proofs --units $(MUTANT_UNITS)
+	python3 $(TDR_ROOT)/dv/mutants/run_mutants.py run --tested --no-proofs --jobs $(MUTANT_JOBS) \
+	  --units $(MUTANT_UNITS)
 
 # Acceptance runs outside CI
 ACCEPT_FORMATS ?= 0 1 2 3 4

@@ -83,16 +83,18 @@ the test plan in `doc/test_plan.rst`.
 
 ## Use
 
-`make lint test elab formal` is the check that CI runs (`.ci/run` installs
-what it needs first). It lints the design at N = 4, 8 and 64 and the
-testbench, runs the self-checking tests, the mutants that have a catching
-test and the line and branch coverage (`dv/dv.mk`), reads the design for
-latches, loops and undriven or multiply driven nets, and runs the D4 and
-PS-QPSK decision proofs. The other targets are `make mutants` (every row,
-equivalence proofs included), `make synth`, `make synth-units`, `make pnr`,
-the long acceptance runs in `dv/dv.mk` (`accept-ber`, `accept-phase`,
-`accept-timing`, `accept-switch`, `test-long`) and the PM-16-QAM loss study
-of the model (`make -f dv/model/model.mk loss-study`).
+`make lint test elab coverage formal mutants` is the check that CI runs
+(`.ci/run` installs what it needs first and runs the six targets side by
+side). `lint` lints the design at N = 4, 8 and 64 and the testbench, `test`
+runs the self-checking tests (`dv/dv.mk`), `elab` reads the design for
+latches, loops and undriven or multiply driven nets, `coverage` measures line
+and branch coverage and the cover points, `formal` runs the D4 and PS-QPSK
+decision proofs, and `mutants` runs every mutant that has a catching test.
+The other targets are `make mutants-all` (the whole mutant table, equivalence
+proofs included), `make synth`, `make synth-units`, `make pnr`, the long
+acceptance runs in `dv/dv.mk` (`accept-ber`, `accept-phase`, `accept-timing`,
+`accept-switch`, `test-long`) and the PM-16-QAM loss study of the model
+(`make -f dv/model/model.mk loss-study`).
 
 ## Results
 
@@ -145,8 +147,8 @@ except the two `inflight` runs and the N = 64 switch run with slips (seed 5).
 | tr, eq, cpe and pal unit testbenches at N = 4, 8 and 64, pal with slip pairs 8 symbols apart on D = 32 and D = 8 links | bit exact with the model | bit exact | `make test` (unit) |
 | D4 decision: even parity and nearest point | proved at 3-bit components over all 256 points, parity and tie rule at 6 bits, bounded depth 3 (covers the two-stage pipeline) | proved | `make formal` |
 | PS-QPSK decision against the rotated polarization rule | proved for every input at 5-bit components | proved | `make formal` |
-| line and branch coverage of the CI runs at N = 8 | 92.8% of lines (1,358 of 1,464) and 94.6% of branches (764 of 808), no exclusion, 3 of 3 cover points | 90% | `make test` (coverage) |
-| mutation table, 31 deliberate one-line test bugs (30 on live lines) | 25 killed by their named tests, 4 proved equivalent, 2 waived | all caught | `make -f dv/dv.mk test-mutants`, and the proofs by `python3 dv/mutants/run_mutants.py run M04 M08 M11 M16` (part of `make mutants`) |
+| line and branch coverage of the CI runs at N = 8 | 92.8% of lines (1,358 of 1,464) and 94.6% of branches (764 of 808), no exclusion, 3 of 3 cover points | 90% | `make coverage` |
+| mutation table, 31 deliberate one-line test bugs (30 on live lines) | 25 killed by their named tests, 4 proved equivalent, 2 waived | all caught | `make mutants`, and the proofs by `python3 dv/mutants/run_mutants.py run M04 M08 M11 M16` (part of `make mutants-all`) |
 | worst estimated setup slack at 400 MHz, N = 64, over every module of the unit | eq -7.6 ps and cpe -10.2 ps (both missed), pal +0.3 ps, det +3.0 ps, mon +11.8 ps (previous version) | 0 | `make synth-full-eq` (and `-cpe`, `-pal`, `-det`, `-mon`) |
 | the same for fe, tr, foe, csr, dif and ctl, previous versions | every unit met, tr with 8 ps to spare, ctl with 201 ps | 0 | `make synth-full-tr` and the others |
 | cells at N = 64 | eq 3.74 million, cpe 3.00 million, det 251k, pal 65k, mon 60k | | `make synth-full-<unit>` |
@@ -179,9 +181,9 @@ polarization mixing lost another 0.8 dB.
 
 Checks outside CI and runs not repeated, with the reason:
 
-- `make mutants` (the 25 killing tests and the four equivalence proofs) takes
-  about half an hour, so CI runs only the 25 rows that have a catching test
-  (`test-mutants`). The four proofs (M04, M08, M11 and M16) were run again on
+- `make mutants-all` (the 25 killing tests and the four equivalence proofs)
+  takes about half an hour, so CI runs only the 25 rows that have a catching
+  test (`make mutants`). The four proofs (M04, M08, M11 and M16) were run again on
   this version and hold. M17 and M23 are waived: each is equivalent by
   the argument written in `dv/mutants/mutants.tsv`, but its proof did not
   finish within 40 minutes.
