@@ -44,9 +44,10 @@ test covers the case, and the test plan says what exists.
      - high
      - pal moves the leading polarization's read point by one for the D
        symbols after a slip mark, so exactly one 4D symbol is erased.
-     - ``slips`` (D = 16), ``slip_switch`` (D = 32), both in PM-QPSK;
-       ``slips`` in PS-QPSK on D = 8 and 32 and in 128-SP-QAM on D = 0;
-       128-SP-QAM on D = 8 and 32 not yet (the link does not come up)
+     - ``slips`` in PM-QPSK (D = 16), PS-QPSK (D = 8 and 32) and
+       128-SP-QAM (D = 0 and 8), ``slip_switch`` (D = 32), and the pal unit
+       testbench with slip pairs 8 symbols apart on D = 32 and D = 8 links
+       (``make -f dv/model/model.mk test-unit-pal``)
    * - DR-04
      - The PPM pair phase is unknown after a slip and at a switch into PPM,
        because the violation counts need PPM symbols and a hold time.
@@ -54,9 +55,9 @@ test covers the case, and the test plan says what exists.
      - The pair phase is loaded from the token lane at a commit into PPM and
        toggled at each slip mark. The violation counts only check it.
      - ``switch`` at N = 8 on a D = 9 link (commits into and out of PPM,
-       also on odd lanes), ``ppm_slips`` (a drop and an insert in PPM on a
-       D = 9 link); the switch from PS-QPSK into PPM on lane 5 is a known
-       failure
+       also on odd lanes), ``ppm_slips`` (drops and inserts in PPM on a
+       D = 9 link, pair phase right without a correction), and
+       ``accept-switch`` (every pair into and out of PPM at N = 64)
    * - DR-05
      - Outside PS-QPSK no statistic shows which equalizer output is the
        transmitted x, so a swapped equalizer gives wrong bits or pairs
@@ -65,9 +66,8 @@ test covers the case, and the test plan says what exists.
      - The assignment is a ctl bit held across switches. PS-QPSK tests it
        from the 8-SP-QAM structure, other formats flip it when no framer
        report arrives in time, and a singularity rebuild invalidates it.
-     - ``swap_acquire`` in every format of a D = 0 and a D = 16 link,
-       except 128-SP-QAM on D = 16 (known failure, the link does not come
-       up); ``singularity`` (a rebuild in PS-QPSK, then link up)
+     - ``swap_acquire`` in every format of a D = 0 and a D = 16 link;
+       ``singularity`` (a rebuild in PS-QPSK, then link up)
    * - DR-06
      - After reset, soft restart or loss of signal in a non-default format
        the link never comes back, because arms need framer reports and
@@ -76,8 +76,9 @@ test covers the case, and the test plan says what exists.
      - Reset, restart and loss of signal cancel an arm that was not yet
        inserted. Load-now applies the shadow set while the link is down, and
        arms are refused until the first framer report after acquisition.
-     - ``restart``, ``los``, ``outage`` (far end changes its frame length in
-       the outage); a far-end change to PM-16-QAM not yet (known failure)
+     - ``restart``, ``los``, ``outage`` (the far end changes its frame
+       length, or its format to PM-16-QAM, during the outage), and the
+       random-start run of ``restart``
    * - DR-07
      - In 128-SP-QAM a pi/2 ambiguity in one polarization puts the decisions
        on the odd D4 coset half of the time.
@@ -85,17 +86,18 @@ test covers the case, and the test plan says what exists.
      - cpe's joint lock rotates y by pi/2 when odd parity dominates, and
        counts it as the format's cycle slip.
      - cpe unit test ``sp128`` (quarter turns of y, ``make -f dv/model/model.mk
-       test-unit-cpe``) and 128-SP-QAM ``traffic`` on a D = 0 link (``make
-       test``, formats) and ``rotation`` (a pi/2 step at the top level,
-       counted); the D = 16 link is a known failure
+       test-unit-cpe``), 128-SP-QAM ``traffic`` on D = 0 and D = 16 links,
+       ``swap_acquire`` in 128-SP-QAM, and ``rotation`` (a pi/2 step at the
+       top level, counted)
    * - DR-08
      - PPM cannot be acquired by CMA, whose cost is flat for a slot that is
        empty or carries sqrt(2) times QPSK.
      - high
      - PPM acquires with a slot-pair energy modulus on both pair phases, then
        tracks with power-decision.
-     - PPM ``traffic`` from random polarization rotations on D = 0 and D = 9
-       links (``make test``, formats); the fixed 45 degree case not yet
+     - PPM ``traffic`` from random polarization rotations on D = 0, 9 and 16
+       links (``make test``, formats), and ``swap_acquire`` in PPM from a
+       45 degree rotation (``+jones_theta=0.7853982``, D = 0)
    * - DR-09
      - The decision-directed equalizer error used the cpe phase alone, at the
        wrong position for the delayed polarization, and diverges at 1 GHz.
@@ -103,8 +105,8 @@ test covers the case, and the test plan says what exists.
      - cpe returns the foe ramp plus its own phase for each polarization at
        that polarization's own position after pal. The eq history covers the
        return delay plus ceil(32/N) beats.
-     - not yet: the D = 32 PM-16-QAM run at 2 GHz (``make -f dv/dv.mk
-       test-long``) misses the BER target
+     - the D = 32 PM-16-QAM run at 2 GHz (``make -f dv/dv.mk test-long``,
+       BER below the target and bit exact)
    * - DR-10
      - The PS-QPSK relative phase psi taken from a long average is stale
        after a switch, because it moves with carrier offset times D.
@@ -119,16 +121,16 @@ test covers the case, and the test plan says what exists.
      - The fast loop closes inside tr on its own Farrow output. The integral
        path alone drives the synthesizer, and a feed-forward estimate presets
        the Farrow phase at acquisition.
-     - not yet: ``timing_lock`` (``accept-timing``) finds no slip and an RMS
-       error of 0.013 to 0.015 symbol on three seeds, but the phase settles
-       only at symbols 42,816 to 143,936
+     - ``timing_lock`` at N = 64 (``make -f dv/dv.mk accept-timing``, three
+       seeds: lock time, RMS error and no slip in 10^6 symbols)
    * - DR-12
      - At N = 8 the equalizer alone is several hundred thousand cells, beyond
        whole-block layout.
      - high
      - Layout runs unit by unit at N = 8 (N = 4 for a unit still too large),
        synthesis of N = 64 is hierarchical.
-     - make pnr, make synth
+     - ``make pnr``, ``make synth`` (the README lists the size of each unit's
+       layout)
    * - DR-13
      - Flop stores reach about 245 kbit at N = 64, more than the capture RAM.
      - medium
@@ -157,8 +159,8 @@ test covers the case, and the test plan says what exists.
      - high
      - A slow term feeds the Farrow phase's distance from mid-window into the
        synthesizer word.
-     - not yet: ``timing_lock`` finds no slip through the ramp, but fails its
-       lock-time check
+     - ``timing_lock`` at N = 64 (``make -f dv/dv.mk accept-timing``), no
+       slip through the +/-50 ppm ramp
    * - R-2
      - The assignment needs a framer report, but a framer that ignores
        not-locked beats never reports, so acquisition never ends.
@@ -182,7 +184,8 @@ test covers the case, and the test plan says what exists.
      - high
      - A switch counts as committed once its token is inserted. A restart
        after that loads the generation into every unit at once.
-     - not yet: ``inflight`` is a known failure in PM-16-QAM
+     - ``inflight`` (restart with the token in flight, in ``make test``) and
+       its loss-of-signal variant in ``make -f dv/dv.mk accept-switch``
    * - R-5
      - With an odd D one PPM pair phase cannot serve both equalizer outputs,
        because y's pairs start on the other parity.
@@ -197,6 +200,6 @@ test covers the case, and the test plan says what exists.
      - The switch acceptance runs at N = 64 for all 20 ordered pairs and
        every start lane, with D values that put y in the same and the next
        beat.
-     - not yet: ``accept-switch`` at N = 64 passes all 20 pairs in one of
-       four runs; in the others the frames after switches into PS-QPSK and
-       128-SP-QAM are not decoded
+     - ``accept-switch`` at N = 64 (all 20 ordered pairs on D = 8 and D = 32
+       links, lane offsets reaching every lane, and a run with a slip between
+       every arm and its commit)

@@ -69,9 +69,10 @@ CASE_RUNS := rotation:$(TOP_SIZE):1:+format=2,+pol_delay=16 rotation:$(TOP_SIZE)
   switch:$(TOP_SIZE):2:+pol_delay=9,+order=040,+lane_offset=3,+lane_step=2,+exact_lane
 
 # Acquisition near a polarization swap in every format that a D = 0 and a
-# D = 16 link allow
+# D = 16 link allow, and PM-2-PPM-QPSK from an equal mix of the polarizations
 SWAP_RUNS := $(foreach format,0 1 3 4,swap_acquire:$(TOP_SIZE):1:+format=$(format),+pol_delay=0,+measure_symbols=20000) \
-  $(foreach format,0 1 2 3 4,swap_acquire:$(TOP_SIZE):1:+format=$(format),+pol_delay=16,+measure_symbols=20000)
+  $(foreach format,0 1 2 3 4,swap_acquire:$(TOP_SIZE):1:+format=$(format),+pol_delay=16,+measure_symbols=20000) \
+  swap_acquire:$(TOP_SIZE):1:+format=4,+pol_delay=0,+jones_theta=0.7853982,+measure_symbols=20000
 
 # Switches into and out of every format on a D = 9 link at N = 8
 SWITCH_CI_RUN := switch:$(TOP_SIZE):4:+pol_delay=9,+order=01030420
