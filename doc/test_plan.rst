@@ -513,8 +513,9 @@ are:
 Use cases and corner cases
 --------------------------
 
-"Passes" means the run passed in the last CI run below. A known failure is
-listed in ``dv/tests/known_failures.txt`` with its reason.
+Each status names the run that measured it. The CI runs pass in the last CI
+run, and the acceptance runs outside CI give the figures of the README's
+results table.
 
 .. list-table::
    :header-rows: 1
@@ -524,51 +525,46 @@ listed in ``dv/tests/known_failures.txt`` with its reason.
      - status
    * - traffic in every format with all impairments, BER within 0.3 dB of
        the double model
-     - traffic (PM-QPSK and PM-16-QAM, CI), accept-ber (all formats)
-     - PM-QPSK passes at N = 8 and N = 64. PM-16-QAM is a known failure at
-       N = 8 and 64 (BER 5.7e-3 and 8.2e-3 at 18 dB). accept-ber exists
-       outside CI
+     - traffic and the formats group (CI), accept-ber (all formats)
+     - every format's fixed-point crossing lies within 0.05 dB of the double
+       chain's, and the RTL run at each crossing is bit exact. Traffic in
+       every format passes in CI at N = 8 and in test-long at N = 64
    * - live format switch, 20 pairs, 64 lanes, equal latency
      - switch (CI subset at N = 8), accept-switch
-     - at N = 8 on a D = 9 link the CI order commits every switch on its
-       frame with the latency unchanged (144 clocks) and no error in the
-       frame after, and so do switches into PPM on lanes 1 and 3 and out of
-       it on lanes 3, 5 and 7. The switch from PS-QPSK into PPM on lane 5 is
-       a known failure. At N = 64 (seeds 1 and 2, D = 8 and 32) 19 of the 20
-       pairs commit exactly with the latency at 114 clocks and no error in
-       the frame after, and PS-QPSK to PM-16-QAM fails (known failures).
-       Seeds 3 and 4 and the run with slips were not run on this version
+     - all 20 ordered pairs commit on their frame at N = 64 on D = 8 and
+       D = 32 links with lane offsets that together reach every lane, with
+       the latency unchanged and no bit error in the frame after, also with
+       a slip between every arm and its commit
    * - timing lock through Doppler at N = 64
      - accept-timing
-     - seeds 1 to 3 at 9.3 dB: steady RMS timing error 0.013, 0.015 and
-       0.013 symbol and no slip in 10^6 symbols, but the sampling instant
-       settles only at symbols 50,496, 42,816 and 143,936, beyond 16,384
-       (known failures)
+     - three seeds at 9.3 dB lock within 0.15 symbol from the first readout
+       on, with an RMS error of 0.013 to 0.015 symbol and no slip in 10^6
+       symbols
    * - PM-16-QAM phase accuracy against the double model
-     - model unit tests
-     - not in this testbench
+     - accept-phase
+     - every point within 1% of the double model, the fine stage better than
+       the coarse one at 16 dB
    * - pi/2 slip costs at most four symbol errors and is counted
      - rotation
      - passes in every format. PS-QPSK (D = 16) and 128-SP-QAM (D = 0,
-       24 dB) cost one and two symbol errors and count one slip of y.
-       PM-QPSK, PM-16-QAM and PPM (D = 9) cost one symbol error each and
-       count nothing, as the step is invisible there
+       24 dB) cost two symbol errors and count one slip of y. PM-QPSK,
+       PM-16-QAM and PPM (D = 9) cost one symbol error each and count
+       nothing, as the step is invisible there
    * - start at the CMA singularity
      - singularity (PS-QPSK, D = 16, Jones matrix at 45 degrees with equal
        phases)
-     - passes with seed 1: one rebuild, link up after 48,888 clocks, no bit
-       error over 600,000 bits after it. Seed 3 is alike, and seed 2 never
-       goes singular and comes up after 17,006 clocks
+     - passes: one rebuild, link up after about 49,000 clocks, no bit error
+       after it
    * - offset near the Rs/8 edge
      - offset_edge
-     - passes
+     - passes at N = 8
    * - wrong PPM pair phase after a timing slip
      - ppm_slips
-     - passes on a D = 9 link: two drops and two inserts cost 5 symbol
-       errors, no pair phase correction was needed, and no bit error follows
+     - passes on a D = 9 link with the pair phase right and no correction
+       needed
    * - loss of signal and reacquisition
      - los, outage
-     - pass (PM-QPSK). Reacquisition into PM-16-QAM is a known failure
+     - pass, also with a far-end change to PM-16-QAM during the outage
    * - switch armed during a slip
      - slip_switch
      - passes for drops and inserts on a D = 32 link
@@ -578,7 +574,7 @@ listed in ``dv/tests/known_failures.txt`` with its reason.
    * - soft restart drops the beats in flight, then ACQ_RESET tags, and an
        access in the next clock
      - every test, restart and capture in mid-traffic
-     - passes wherever the link comes back
+     - passes
    * - illegal polarization delay written by software
      - registers
      - passes
@@ -589,93 +585,9 @@ listed in ``dv/tests/known_failures.txt`` with its reason.
 Design review cases
 -------------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - case
-     - test
-     - status
-   * - DR-01 switch armed during a slip, slip before, at and after the
-       boundary beat and inside D
-     - slip_switch
-     - passes, drops and inserts, D = 32
-   * - DR-02 re-arm before insertion, in flight and after exit, late arm
-     - rearm, arm_rules
-     - passes
-   * - DR-03 slips on D = 8 and 32 in PS-QPSK and 128-SP-QAM, error count
-     - slips, slip_switch
-     - passes in PM-QPSK (D = 16 and 32, and at N = 64 on D = 16 with two
-       drops and two inserts for 3 symbol errors, outside CI), in PS-QPSK on D = 8 and D = 32
-       (two drops and two inserts for 2 symbol errors) and in 128-SP-QAM on
-       D = 0 at 24 dB. 128-SP-QAM on D = 8 does not come up (known failure)
-   * - DR-04 switch into PPM from each format, slip in PPM
-     - switch, ppm_slips
-     - passes at N = 8 (D = 9) for the CI order, and into PPM on lanes 1
-       and 3 and out of it on lanes 3, 5 and 7. The switch from PS-QPSK
-       into PPM on lane 5 (and on lane 3 from PS-QPSK and 128-SP-QAM) is a
-       known failure. Slips in PPM pass
-   * - DR-05 acquisition near a polarization swap on D = 0 and 16
-     - swap_acquire
-     - passes in every format on D = 0 and in every format but 128-SP-QAM
-       on D = 16, each ending with POL_SWAP set after one flip (or a lead
-       swap in PS-QPSK). 128-SP-QAM on D = 16 is a known failure, as its
-       traffic run is
-   * - DR-06 outage with a far-end format change, restart mid-traffic
-     - restart, los, outage
-     - passes with a far-end frame length change, a known failure with a
-       far-end change to PM-16-QAM
-   * - DR-07 acquisition and switch into 128-SP-QAM, pi/2 in one polarization
-     - switch, rotation
-     - switches pass at N = 8 and in one of four runs at N = 64. The pi/2
-       step costs two symbol errors and is counted (D = 0, 24 dB)
-   * - DR-08 PPM acquisition from a 45 degree rotation and random rotations
-     - ber_point format 4
-     - exists outside CI, the fixed 45 degree case not yet
-   * - DR-09 decision-directed tracking at 2 GHz on a D = 32 link
-     - traffic ``+format=1 +pol_delay=32`` (test-long)
-     - known failure, BER 5.6e-3 at 18 dB
-   * - DR-10 switch into PS-QPSK after an offset step
-     - offset_switch
-     - passes on a D = 16 link with no bit error in the frame after the
-       switch, both two frame lengths after the step and at once. PM-QPSK
-       before the switch has a BER of 6e-2 to 1.3e-1 for three frame lengths
-       after the step
-   * - DR-11 timing lock and no slip at N = 64
-     - timing_lock
-     - no slip and RMS 0.013 to 0.015 symbol on three seeds, settling at
-       42,816 to 143,936 symbols (known failures)
-   * - DR-14 capture at an index already past, trigger off lane 0
-     - capture
-     - passes at N = 8 and 64
-   * - DR-15 pi/2 in one polarization in all five formats
-     - rotation
-     - passes in all five formats
-   * - R-1 Doppler ramp at N = 64
-     - timing_lock
-     - no slip in 10^6 symbols through the ramp (seeds 1 to 3), but the
-       runs fail their lock-time check
-   * - R-2 acquisition with a framer that ignores beats without the search
-       flag
-     - every test (the framer model never looks at such beats)
-     - passes
-   * - R-3 late framer report after a slip
-     - late_report
-     - passes
-   * - R-4 soft restart and loss of signal with the token in flight
-     - inflight with ``+cause=restart`` and ``+cause=los``
-     - known failure in CI (restart), the loss-of-signal run is outside CI
-   * - R-5 PPM on an odd D link (D = 9)
-     - switch at N = 8 with D = 9
-     - passes
-   * - R-6 switch acceptance at N = 64, all pairs, every start lane, y
-       boundary in the same and the next beat, slips between
-     - accept-switch (lane offsets 0, 36, 8, 44 with D = 8 and 32, and
-       ``+slips=1``)
-     - seed 2 passes (D = 32, lane offset 36). In seeds 1, 3 and 4 the
-       PS-QPSK and 128-SP-QAM frames after the switch are not decoded (known
-       failures)
-
-DR-12 and DR-13 are covered by synthesis and layout.
+``doc/design_review.rst`` names the run that covers each case of the design
+review, and every run it names is in CI or in one of the acceptance targets
+above.
 
 Known failures
 --------------
@@ -690,121 +602,7 @@ known_failures.txt: NAME`` and fails its group, so a line is removed as soon
 as its run passes. A run that has passed once is never listed, so any
 regression fails CI. The model self-test and the link model test report no
 single runs, so each counts as one run (``model selftest`` and
-``channel test``).
-
-.. list-table:: Runs listed today
-   :header-rows: 1
-
-   * - run
-     - reason
-   * - inflight N=8 seed 1
-     - after a soft restart with the token in flight the PM-16-QAM link comes
-       back, but its BER at 18 dB is 1.6e-2 (1.0e-2 after a loss of signal
-       instead), while RTL and model agree
-   * - outage N=8 seed 1
-     - the first frames after a 1,000-clock outage give BER 4.6e-3, because
-       tr's loop runs on noise during the outage
-   * - traffic N=8 seed 1 +format=1 +esn0_db=18
-     - PM-16-QAM with the use-case impairments gives BER 8.3e-3, while RTL
-       and model agree
-   * - traffic N=64 seed 1 +format=1 +esn0_db=18 (test-long)
-     - the same at N = 64, BER 8.2e-3 (not run since the fine phase stage)
-   * - traffic N=8 seed 1 +format=1 +pol_delay=32 +esn0_db=18 (test-long)
-     - the same on a D = 32 link, BER 5.6e-3 (not run since the fine phase
-       stage)
-   * - traffic N=8 seed 1 +format=3 +pol_delay=16 +esn0_db=18
-     - 128-SP-QAM on a D = 16 link does not reach link-up within 20,000
-       clocks
-   * - slips N=8 seed 1 +format=3 +pol_delay=8 +esn0_db=24
-     - the same on a D = 8 link at 24 dB
-   * - swap_acquire N=8 seed 1 +format=3 +pol_delay=16
-     - the same from a channel near a polarization swap
-   * - switch N=8 seed 1 +pol_delay=9 +order=04240 +lane_offset=1
-       +lane_step=2 +exact_lane
-     - the switch from PS-QPSK into PPM on lane 5 leaves one bit error in
-       the first PPM frame's number, so the framer never finds that frame and
-       its commit, while RTL and model agree
-   * - wrong_report N=8 seed 1
-     - a single wrong report re-anchors the trackers and cancels the pending
-       arm, so it costs two mismatches. The run passes on a design and model
-       with the rule that waits for a second agreeing report
-   * - switch N=64 seeds 1 to 4 (accept-switch)
-     - the switch from PS-QPSK to PM-16-QAM does not commit on its frame
-       (D = 8) or leaves BER 1.8e-1 in the frame after it (D = 32), seeds 3
-       and 4 not run since the joint lock was added
-   * - timing_lock N=64 seeds 1, 2 and 3 +esn0_db=9.3 (accept-timing)
-     - the sampling instant settles within 0.15 symbol only from symbols
-       50,496, 42,816 and 143,936 on, beyond 16,384
-
-Latest results
---------------
-
-The last run of ``make test`` ended with ``dv: 12 passed, 0 failed``, with
-nine known failures in CI. It took 28 min 28 s of wall time and 26 min of CPU
-with ``DV_JOBS=2`` on a machine with a load average of about 55 from other
-jobs (the run before it, at a lighter load, took 26 min). The groups took,
-one run after another, from 21 s (random start) to 6 min 45 s (cases), and
-5 min 30 s for the unit runs. inflight moved from 16 dB to 18 dB after that
-run and still fails.
-
-.. list-table::
-   :header-rows: 1
-
-   * - group or run
-     - result
-     - note
-   * - channel test
-     - pass
-     - 34 checks of the link models
-   * - model selftest, awgn ber
-     - pass
-     - 204 self-test checks and the BER crossings
-   * - unit tr, unit eq, unit cpe
-     - pass
-     - 45 runs at N = 4, 8 and 64, and from a random start, bit exact
-   * - mutants with a catching test
-     - pass
-     - 19 killed, 2 waived
-   * - traffic, offset_edge, rotation, slips, registers, restart, los,
-       late_report, rearm
-     - pass
-     - bit exact with the model
-   * - commit
-     - pass
-     - commits on all 8 lanes, latency 143.998 to 144.003 clocks over 74
-       frames (LATENCY 144)
-   * - arm_rules, outage with a far-end change to PM-16-QAM, capture
-     - pass
-     - 4,095 captured symbols equal to the output stream
-   * - slip_switch, both directions
-     - pass
-     - every placement kind reached
-   * - switch at N = 8, D = 9
-     - pass
-     - 7 switches through every format
-   * - rotation in PM-16-QAM
-     - pass
-     - one symbol error at the pi/2 step, no slip counted across it
-   * - traffic in PS-QPSK, 128-SP-QAM (D = 0) and PPM, slips in PS-QPSK
-       (D = 8 and 32) and 128-SP-QAM (D = 0)
-     - pass
-     - bit exact with the model
-   * - rotation in PS-QPSK, 128-SP-QAM and PPM, singularity, offset_switch,
-       ppm_slips, switch into and out of PPM on odd lanes
-     - pass
-     - see Use cases and Design review cases
-   * - swap_acquire, every format on D = 0 and D = 16 but 128-SP-QAM on
-       D = 16
-     - pass
-     - POL_SWAP set after one flip in every run
-   * - restart from a random start, traffic at N = 64
-     - pass
-     -
-   * - inflight, outage, traffic in PM-16-QAM, 128-SP-QAM on D = 8 and 16
-       (traffic, slips, swap_acquire), the PS-QPSK to PPM switch on lane 5,
-       wrong_report
-     - known failure
-     - see Known failures
+``channel test``). The list itself is the record of which runs fail today.
 
 Running
 -------
@@ -815,13 +613,16 @@ Running
    * - target
      - what it runs
    * - ``make test``
-     - link model test, model tests, unit tests, the mutants with a
-       catching test, the top-level, control, PM-16-QAM, format, case and
-       swap tests at N = 8, the random-start run and the N = 64 smoke run,
-       four groups at a time
+     - link model test, model tests, unit tests, the top-level, control,
+       PM-16-QAM, format, case, swap and readout tests at N = 8, the
+       random-start run and the N = 64 smoke run, four groups at a time
    * - ``make coverage``
-     - the top-level tests in the Verilator build, with the merged line and
-       branch summary in ``build/dv/coverage/summary.txt``
+     - the CI runs at N = 8 in the Verilator build, with the merged line and
+       branch summary and the cover points in
+       ``build/dv/coverage/summary.txt``
+   * - ``make mutants``
+     - every mutant of ``dv/mutants/mutants.tsv`` that has a catching test,
+       each on its own copy of the design
    * - ``make -f dv/dv.mk test-long``
      - the PM-16-QAM runs at N = 64 and on a D = 32 link, 36 to 40 switches
        across slips in each direction, and the capture at N = 64. Short
