@@ -306,6 +306,108 @@ static void test_rotation_and_slip(void) {
   bench_free(bench);
 }
 
+/*
+ * Drops around frame headers, fed straight to the framer as ideal decisions.
+ * Frames take turns: an intact header, a drop inside the header, a drop of
+ * the frame's first symbol, and a drop just before the frame. The two middle
+ * kinds shift the header bits after the drop by one symbol, and the framer
+ * must refuse every such header. The others must be found with their own
+ * numbers and where they left, the last one on the symbol after the drop.
+ */
+enum { HEADER_INTACT, HEADER_DROP_INSIDE, HEADER_DROP_FIRST, HEADER_DROP_BEFORE, HEADER_KINDS };
+
+#define HEADER_FRAME_LEN 256u
+#define HEADER_FRAMES 640
+
+static int header_kind(uint64_t frame) { return (int)(frame % HEADER_KINDS); }
+
+/* Whether the symbol of a transmitted index is dropped; span is the header length in slots */
+static int header_dropped(uint64_t index, int span) {
+  uint64_t frame = index / HEADER_FRAME_LEN;
+  uint64_t position = index % HEADER_FRAME_LEN;
+  if (header_kind(frame) == HEADER_DROP_INSIDE) return position == 1u + (frame / HEADER_KINDS) % (uint64_t)(span - 1);
+  if (header_kind(frame) == HEADER_DROP_FIRST && position == 0) return 1;
+  return header_kind(frame + 1) == HEADER_DROP_BEFORE && position == HEADER_FRAME_LEN - 1;
+}
+
+static void test_dropped_header(void) {
+  static uint64_t left_at[HEADER_FRAMES];
+  char detail[240];
+  for (int format = 0; format < CHAN_FORMATS; format++) {
+    chan_tx_t tx;
+    chan_framer_t framer;
+    const int report_delay = 4;
+    if (chan_tx_init(&tx, 31u + (unsigned)format, format, HEADER_FRAME_LEN, 0) != 0) exit(2);
+    chan_framer_init(&framer, N, report_delay, &tx);
+
+    /* Slots of the header, a PM-2-PPM-QPSK pair counted as two */
+    int bits = chan_bits_per_symbol(format);
+    int span = (CHAN_HEADER_BITS + bits - 1) / bits;
+    if (format == CHAN_PPM_QPSK) span = 2 * ((CHAN_HEADER_BITS + 2 * bits - 1) / (2 * bits));
+
+    int found[HEADER_KINDS] = {0};
+    int misplaced = 0;
+    int expected = 0;
+    for (uint64_t frame = 0; frame + 2 < HEADER_FRAMES; frame++)
+      expected += header_kind(frame) == HEADER_INTACT || header_kind(frame) == HEADER_DROP_BEFORE;
+    uint64_t total = (uint64_t)HEADER_FRAMES * HEADER_FRAME_LEN;
+    uint64_t index = 0;
+    uint16_t number;
+    int lane;
+    double complex x;
+    double complex y;
+
+    for (uint64_t cycle = 0; index + 2 * N < total; cycle++) {
+      uint16_t tdata[N];
+      unsigned tuser = CHAN_USER_SEARCH | ((unsigned)format << CHAN_USER_FORMAT_SHIFT);
+      for (int k = 0; k < N; k++) {
+        while (tx.index <= index + 1) chan_tx_next(&tx, &x, &y);
+        int dropped = header_dropped(index, span);
+        if (dropped) index++;
+        uint8_t sent = 0;
+        int sent_format = 0;
+        chan_tx_bits(&tx, index, &sent, &sent_format);
+        tdata[k] = sent;
+        if (dropped) {
+          tdata[k] |= CHAN_SYM_SLIP;
+          tuser |= CHAN_USER_OVERRUN;
+        }
+
+        /* ctl marks a start on a dropped symbol on the one that followed */
+        uint64_t frame = index / HEADER_FRAME_LEN;
+        uint64_t position = index % HEADER_FRAME_LEN;
+        if (position == 0 || (dropped && position == 1 && header_kind(frame) == HEADER_DROP_FIRST)) {
+          tdata[k] |= CHAN_SYM_FRAME;
+          left_at[frame] = cycle * N + (uint64_t)k;
+        }
+        index++;
+      }
+      chan_framer_beat(&framer, cycle, 1, tdata, tuser);
+      while (chan_framer_report(&framer, cycle, &number, &lane)) {
+        if (number >= HEADER_FRAMES) {
+          misplaced++;
+          continue;
+        }
+        found[header_kind(number)]++;
+        if ((cycle - (uint64_t)report_delay) * N + (uint64_t)lane != left_at[number]) misplaced++;
+      }
+    }
+
+    snprintf(detail, sizeof(detail),
+             "format %d: found %d intact, %d with a drop inside, %d without the first symbol and %d after a "
+             "drop, %d expected, %d misplaced or wrong numbers, %llu bit errors, %llu untagged",
+             format, found[HEADER_INTACT], found[HEADER_DROP_INSIDE], found[HEADER_DROP_FIRST],
+             found[HEADER_DROP_BEFORE], expected, misplaced, (unsigned long long)framer.bit_errors,
+             (unsigned long long)framer.frames_untagged);
+    check(found[HEADER_DROP_INSIDE] == 0 && found[HEADER_DROP_FIRST] == 0 && misplaced == 0,
+          "dropped_header_refused", detail);
+    check(found[HEADER_INTACT] + found[HEADER_DROP_BEFORE] >= expected && found[HEADER_DROP_BEFORE] > 0,
+          "dropped_header_others_found", detail);
+    check(framer.bit_errors == 0 && framer.frames_untagged == 0 && framer.bits > 0, "dropped_header_bits", detail);
+    chan_tx_free(&tx);
+  }
+}
+
 /* Mean power per real component in ADC LSB^2 over some beats */
 static double adc_power(bench_t *bench, int beats) {
   int8_t adc[4][CHAN_MAX_SAMPLES];
@@ -340,6 +442,7 @@ int main(void) {
   test_search_flag();
   test_synth_and_lo();
   test_rotation_and_slip();
+  test_dropped_header();
   test_los();
   printf("channel_test: %d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;

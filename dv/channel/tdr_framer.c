@@ -66,7 +66,11 @@ static void compare(chan_framer_t *framer, const chan_out_sym_t *sym, int anchor
 /*
  * Header of a frame starting at candidate, if all 64 bits have arrived. A
  * PM-2-PPM-QPSK frame starts on the first slot of a pair, and the six bits of
- * each pair sit on its second slot.
+ * each pair sit on its second slot. A drop after the first slot shifts every
+ * later header bit by a symbol, and so does a drop of the frame's first
+ * symbol seen from the symbol before it, so both are refused. A drop on the
+ * first slot itself removed a symbol before the frame and leaves the header
+ * whole.
  */
 static int header_at(const chan_framer_t *framer, uint64_t candidate, uint64_t *header) {
   const chan_out_sym_t *first = &framer->ring[candidate % CHAN_FRAMER_RING];
@@ -77,6 +81,8 @@ static int header_at(const chan_framer_t *framer, uint64_t candidate, uint64_t *
        seq += (uint64_t)step) {
     const chan_out_sym_t *sym = &framer->ring[seq % CHAN_FRAMER_RING];
     if (sym->format != first->format) return -1;
+    if (sym->slip_drop && seq > candidate) return -1;
+    if (step == 2 && framer->ring[(seq - 1) % CHAN_FRAMER_RING].slip_drop && seq - 1 > candidate) return -1;
     int count = step * chan_bits_per_symbol(sym->format);
     uint64_t bits = (uint64_t)(sym->tdata & CHAN_SYM_BITS_MASK) & ((1u << count) - 1u);
     if (have + count > CHAN_HEADER_BITS) bits &= (1ull << (CHAN_HEADER_BITS - have)) - 1u;
