@@ -170,6 +170,7 @@ void tdr_model_step(tdr_model_t *m, const int8_t adc[TDR_ADC_LANES][TDR_MAX_SAMP
   ctl_in->frame_lane = m->ctl_in.frame_lane;
   ctl_in->fe_los = m->fe_out.los;
   ctl_in->tr_locked = m->tr_out.locked;
+  ctl_in->tr_track_lost = m->tr_out.track_lost;
   ctl_in->eq_converged = m->eq_out.converged;
   ctl_in->eq_singular = m->eq_out.singular;
   ctl_in->pal_lead_swap = m->pal_out.lead_swap;

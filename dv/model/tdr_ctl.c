@@ -6,6 +6,7 @@
 #define CTL_SLIPS 8
 #define CTL_REPORT_STAGES 4
 #define CTL_TIMER_MASK 0xffffffu
+#define CTL_SINCE_MAX ((1u << 17) - 1)
 
 typedef struct {
   int valid;
@@ -18,6 +19,8 @@ typedef struct {
   int64_t countdown;
   unsigned number;
   uint32_t length;
+  /* Only the candidate: taken from a report with a drop on its start */
+  int ambiguous;
 } ctl_tracker_t;
 
 typedef struct {
@@ -40,7 +43,10 @@ struct tdr_ctl {
   ctl_tracker_t candidate;
   ctl_slip_t slips[CTL_SLIPS];
   ctl_report_t report[CTL_REPORT_STAGES];
-  uint32_t flip_timer;
+  /* Clocks in ACQ_SEARCH since entry or the last report, less one */
+  uint32_t search_timer;
+  /* Clocks since the state was last ACQ_RESET or ACQ_TIMING, saturating */
+  uint32_t since_timing;
   int anchored;
   /* Format of the last forced or loaded set, which the units run outside ACQ_UP */
   tdr_format_t active_format;
@@ -84,7 +90,8 @@ void tdr_ctl_reset(tdr_ctl_t *ctl, const tdr_gen_cfg_t *shadow)
   ctl->x.length = shadow->frame_len;
   ctl->y.length = shadow->frame_len;
   ctl_clear_stream(ctl);
-  ctl->flip_timer = 0;
+  ctl->search_timer = 0;
+  ctl->since_timing = 0;
   ctl->anchored = 0;
   ctl->active_format = TDR_FMT_PM_QPSK;
   ctl->foe_unlocked = 0;
@@ -157,6 +164,33 @@ static int ctl_agrees(const ctl_tracker_t *tracker, int64_t countdown, unsigned 
   return tracker->countdown == countdown || (ambiguous && tracker->countdown == countdown - 1);
 }
 
+/*
+ * A report agrees with the candidate by the ambiguity of both. The start that
+ * a confirmation anchors is returned in confirmed.
+ */
+static int ctl_candidate_agrees(const ctl_tracker_t *candidate, int64_t countdown, unsigned number,
+                                int ambiguous, int64_t *confirmed)
+{
+  if (!candidate->valid || candidate->number != number) {
+    return 0;
+  }
+  int64_t offset = candidate->countdown - countdown;
+  *confirmed = countdown;
+  if (ambiguous && candidate->ambiguous) {
+    return 0;
+  }
+  if (ambiguous) {
+    if (offset == -1) {
+      *confirmed = countdown - 1;
+    }
+    return offset == 0 || offset == -1;
+  }
+  if (candidate->ambiguous) {
+    return offset == 0 || offset == 1;
+  }
+  return offset == 0;
+}
+
 static int ctl_after(uint64_t index, uint64_t start)
 {
   uint64_t distance = (index - start) & CTL_INDEX_MASK;
@@ -201,6 +235,8 @@ void tdr_ctl_step(tdr_ctl_t *ctl, const tdr_ctl_in_t *in)
   int report_seen = 0;
   int take_candidate = 0;
   int drop_candidate = 0;
+  int search_anchor = 0;
+  int ambiguous = 0;
   ctl_report_t *due = &ctl->report[CTL_REPORT_STAGES - 1];
   int64_t report_countdown = 0;
   unsigned report_number = 0;
@@ -226,23 +262,30 @@ void tdr_ctl_step(tdr_ctl_t *ctl, const tdr_ctl_in_t *in)
     report_number = (due->number + 1) & 0xffff;
 
     /* A drop on the reported start leaves the frame's first symbol open */
-    int ambiguous = 0;
     for (int i = 0; i < CTL_SLIPS; i++) {
       if (ctl->slips[i].valid && ctl->slips[i].drop && ctl->slips[i].index == due->start) {
         ambiguous = 1;
       }
     }
+    /* A report may name a beat processed before tr locked, if timing was lost lately */
+    uint32_t window = in->link.report_delay + (uint32_t)ctl->out_latency + 1 + CTL_REPORT_STAGES;
+    int stale = ctl->since_timing < window;
+    int64_t confirmed = report_countdown;
     int agrees_x = ctl_agrees(&ctl->x, report_countdown, report_number, ambiguous);
-    int agrees_candidate = ctl_agrees(&ctl->candidate, report_countdown, report_number, ambiguous);
+    int agrees_candidate =
+        ctl_candidate_agrees(&ctl->candidate, report_countdown, report_number, ambiguous, &confirmed);
     if (state == TDR_ACQ_UP) {
       if (agrees_x) {
         drop_candidate = 1;
       } else if (agrees_candidate) {
         reanchor = 1;
         drop_candidate = 1;
+        report_countdown = confirmed;
       } else {
         take_candidate = 1;
       }
+    } else {
+      search_anchor = !ambiguous && !stale;
     }
   }
 
@@ -250,18 +293,19 @@ void tdr_ctl_step(tdr_ctl_t *ctl, const tdr_ctl_in_t *in)
   uint32_t pair_limit = (uint32_t)ctl->total_latency + 512;
   tdr_acq_t acq = state;
   int flip = 0;
-  if (state == TDR_ACQ_SEARCH) {
-    ctl->flip_timer++;
-  }
+  int track_state = state == TDR_ACQ_EQUALIZE || state == TDR_ACQ_CARRIER ||
+                    state == TDR_ACQ_SEARCH || state == TDR_ACQ_UP;
   if (restart) {
     acq = TDR_ACQ_RESET;
   } else if (in->fe_los && state != TDR_ACQ_RESET) {
     acq = TDR_ACQ_RESET;
+  } else if (in->tr_track_lost && track_state) {
+    acq = TDR_ACQ_TIMING;
   } else if (in->eq_singular &&
              (state == TDR_ACQ_CARRIER || state == TDR_ACQ_SEARCH || state == TDR_ACQ_UP)) {
     acq = TDR_ACQ_CARRIER;
   } else if (state == TDR_ACQ_SEARCH && !report_seen && in->link.flip_timeout != 0 &&
-             (ctl->flip_timer & CTL_TIMER_MASK) == in->link.flip_timeout &&
+             (ctl->search_timer & CTL_TIMER_MASK) == ((in->link.flip_timeout - 1) & CTL_TIMER_MASK) &&
              !(ctl->active_format == TDR_FMT_PS_QPSK && in->link.pol_delay != 0)) {
     acq = TDR_ACQ_CARRIER;
     flip = 1;
@@ -282,7 +326,7 @@ void tdr_ctl_step(tdr_ctl_t *ctl, const tdr_ctl_in_t *in)
         }
         break;
       case TDR_ACQ_TIMING:
-        acq = in->tr_locked ? TDR_ACQ_EQUALIZE : acq;
+        acq = (in->tr_locked && !in->tr_track_lost) ? TDR_ACQ_EQUALIZE : acq;
         break;
       case TDR_ACQ_EQUALIZE:
         acq = (in->eq_converged || (in->foe_locked && ctl->foe_unlocked)) ? TDR_ACQ_CARRIER : acq;
@@ -291,7 +335,7 @@ void tdr_ctl_step(tdr_ctl_t *ctl, const tdr_ctl_in_t *in)
         acq = (in->foe_locked && ctl->foe_unlocked && in->cpe_locked) ? TDR_ACQ_SEARCH : acq;
         break;
       case TDR_ACQ_SEARCH:
-        acq = report_seen ? TDR_ACQ_UP : acq;
+        acq = search_anchor ? TDR_ACQ_UP : acq;
         break;
       default:
         break;
@@ -306,9 +350,8 @@ void tdr_ctl_step(tdr_ctl_t *ctl, const tdr_ctl_in_t *in)
     next.pol_swap ^= 1;
     next.assign_flip = 1;
   }
-  if (acq == TDR_ACQ_SEARCH && state != TDR_ACQ_SEARCH) {
-    ctl->flip_timer = 0;
-  }
+  ctl->search_timer =
+      (state == TDR_ACQ_SEARCH && acq == TDR_ACQ_SEARCH && !report_seen) ? ctl->search_timer + 1 : 0;
   int link_up = state == TDR_ACQ_UP && acq == TDR_ACQ_UP;
   int leaves_up = state == TDR_ACQ_UP && acq != TDR_ACQ_UP;
   int los_exit = in->fe_los && state != TDR_ACQ_RESET;
@@ -318,7 +361,7 @@ void tdr_ctl_step(tdr_ctl_t *ctl, const tdr_ctl_in_t *in)
    * prediction. The implied starts are moved on by this beat and its slip and
    * taken at the start of the next clock, and arms are refused in both clocks.
    */
-  int anchor = report_seen && (state == TDR_ACQ_SEARCH || reanchor);
+  int anchor = search_anchor || reanchor;
   ctl_tracker_t anchor_x = ctl->x;
   ctl_tracker_t anchor_y = ctl->y;
   if (anchor) {
@@ -339,6 +382,7 @@ void tdr_ctl_step(tdr_ctl_t *ctl, const tdr_ctl_in_t *in)
     candidate.valid = 1;
     candidate.countdown = report_countdown;
     candidate.number = report_number;
+    candidate.ambiguous = ambiguous;
   }
   candidate.length = ctl->x.length;
 
@@ -490,7 +534,10 @@ void tdr_ctl_step(tdr_ctl_t *ctl, const tdr_ctl_in_t *in)
       next.load_done = 1;
     }
   }
-  if ((restart || los_exit) && ctl->in_flight) {
+  if (leaves_up) {
+    ctl->y_pending = 0;
+  }
+  if (leaves_up && ctl->in_flight) {
     ctl->in_flight = 0;
     ctl->y_pending = 0;
     next.cfg_pend = ctl->pending;
@@ -502,7 +549,7 @@ void tdr_ctl_step(tdr_ctl_t *ctl, const tdr_ctl_in_t *in)
   if (next.cfg_force || next.cfg_load) {
     ctl->active_format = next.cfg_pend.format;
   }
-  if (state == TDR_ACQ_RESET) {
+  if (state == TDR_ACQ_RESET || state == TDR_ACQ_TIMING) {
     ctl->foe_unlocked = 0;
   } else if (!in->foe_locked) {
     ctl->foe_unlocked = 1;
@@ -510,6 +557,10 @@ void tdr_ctl_step(tdr_ctl_t *ctl, const tdr_ctl_in_t *in)
 
   next.side = side;
   next.sym_count = index;
+  next.track_lost = in->tr_track_lost;
+  ctl->since_timing = (state == TDR_ACQ_RESET || state == TDR_ACQ_TIMING)
+                          ? 0
+                          : (ctl->since_timing < CTL_SINCE_MAX ? ctl->since_timing + 1 : CTL_SINCE_MAX);
   if (restart) {
     ctl_clear_stream(ctl);
     tdr_side_clear(&next.side);

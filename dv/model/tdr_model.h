@@ -234,6 +234,7 @@ typedef struct {
   tdr_slip_t slip;
   uint32_t synth_word;
   int locked;
+  int track_lost;
   int slip_drop;
   int slip_insert;
   int timing_error;

@@ -144,6 +144,7 @@ typedef struct {
   int frame_lane;
   int fe_los;
   int tr_locked;
+  int tr_track_lost;
   int eq_converged;
   int eq_singular;
   int pal_lead_swap;
@@ -177,6 +178,7 @@ typedef struct {
   int committed;
   int load_done;
   int assign_flip;
+  int track_lost;
 } tdr_ctl_out_t;
 
 typedef struct tdr_ctl tdr_ctl_t;
