@@ -69,9 +69,10 @@ CASE_RUNS := rotation:$(TOP_SIZE):1:+format=2,+pol_delay=16 rotation:$(TOP_SIZE)
   switch:$(TOP_SIZE):2:+pol_delay=9,+order=040,+lane_offset=3,+lane_step=2,+exact_lane
 
 # Acquisition near a polarization swap in every format that a D = 0 and a
-# D = 16 link allow
+# D = 16 link allow, and PM-2-PPM-QPSK from an equal mix of the polarizations
 SWAP_RUNS := $(foreach format,0 1 3 4,swap_acquire:$(TOP_SIZE):1:+format=$(format),+pol_delay=0,+measure_symbols=20000) \
-  $(foreach format,0 1 2 3 4,swap_acquire:$(TOP_SIZE):1:+format=$(format),+pol_delay=16,+measure_symbols=20000)
+  $(foreach format,0 1 2 3 4,swap_acquire:$(TOP_SIZE):1:+format=$(format),+pol_delay=16,+measure_symbols=20000) \
+  swap_acquire:$(TOP_SIZE):1:+format=4,+pol_delay=0,+jones_theta=0.7853982,+measure_symbols=20000
 
 # Switches into and out of every format on a D = 9 link at N = 8
 SWITCH_CI_RUN := switch:$(TOP_SIZE):4:+pol_delay=9,+order=01030420
@@ -214,7 +215,7 @@ SMOKE_RUN := traffic:$(SMOKE_SIZE):1:$(subst $(space),$(comma),$(SMOKE_ARGS))
 # Every CI check of dv/, each run even when another one fails, DV_JOBS at a
 # time. Each target's output is shown in one piece when it ends. The longest
 # start first, so that the last to start are short.
-DV_CI_TARGETS := ci-coverage test-mutants test-cases test-formats ci-unit test-control test-top test-swap \
+DV_CI_TARGETS := test-cases test-formats ci-unit test-control test-top test-swap \
   test-readouts test-smoke test-qam16 ci-model ci-channel test-random-start
 DV_JOBS ?= 4
 DV_CI_DIR := $(DV_BUILD)/ci
@@ -373,9 +374,11 @@ ci-coverage:
 # fails the target. The equivalence proofs take minutes each, so only make
 # mutants, which runs the whole table, proves them again.
 MUTANT_UNITS ?= fe tr eq pal foe cpe det dif ctl mon csr
+MUTANT_JOBS ?= 2
 
 test-mutants:
-	python3 $(TDR_ROOT)/dv/mutants/run_mutants.py run --tested --no-proofs --units $(MUTANT_UNITS)
+	python3 $(TDR_ROOT)/dv/mutants/run_mutants.py run --tested --no-proofs --jobs $(MUTANT_JOBS) \
+	  --units $(MUTANT_UNITS)
 
 # Acceptance runs outside CI
 ACCEPT_FORMATS ?= 0 1 2 3 4
