@@ -312,6 +312,14 @@ up to clock t, the oldest of them are lost. The report then counts mismatches
 and can re-anchor the trackers to a start that is off by the lost slips,
 until later reports put it right.
 
+An entry also leaves the history at the end of the clock in which bit 46 of
+the index of the processed beat (``sym_count_o`` one clock later) changes for
+the second time since the entry was recorded. So an entry stays at least
+2^46 symbols, far longer than any report window, and is always younger than
+2^47 symbols. An older entry would pass the modular test above as a slip
+after P on a link that has not slipped for about an hour and a half at the
+full symbol rate.
+
 Example (N = 8, K = 59, frame length 16384): a report of frame 7 at lane 3
 arrives while ctl processes the beat with S = 80000, so P = 80000 - 472 + 3 =
 79531. A drop at index 79600 and an insert at 79700 are in the history and
