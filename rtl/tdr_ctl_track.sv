@@ -50,75 +50,92 @@ module tdr_ctl_track
   logic signed [TRACK_W-1:0] length_d;
   logic signed [TRACK_W-1:0] length_q;
 
-  // Prediction for this beat: count + delta, plus the length after a start
-  logic signed [TRACK_W-1:0] count;
-  logic signed [1:0] delta;
+  // Where a prediction lies in the beat, from compares of the count alone
+  typedef struct packed {
+    logic negative;
+    logic beyond;
+    logic last;
+    logic next_beat;
+    logic [LANE_BITS-1:0] lane;
+  } place_t;
+
+  function automatic place_t locate(logic signed [TRACK_W-1:0] count, logic signed [1:0] delta,
+                                    logic after_start);
+    place_t place;
+    logic   at_or_above_minus_one;
+    logic   at_or_above_zero;
+    logic   at_or_above_one;
+    logic   at_or_above_last;
+    logic   at_or_above_beat;
+    logic   at_or_above_beyond;
+    logic   equal_last_less;
+    logic   equal_last;
+    logic   equal_beat;
+    logic   equal_beyond;
+
+    at_or_above_minus_one = (count >= -TRACK_W'(1));
+    at_or_above_zero = !count[TRACK_W-1];
+    at_or_above_one = (count >= TRACK_W'(1));
+    at_or_above_last = (count >= TRACK_W'(N - 1));
+    at_or_above_beat = (count >= TRACK_W'(N));
+    at_or_above_beyond = (count >= TRACK_W'(N + 1));
+    equal_last_less = (count == TRACK_W'(N - 2));
+    equal_last = (count == TRACK_W'(N - 1));
+    equal_beat = (count == TRACK_W'(N));
+    equal_beyond = (count == TRACK_W'(N + 1));
+
+    unique case (delta)
+      2'sd1: begin
+        place.negative = !at_or_above_minus_one;
+        place.beyond = at_or_above_last;
+        place.last = equal_last_less;
+        place.next_beat = equal_last;
+      end
+      -2'sd1: begin
+        place.negative = !at_or_above_one;
+        place.beyond = at_or_above_beyond;
+        place.last = equal_beat;
+        place.next_beat = equal_beyond;
+      end
+      default: begin
+        place.negative = !at_or_above_zero;
+        place.beyond = at_or_above_beat;
+        place.last = equal_last;
+        place.next_beat = equal_beat;
+      end
+    endcase
+    if (after_start) begin
+      place.negative = 1'b0;
+      place.beyond = 1'b1;
+      place.last = 1'b0;
+      place.next_beat = 1'b0;
+    end
+    place.lane = count[LANE_BITS-1:0] + LANE_BITS'(delta);
+    return place;
+  endfunction
+
+  // The held and the anchored prediction are placed side by side, and the
+  // anchor only picks the result, because its fan-out would otherwise sit in
+  // front of the compares and the adder.
+  place_t held_place;
+  place_t anchor_place;
+  place_t place;
   logic [FRAME_NUM_W-1:0] base_number;
-  logic after_start;
-
-  assign count = anchor_i ? anchor_count_i : count_q;
-  assign delta = anchor_i ? anchor_delta_i : delta_q;
-  assign base_number = anchor_i ? anchor_number_i : number_q;
-  assign after_start = !anchor_i && after_start_q;
-
-  // Where the prediction lies, from compares of the count alone
-  logic at_or_above_minus_one;
-  logic at_or_above_zero;
-  logic at_or_above_one;
-  logic at_or_above_last;
-  logic at_or_above_beat;
-  logic at_or_above_beyond;
-  logic equal_last_less;
-  logic equal_last;
-  logic equal_beat;
-  logic equal_beyond;
   logic base_negative;
   logic base_beyond;
   logic base_last;
   logic base_next_beat;
   logic [LANE_BITS-1:0] base_lane;
 
-  assign at_or_above_minus_one = (count >= -TRACK_W'(1));
-  assign at_or_above_zero = !count[TRACK_W-1];
-  assign at_or_above_one = (count >= TRACK_W'(1));
-  assign at_or_above_last = (count >= TRACK_W'(N - 1));
-  assign at_or_above_beat = (count >= TRACK_W'(N));
-  assign at_or_above_beyond = (count >= TRACK_W'(N + 1));
-  assign equal_last_less = (count == TRACK_W'(N - 2));
-  assign equal_last = (count == TRACK_W'(N - 1));
-  assign equal_beat = (count == TRACK_W'(N));
-  assign equal_beyond = (count == TRACK_W'(N + 1));
-
-  always_comb begin
-    unique case (delta)
-      2'sd1: begin
-        base_negative = !at_or_above_minus_one;
-        base_beyond = at_or_above_last;
-        base_last = equal_last_less;
-        base_next_beat = equal_last;
-      end
-      -2'sd1: begin
-        base_negative = !at_or_above_one;
-        base_beyond = at_or_above_beyond;
-        base_last = equal_beat;
-        base_next_beat = equal_beyond;
-      end
-      default: begin
-        base_negative = !at_or_above_zero;
-        base_beyond = at_or_above_beat;
-        base_last = equal_last;
-        base_next_beat = equal_beat;
-      end
-    endcase
-    if (after_start) begin
-      base_negative = 1'b0;
-      base_beyond = 1'b1;
-      base_last = 1'b0;
-      base_next_beat = 1'b0;
-    end
-  end
-
-  assign base_lane = count[LANE_BITS-1:0] + LANE_BITS'(delta);
+  assign held_place = locate(count_q, delta_q, after_start_q);
+  assign anchor_place = locate(anchor_count_i, anchor_delta_i, 1'b0);
+  assign place = anchor_i ? anchor_place : held_place;
+  assign base_number = anchor_i ? anchor_number_i : number_q;
+  assign base_negative = place.negative;
+  assign base_beyond = place.beyond;
+  assign base_last = place.last;
+  assign base_next_beat = place.next_beat;
+  assign base_lane = place.lane;
 
   // Slip correction of the mark: an insert moves a start at or after it, a
   // drop one after it. A start on the dropped symbol keeps its lane.
@@ -161,10 +178,14 @@ module tdr_ctl_track
   // in the previous beat. This beat's slip becomes the next delta, because
   // the next start always lies after it. Only registers reach the adder.
   logic signed [TRACK_W-1:0] added_length;
+  logic signed [TRACK_W-1:0] held_sum;
+  logic signed [TRACK_W-1:0] anchor_sum;
   logic signed [TRACK_W-1:0] sum;
 
-  assign added_length = after_start ? length_q : '0;
-  assign sum = count + added_length + BACK + TRACK_W'(delta);
+  assign added_length = after_start_q ? length_q : '0;
+  assign held_sum = count_q + added_length + BACK + TRACK_W'(delta_q);
+  assign anchor_sum = anchor_count_i + BACK + TRACK_W'(anchor_delta_i);
+  assign sum = anchor_i ? anchor_sum : held_sum;
 
   always_comb begin
     count_d = count_q;
