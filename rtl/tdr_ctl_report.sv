@@ -48,6 +48,7 @@ module tdr_ctl_report
   localparam int CORR_W = 5;
   localparam logic signed [TRACK_W-1:0] BEAT = TRACK_W'(N);
   localparam int HIST_PTR_W = $clog2(SLIP_HISTORY);
+  localparam int AGE_BIT = COUNT_W - 2;
 
   typedef struct packed {
     logic valid;
@@ -74,24 +75,47 @@ module tdr_ctl_report
     end
   end
 
-  // Slip history
+  // Slip history. An entry leaves at the second crossing of a multiple of
+  // 2^AGE_BIT after it was written, so no entry is 2^(COUNT_W-1) symbols
+  // old, where the modular test below would take it for a recent slip.
   history_t [SLIP_HISTORY-1:0] history_q;
+  logic [SLIP_HISTORY-1:0] aged_q;
   logic [HIST_PTR_W-1:0] history_ptr_q;
+  logic epoch_q;
+  logic age_tick;
+
+  assign age_tick = (beat_index_i[AGE_BIT] != epoch_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       history_q <= '0;
+      aged_q <= '0;
       history_ptr_q <= '0;
+      epoch_q <= 1'b0;
     end else if (clear_i) begin
       history_q <= '0;
+      aged_q <= '0;
       history_ptr_q <= '0;
-    end else if (beat_valid_i && slip_i.valid) begin
-      history_q[history_ptr_q] <= '{
-          valid: 1'b1,
-          drop: slip_i.drop,
-          index: beat_index_i | COUNT_W'(slip_i.lane)
-      };
-      history_ptr_q <= history_ptr_q + HIST_PTR_W'(1);
+      epoch_q <= 1'b0;
+    end else begin
+      epoch_q <= beat_index_i[AGE_BIT];
+      if (age_tick) begin
+        for (int k = 0; k < SLIP_HISTORY; k++) begin
+          if (aged_q[k]) begin
+            history_q[k].valid <= 1'b0;
+          end
+          aged_q[k] <= history_q[k].valid;
+        end
+      end
+      if (beat_valid_i && slip_i.valid) begin
+        history_q[history_ptr_q] <= '{
+            valid: 1'b1,
+            drop: slip_i.drop,
+            index: beat_index_i | COUNT_W'(slip_i.lane)
+        };
+        aged_q[history_ptr_q] <= 1'b0;
+        history_ptr_q <= history_ptr_q + HIST_PTR_W'(1);
+      end
     end
   end
 
@@ -306,6 +330,17 @@ module tdr_ctl_report
   if (N < (1 << LANE_W)) begin : g_lane_check
     `TDR_ASSERT(report_lane_in_beat, frame_valid_i |-> (frame_lane_i < lane_t'(N)), clk_i, rst_ni)
   end
+  // Every entry is younger than half the index range
+  logic [SLIP_HISTORY-1:0] history_young;
+
+  always_comb begin
+    for (int k = 0; k < SLIP_HISTORY; k++) begin
+      history_young[k] = !history_q[k].valid
+          || ((beat_index_i - history_q[k].index) < (COUNT_W'(1) << (COUNT_W - 1)));
+    end
+  end
+
+  `TDR_ASSERT(history_is_young, &history_young, clk_i, rst_ni)
   `TDR_ASSERT(history_index_aligned, beat_valid_i |-> (beat_index_i[LANE_BITS-1:0] == '0), clk_i,
               rst_ni)
 
