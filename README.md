@@ -236,9 +236,5 @@ Design and verification issues:
   on this version, and fe, tr, eq, foe and cpe have not been laid out.
 - At N = 64 a carrier offset drifting faster than the frequency estimator's
   block rate near Rs/8 can lock foe on the Rs/4 alias.
-- An ambiguous framer report that re-anchors the trackers puts the start one
-  symbol late, and the next two reports correct it at the cost of two
-  mismatches. The framer model accepts a header shifted by a dropped symbol
-  about one time in sixteen.
 - The capture word has no spare bit, so erased lanes are not marked in the
   captured data.
