@@ -262,7 +262,10 @@ register is RW. The reset values bring up a PM-QPSK link with the default
 settings of every unit, and ctl loads them into the units in the first clock
 after reset. TR_KI_SHIFT and TR_KC_SHIFT reset to values that depend on the
 build (7 and 6 at N = 8, 10 and 9 at N = 64), as the timing recovery
-specification explains. EQ_CONVERGE_THRESHOLD lies between the filtered
+specification explains. FOE_BLOCK_LOG2 resets to 11 - log2 N (8 at N = 8,
+5 at N = 64), so that a frequency estimator block is 2,048 symbols in every
+build. At N = 64 a block of 256 beats would let a drifting offset move by
+more than the lock step from one block to the next near the Rs/8 edge. EQ_CONVERGE_THRESHOLD lies between the filtered
 modulus error of a converged PM-QPSK equalizer near the sensitivity limit
 (about 12,500) and that of two fully mixed polarizations (16,384).
 
@@ -378,7 +381,7 @@ modulus error of a converged PM-QPSK equalizer near the sensitivity limit
      - FOE_BLOCK_LOG2
      - ``foe.block_log2``
      - [3:0]
-     - 8
+     - 11 - log2 N
    * - 0x244
      - FOE_LO_ENABLE
      - ``foe.lo_enable``

@@ -110,7 +110,8 @@
 #define TDR_CPE_SLIP_THRESHOLD 0x288u
 
 /*
- * The timing loop shifts reset to values that depend on N. Define
+ * The timing loop shifts and the frequency estimator block reset to values
+ * that depend on N. Define
  * TDR_LOG2_N (log2 of PARAM.SYM_PER_CLK) before including this header for a
  * build other than N = 8.
  */
@@ -119,6 +120,7 @@
 #endif
 #define TDR_TR_KI_SHIFT_RESET (4u + (TDR_LOG2_N))
 #define TDR_TR_KC_SHIFT_RESET (3u + (TDR_LOG2_N))
+#define TDR_FOE_BLOCK_LOG2_RESET (11u - (TDR_LOG2_N))
 
 /* FORMAT values */
 #define TDR_FMT_PM_QPSK 0u
@@ -278,7 +280,7 @@
   X(EQ_RADIUS, 0x1C8u, TDR_ACCESS_RW, 32768u, 0x0000FFFFu)                   \
   X(EQ_CONVERGE_THRESHOLD, 0x1CCu, TDR_ACCESS_RW, 14336u, 0x0000FFFFu)       \
   X(PAL_PPM_HOLD, 0x200u, TDR_ACCESS_RW, 256u, 0x0000FFFFu)                  \
-  X(FOE_BLOCK_LOG2, 0x240u, TDR_ACCESS_RW, 8u, 0x0000000Fu)                  \
+  X(FOE_BLOCK_LOG2, 0x240u, TDR_ACCESS_RW, TDR_FOE_BLOCK_LOG2_RESET, 0x0000000Fu) \
   X(FOE_LO_ENABLE, 0x244u, TDR_ACCESS_RW, 0u, 0x00000001u)                   \
   X(FOE_LO_SHIFT, 0x248u, TDR_ACCESS_RW, 8u, 0x0000000Fu)                    \
   X(CPE_WINDOW, 0x280u, TDR_ACCESS_RW, 32u, 0x000001FFu)                     \

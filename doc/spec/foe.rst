@@ -42,7 +42,8 @@ Configuration
 ================  ====  ========================================================
 Field             Bits  Meaning
 ================  ====  ========================================================
-``block_log2``    4     block length is 2^block_log2 valid beats (1 to 32768)
+``block_log2``    4     block length is 2^block_log2 valid beats (1 to 32768),
+                        reset 11 - log2 N (2,048 symbols)
 ``lo_enable``     1     the LO integrator runs when set, and holds otherwise
 ``lo_shift``      4     LO integrator gain is 2^-lo_shift
 ================  ====  ========================================================
