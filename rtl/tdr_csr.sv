@@ -120,8 +120,9 @@ module tdr_csr
   };
 
   // The timing loop's integral and recentring shifts reset to 4 + log2 N and
-  // 3 + log2 N. Until software writes them we show those values, because a
-  // reset value cannot depend on the build.
+  // 3 + log2 N, and foe's block to 11 - log2 N (2,048 symbols). Until software
+  // writes them we show those values, because a reset value cannot depend on
+  // the build.
   logic [4:0] log2_n;
 
   always_comb begin
@@ -165,6 +166,7 @@ module tdr_csr
   cfg_t shadow;
   logic ki_written_q;
   logic kc_written_q;
+  logic block_written_q;
   link_cfg_t link_shadow_q;
   link_cfg_t link_active_q;
   logic [FRAME_NUM_W-1:0] arm_frame_q;
@@ -249,7 +251,7 @@ module tdr_csr
       REG_EQ_RADIUS: read_value = DATA_W'(shadow_q.eq.radius);
       REG_EQ_CONVERGE_THRESHOLD: read_value = DATA_W'(shadow_q.eq.converge_threshold);
       REG_PAL_PPM_HOLD: read_value = DATA_W'(shadow_q.pal.ppm_hold);
-      REG_FOE_BLOCK_LOG2: read_value = DATA_W'(shadow_q.foe.block_log2);
+      REG_FOE_BLOCK_LOG2: read_value = DATA_W'(shadow.foe.block_log2);
       REG_FOE_LO_ENABLE: read_value = DATA_W'(shadow_q.foe.lo_enable);
       REG_FOE_LO_SHIFT: read_value = DATA_W'(shadow_q.foe.lo_shift);
       REG_CPE_WINDOW: read_value = DATA_W'(shadow_q.cpe.window);
@@ -299,6 +301,9 @@ module tdr_csr
     end
     if (!kc_written_q) begin
       shadow.tr.kc_shift = log2_n + 5'd3;
+    end
+    if (!block_written_q) begin
+      shadow.foe.block_log2 = 4'd11 - log2_n[3:0];
     end
   end
 
@@ -389,7 +394,7 @@ module tdr_csr
           shadow_d.pal.ppm_hold = merged[15:0];
         end
         REG_FOE_BLOCK_LOG2: begin
-          merged = merge(DATA_W'(shadow_q.foe.block_log2), pwdata_i, pstrb_i);
+          merged = merge(DATA_W'(shadow.foe.block_log2), pwdata_i, pstrb_i);
           shadow_d.foe.block_log2 = merged[3:0];
         end
         REG_FOE_LO_ENABLE: begin
@@ -503,6 +508,7 @@ module tdr_csr
       shadow_q <= SHADOW_RESET;
       ki_written_q <= 1'b0;
       kc_written_q <= 1'b0;
+      block_written_q <= 1'b0;
       link_shadow_q <= LINK_RESET;
       link_active_q <= LINK_RESET;
       arm_frame_q <= '0;
@@ -526,6 +532,9 @@ module tdr_csr
       end
       if (local_write && (word == REG_TR_KC_SHIFT)) begin
         kc_written_q <= 1'b1;
+      end
+      if (local_write && (word == REG_FOE_BLOCK_LOG2)) begin
+        block_written_q <= 1'b1;
       end
       link_shadow_q <= link_shadow_d;
       if (ctl_status_i.acq == ACQ_RESET) begin
