@@ -90,6 +90,8 @@ module tdr_ctl
   logic signed [1:0] report_delta;
   logic signed [TRACK_W-1:0] anchor_count_x;
   logic signed [TRACK_W-1:0] anchor_count_y;
+  logic signed [TRACK_W-1:0] anchor_next_x;
+  logic signed [TRACK_W-1:0] anchor_next_y;
   logic signed [1:0] anchor_delta;
   logic [FRAME_NUM_W-1:0] anchor_number;
   logic [FRAME_NUM_W-1:0] report_number;
@@ -112,7 +114,6 @@ module tdr_ctl
       .report_delay_i (link_i.report_delay),
       .pol_delay_i    (link_i.pol_delay),
       .frame_len_i    (x_len_q),
-      .early_i        (anchor_early),
       .valid_o        (report_valid),
       .count_x_o      (report_count_x),
       .delta_o        (report_delta),
@@ -120,6 +121,8 @@ module tdr_ctl
       .ambiguous_o    (report_ambiguous),
       .anchor_x_o     (anchor_count_x),
       .anchor_y_o     (anchor_count_y),
+      .anchor_next_x_o(anchor_next_x),
+      .anchor_next_y_o(anchor_next_y),
       .anchor_delta_o (anchor_delta),
       .anchor_number_o(anchor_number)
   );
@@ -165,6 +168,7 @@ module tdr_ctl
   logic confirm;
   logic anchor;
   logic anchor_q;
+  logic anchor_early_q;
 
   // Candidate prediction from a report that disagreed, never marked
   logic candidate_valid_q;
@@ -181,9 +185,12 @@ module tdr_ctl
   mark_t unused_candidate_mark;
   logic [FRAME_NUM_W-1:0] unused_candidate_start;
 
-  // Both sides are a count plus a pending slip, so compare the difference of
-  // the counts with the difference of the slips, for a prediction that lies
-  // offset symbols after the implied start. The beat after a start holds its
+  // Both sides are a count plus a pending slip, so the report agrees with a
+  // prediction that lies offset symbols after the implied start when
+  // implied - prediction - (prediction slip - implied slip - offset) is zero.
+  // We test that sum for zero without carries (one carry-save level, then
+  // the zero test of two addends), because a subtractor here sits in front
+  // of the whole arm and insertion logic. The beat after a start holds its
   // count without the frame length, and a report cannot agree there within
   // the limits.
   typedef struct packed {
@@ -201,12 +208,18 @@ module tdr_ctl
 
   function automatic logic agrees(prediction_t prediction, implied_t implied,
                                   logic signed [1:0] offset);
-    logic signed [TRACK_W-1:0] distance;
-    logic signed [TRACK_W-1:0] gap;
-    distance = implied.count - prediction.count;
-    gap = TRACK_W'(prediction.delta) - TRACK_W'(implied.delta);
+    logic [TRACK_W-1:0] first;
+    logic [TRACK_W-1:0] second;
+    logic [TRACK_W-1:0] step;
+    logic [TRACK_W-1:0] sum;
+    logic [TRACK_W-1:0] carry;
+    first = implied.count;
+    second = ~prediction.count;
+    step = TRACK_W'(1) - TRACK_W'(prediction.delta) + TRACK_W'(implied.delta) + TRACK_W'(offset);
+    sum = first ^ second ^ step;
+    carry = ((first & second) | (first & step) | (second & step)) << 1;
     return !prediction.after_start && (implied.number == prediction.number)
-        && (distance == gap - TRACK_W'(offset));
+        && ((sum ^ carry) == ((sum | carry) << 1));
   endfunction
 
   implied_t implied;
@@ -266,8 +279,10 @@ module tdr_ctl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       anchor_q <= 1'b0;
+      anchor_early_q <= 1'b0;
     end else begin
       anchor_q <= anchor && !restart;
+      anchor_early_q <= anchor && !restart && anchor_early;
     end
   end
 
@@ -602,7 +617,9 @@ module tdr_ctl
       .slip_i         (slip_i),
       .enable_i       (link_up),
       .anchor_i       (anchor_q),
+      .early_i        (anchor_early_q),
       .anchor_count_i (anchor_count_x),
+      .anchor_next_i  (anchor_next_x),
       .anchor_delta_i (anchor_delta),
       .anchor_number_i(anchor_number),
       .length_i       (x_length),
@@ -624,7 +641,9 @@ module tdr_ctl
       .slip_i         (slip_i),
       .enable_i       (link_up),
       .anchor_i       (anchor_q),
+      .early_i        (anchor_early_q),
       .anchor_count_i (anchor_count_y),
+      .anchor_next_i  (anchor_next_y),
       .anchor_delta_i (anchor_delta),
       .anchor_number_i(anchor_number),
       .length_i       (y_length),
@@ -646,7 +665,9 @@ module tdr_ctl
       .slip_i         (slip_i),
       .enable_i       (1'b0),
       .anchor_i       (candidate_anchor_q),
+      .early_i        (1'b0),
       .anchor_count_i (anchor_count_x),
+      .anchor_next_i  (anchor_next_x),
       .anchor_delta_i (anchor_delta),
       .anchor_number_i(anchor_number),
       .length_i       (TRACK_W'(x_len_q)),

@@ -26,7 +26,6 @@ module tdr_ctl_report
     input  logic        [           15:0] report_delay_i,
     input  logic        [    DELAY_W-1:0] pol_delay_i,
     input  logic        [FRAME_LEN_W-1:0] frame_len_i,
-    input  logic                          early_i,
     output logic                          valid_o,
     output logic signed [    TRACK_W-1:0] count_x_o,
     output logic signed [            1:0] delta_o,
@@ -34,6 +33,8 @@ module tdr_ctl_report
     output logic                          ambiguous_o,
     output logic signed [    TRACK_W-1:0] anchor_x_o,
     output logic signed [    TRACK_W-1:0] anchor_y_o,
+    output logic signed [    TRACK_W-1:0] anchor_next_x_o,
+    output logic signed [    TRACK_W-1:0] anchor_next_y_o,
     output logic signed [            1:0] anchor_delta_o,
     output logic        [FRAME_NUM_W-1:0] anchor_number_o
 );
@@ -289,21 +290,13 @@ module tdr_ctl_report
   assign ambiguous_o = d_ambiguous_q;
 
   // Stage E: the candidate moved on by the beat of the compare clock, for the
-  // trackers to take in the next clock if the compare asks for it. Both the
-  // implied start and the one a symbol earlier are formed, and the compare's
-  // early choice only steers the final mux, to keep it off the adders.
-  logic signed [TRACK_W-1:0] e_plain_x;
-  logic signed [TRACK_W-1:0] e_plain_y;
-  logic signed [TRACK_W-1:0] e_early_x;
-  logic signed [TRACK_W-1:0] e_early_y;
-
-  assign e_plain_x = d_count_x_q + TRACK_W'(d_delta_q) - BEAT;
-  assign e_plain_y = d_count_y_q + TRACK_W'(d_delta_q) - BEAT;
-  assign e_early_x = d_count_x_q + TRACK_W'(d_delta_q) - BEAT - TRACK_W'(1);
-  assign e_early_y = d_count_y_q + TRACK_W'(d_delta_q) - BEAT - TRACK_W'(1);
-
+  // trackers to take in the next clock if the compare asks for it. The count
+  // after the anchored beat is formed here too, so that the trackers' own
+  // adder never waits for the anchor select.
   logic signed [TRACK_W-1:0] e_count_x_q;
   logic signed [TRACK_W-1:0] e_count_y_q;
+  logic signed [TRACK_W-1:0] e_next_x_q;
+  logic signed [TRACK_W-1:0] e_next_y_q;
   logic signed [1:0] e_delta_q;
   logic [FRAME_NUM_W-1:0] e_number_q;
 
@@ -311,11 +304,15 @@ module tdr_ctl_report
     if (!rst_ni) begin
       e_count_x_q <= '0;
       e_count_y_q <= '0;
+      e_next_x_q  <= '0;
+      e_next_y_q  <= '0;
       e_delta_q   <= '0;
       e_number_q  <= '0;
     end else if (d_valid_q) begin
-      e_count_x_q <= early_i ? e_early_x : e_plain_x;
-      e_count_y_q <= early_i ? e_early_y : e_plain_y;
+      e_count_x_q <= d_count_x_q + TRACK_W'(d_delta_q) - BEAT;
+      e_count_y_q <= d_count_y_q + TRACK_W'(d_delta_q) - BEAT;
+      e_next_x_q  <= d_count_x_q + TRACK_W'(d_delta_q) + TRACK_W'(slip_delta) - BEAT - BEAT;
+      e_next_y_q  <= d_count_y_q + TRACK_W'(d_delta_q) + TRACK_W'(slip_delta) - BEAT - BEAT;
       e_delta_q   <= slip_delta;
       e_number_q  <= d_number_q;
     end
@@ -323,6 +320,8 @@ module tdr_ctl_report
 
   assign anchor_x_o = e_count_x_q;
   assign anchor_y_o = e_count_y_q;
+  assign anchor_next_x_o = e_next_x_q;
+  assign anchor_next_y_o = e_next_y_q;
   assign anchor_delta_o = e_delta_q;
   assign anchor_number_o = e_number_q;
 

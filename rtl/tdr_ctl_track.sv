@@ -2,9 +2,10 @@
 //
 // We hold the next predicted start as a signed countdown from lane 0 of the
 // beat being processed, split into a count and the previous beat's slip (-1,
-// 0 or +1) still to be added. After a start the frame length is added one beat
-// later, when the next start is surely far, so this beat's slip never reaches
-// the adder. An anchor replaces the prediction before the beat is applied.
+// 0 or +1, or -2 right after an early anchor) still to be added. After a start
+// the frame length is added one beat later, when the next start is surely far,
+// so this beat's slip never reaches the adder. An anchor replaces the
+// prediction before the beat is applied.
 module tdr_ctl_track
   import tdr_pkg::*;
   import tdr_ctl_pkg::*;
@@ -21,7 +22,9 @@ module tdr_ctl_track
     input  slip_t                         slip_i,
     input  logic                          enable_i,
     input  logic                          anchor_i,
+    input  logic                          early_i,
     input  logic signed [    TRACK_W-1:0] anchor_count_i,
+    input  logic signed [    TRACK_W-1:0] anchor_next_i,
     input  logic signed [            1:0] anchor_delta_i,
     input  logic        [FRAME_NUM_W-1:0] anchor_number_i,
     input  logic signed [    TRACK_W-1:0] length_i,
@@ -68,6 +71,9 @@ module tdr_ctl_track
     logic   at_or_above_last;
     logic   at_or_above_beat;
     logic   at_or_above_beyond;
+    logic   at_or_above_two;
+    logic   at_or_above_further;
+    logic   equal_further;
     logic   equal_last_less;
     logic   equal_last;
     logic   equal_beat;
@@ -79,6 +85,9 @@ module tdr_ctl_track
     at_or_above_last = (count >= TRACK_W'(N - 1));
     at_or_above_beat = (count >= TRACK_W'(N));
     at_or_above_beyond = (count >= TRACK_W'(N + 1));
+    at_or_above_two = (count >= TRACK_W'(2));
+    at_or_above_further = (count >= TRACK_W'(N + 2));
+    equal_further = (count == TRACK_W'(N + 2));
     equal_last_less = (count == TRACK_W'(N - 2));
     equal_last = (count == TRACK_W'(N - 1));
     equal_beat = (count == TRACK_W'(N));
@@ -96,6 +105,12 @@ module tdr_ctl_track
         place.beyond = at_or_above_beyond;
         place.last = equal_beat;
         place.next_beat = equal_beyond;
+      end
+      -2'sd2: begin
+        place.negative = !at_or_above_two;
+        place.beyond = at_or_above_further;
+        place.last = equal_beyond;
+        place.next_beat = equal_further;
       end
       default: begin
         place.negative = !at_or_above_zero;
@@ -179,13 +194,19 @@ module tdr_ctl_track
   // the next start always lies after it. Only registers reach the adder.
   logic signed [TRACK_W-1:0] added_length;
   logic signed [TRACK_W-1:0] held_sum;
-  logic signed [TRACK_W-1:0] anchor_sum;
   logic signed [TRACK_W-1:0] sum;
 
   assign added_length = after_start_q ? length_q : '0;
   assign held_sum = count_q + added_length + BACK + TRACK_W'(delta_q);
-  assign anchor_sum = anchor_count_i + BACK + TRACK_W'(anchor_delta_i);
-  assign sum = anchor_i ? anchor_sum : held_sum;
+  assign sum = anchor_i ? anchor_next_i : held_sum;
+
+  // An early anchor lies one symbol before the anchor count. We take the step
+  // through the pending slip, which may then hold -2, because a fresh anchor
+  // is always several beats ahead and the placement of this beat cannot see
+  // the difference.
+  logic signed [1:0] early_step;
+
+  assign early_step = (anchor_i && early_i) ? -2'sd1 : 2'sd0;
 
   always_comb begin
     count_d = count_q;
@@ -195,13 +216,13 @@ module tdr_ctl_track
     length_d = length_q;
     if (beat_valid_i) begin
       count_d = sum;
-      delta_d = slip_insert ? 2'sd1 : (slip_drop ? -2'sd1 : 2'sd0);
+      delta_d = (slip_insert ? 2'sd1 : (slip_drop ? -2'sd1 : 2'sd0)) + early_step;
       number_d = base_number + FRAME_NUM_W'(due);
       after_start_d = due;
       length_d = length_i;
     end else if (anchor_i) begin
       count_d = anchor_count_i;
-      delta_d = anchor_delta_i;
+      delta_d = anchor_delta_i + early_step;
       number_d = anchor_number_i;
       after_start_d = 1'b0;
     end
@@ -241,7 +262,14 @@ module tdr_ctl_track
   if (N < (1 << LANE_W)) begin : g_lane_check
     `TDR_ASSERT(slip_lane_in_beat, slip_i.valid |-> (slip_i.lane < lane_t'(N)), clk_i, rst_ni)
   end
-  `TDR_ASSERT(delta_is_one_slip, delta_q != -2'sd2, clk_i, rst_ni)
+  // Only an early anchor leaves two symbols pending
+  logic two_pending;
+
+  assign two_pending = (anchor_i && early_i) || ((delta_q == -2'sd2) && !beat_valid_i && !anchor_i);
+
+  `TDR_ASSERT(delta_is_one_slip, (delta_q == -2'sd2) |-> $past(two_pending), clk_i, rst_ni)
+
+  `TDR_ASSERT(early_anchor_ahead, (anchor_i && early_i) |-> anchor_place.beyond, clk_i, rst_ni)
 
   // The next start must lie beyond the beat that adds the length
   `TDR_ASSERT(length_covers_beats, (beat_valid_i && due) |-> (length_i > TRACK_W'(3 * N)), clk_i,
