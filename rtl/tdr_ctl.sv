@@ -168,12 +168,12 @@ module tdr_ctl
   logic confirm;
   logic anchor;
   logic anchor_q;
-  logic anchor_early_q;
+  logic take;
 
   // Candidate prediction from a report that disagreed, never marked
   logic candidate_valid_q;
   logic candidate_ambiguous_q;
-  logic candidate_anchor_q;
+  logic candidate_take;
   logic signed [TRACK_W-1:0] candidate_count;
   logic signed [1:0] candidate_delta;
   logic candidate_after_start;
@@ -274,15 +274,14 @@ module tdr_ctl
   assign search_anchor = report_valid && (acq_q == ACQ_SEARCH) && !report_ambiguous
                       && report_current;
   assign anchor = search_anchor || confirm;
+  assign take = anchor && !restart;
 
   // The trackers and the candidate take the report one clock after the compare
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       anchor_q <= 1'b0;
-      anchor_early_q <= 1'b0;
     end else begin
-      anchor_q <= anchor && !restart;
-      anchor_early_q <= anchor && !restart && anchor_early;
+      anchor_q <= take;
     end
   end
 
@@ -403,13 +402,13 @@ module tdr_ctl
   end
 
   // A candidate lives only while the link stays up
+  assign candidate_take = mismatch && !confirm && !restart && (acq_d == ACQ_UP);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       candidate_valid_q <= 1'b0;
       candidate_ambiguous_q <= 1'b0;
-      candidate_anchor_q <= 1'b0;
     end else begin
-      candidate_anchor_q <= mismatch && !confirm && !restart && (acq_d == ACQ_UP);
       if (restart || (acq_d != ACQ_UP)) begin
         candidate_valid_q <= 1'b0;
         candidate_ambiguous_q <= 1'b0;
@@ -616,8 +615,8 @@ module tdr_ctl
       .beat_valid_i   (beat_valid),
       .slip_i         (slip_i),
       .enable_i       (link_up),
-      .anchor_i       (anchor_q),
-      .early_i        (anchor_early_q),
+      .take_i         (take),
+      .take_early_i   (anchor_early),
       .anchor_count_i (anchor_count_x),
       .anchor_next_i  (anchor_next_x),
       .anchor_delta_i (anchor_delta),
@@ -640,8 +639,8 @@ module tdr_ctl
       .beat_valid_i   (beat_valid),
       .slip_i         (slip_i),
       .enable_i       (link_up),
-      .anchor_i       (anchor_q),
-      .early_i        (anchor_early_q),
+      .take_i         (take),
+      .take_early_i   (anchor_early),
       .anchor_count_i (anchor_count_y),
       .anchor_next_i  (anchor_next_y),
       .anchor_delta_i (anchor_delta),
@@ -664,8 +663,8 @@ module tdr_ctl
       .beat_valid_i   (beat_valid),
       .slip_i         (slip_i),
       .enable_i       (1'b0),
-      .anchor_i       (candidate_anchor_q),
-      .early_i        (1'b0),
+      .take_i         (candidate_take),
+      .take_early_i   (1'b0),
       .anchor_count_i (anchor_count_x),
       .anchor_next_i  (anchor_next_x),
       .anchor_delta_i (anchor_delta),

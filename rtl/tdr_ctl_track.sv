@@ -21,8 +21,8 @@ module tdr_ctl_track
     input  logic                          beat_valid_i,
     input  slip_t                         slip_i,
     input  logic                          enable_i,
-    input  logic                          anchor_i,
-    input  logic                          early_i,
+    input  logic                          take_i,
+    input  logic                          take_early_i,
     input  logic signed [    TRACK_W-1:0] anchor_count_i,
     input  logic signed [    TRACK_W-1:0] anchor_next_i,
     input  logic signed [            1:0] anchor_delta_i,
@@ -41,6 +41,21 @@ module tdr_ctl_track
   localparam int N = SYM_PER_CLK;
   localparam int LANE_BITS = $clog2(SYM_PER_CLK);
   localparam logic signed [TRACK_W-1:0] BACK = -TRACK_W'(N);
+
+  // Each tracker holds its own copy of the anchor strobe, one clock after
+  // the compare asks for it, to keep the strobe's fan-out local
+  logic anchor_q;
+  logic early_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      anchor_q <= 1'b0;
+      early_q  <= 1'b0;
+    end else begin
+      anchor_q <= take_i;
+      early_q  <= take_i && take_early_i;
+    end
+  end
 
   logic signed [TRACK_W-1:0] count_d;
   logic signed [TRACK_W-1:0] count_q;
@@ -61,6 +76,7 @@ module tdr_ctl_track
     logic next_beat;
     logic [LANE_BITS-1:0] lane;
   } place_t;
+
 
   function automatic place_t locate(logic signed [TRACK_W-1:0] count, logic signed [1:0] delta,
                                     logic after_start);
@@ -131,7 +147,7 @@ module tdr_ctl_track
 
   // The held and the anchored prediction are placed side by side, and the
   // anchor only picks the result, because its fan-out would otherwise sit in
-  // front of the compares and the adder.
+  // front of the compares.
   place_t held_place;
   place_t anchor_place;
   place_t place;
@@ -144,8 +160,13 @@ module tdr_ctl_track
 
   assign held_place = locate(count_q, delta_q, after_start_q);
   assign anchor_place = locate(anchor_count_i, anchor_delta_i, 1'b0);
-  assign place = anchor_i ? anchor_place : held_place;
-  assign base_number = anchor_i ? anchor_number_i : number_q;
+  assign place = anchor_q ? anchor_place : held_place;
+  assign base_number = anchor_q ? anchor_number_i : number_q;
+
+  // The following number is formed ahead, so that a start only picks it
+  logic [FRAME_NUM_W-1:0] following_number;
+
+  assign following_number = base_number + FRAME_NUM_W'(1);
   assign base_negative = place.negative;
   assign base_beyond = place.beyond;
   assign base_last = place.last;
@@ -198,7 +219,7 @@ module tdr_ctl_track
 
   assign added_length = after_start_q ? length_q : '0;
   assign held_sum = count_q + added_length + BACK + TRACK_W'(delta_q);
-  assign sum = anchor_i ? anchor_next_i : held_sum;
+  assign sum = anchor_q ? anchor_next_i : held_sum;
 
   // An early anchor lies one symbol before the anchor count. We take the step
   // through the pending slip, which may then hold -2, because a fresh anchor
@@ -206,7 +227,7 @@ module tdr_ctl_track
   // the difference.
   logic signed [1:0] early_step;
 
-  assign early_step = (anchor_i && early_i) ? -2'sd1 : 2'sd0;
+  assign early_step = (anchor_q && early_q) ? -2'sd1 : 2'sd0;
 
   always_comb begin
     count_d = count_q;
@@ -217,10 +238,10 @@ module tdr_ctl_track
     if (beat_valid_i) begin
       count_d = sum;
       delta_d = (slip_insert ? 2'sd1 : (slip_drop ? -2'sd1 : 2'sd0)) + early_step;
-      number_d = base_number + FRAME_NUM_W'(due);
+      number_d = due ? following_number : base_number;
       after_start_d = due;
       length_d = length_i;
-    end else if (anchor_i) begin
+    end else if (anchor_q) begin
       count_d = anchor_count_i;
       delta_d = anchor_delta_i + early_step;
       number_d = anchor_number_i;
@@ -265,11 +286,11 @@ module tdr_ctl_track
   // Only an early anchor leaves two symbols pending
   logic two_pending;
 
-  assign two_pending = (anchor_i && early_i) || ((delta_q == -2'sd2) && !beat_valid_i && !anchor_i);
+  assign two_pending = (anchor_q && early_q) || ((delta_q == -2'sd2) && !beat_valid_i && !anchor_q);
 
   `TDR_ASSERT(delta_is_one_slip, (delta_q == -2'sd2) |-> $past(two_pending), clk_i, rst_ni)
 
-  `TDR_ASSERT(early_anchor_ahead, (anchor_i && early_i) |-> anchor_place.beyond, clk_i, rst_ni)
+  `TDR_ASSERT(early_anchor_ahead, (anchor_q && early_q) |-> anchor_place.beyond, clk_i, rst_ni)
 
   // The next start must lie beyond the beat that adds the length
   `TDR_ASSERT(length_covers_beats, (beat_valid_i && due) |-> (length_i > TRACK_W'(3 * N)), clk_i,
