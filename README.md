@@ -238,3 +238,7 @@ Design and verification issues:
   block rate near Rs/8 can lock foe on the Rs/4 alias.
 - The capture word has no spare bit, so erased lanes are not marked in the
   captured data.
+- ctl drops a slip history entry after 2^46 symbols, so that a very old slip
+  is never counted after a report's start. No simulation reaches that age, so
+  the rule rests on its assertion (every held entry younger than 2^47
+  symbols) and was not run.
