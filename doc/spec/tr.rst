@@ -11,7 +11,10 @@ frequency goes round the ADC. Whatever frequency the synthesizer cannot
 reach is applied to the Farrow phase instead. A slow third path feeds the
 Farrow phase's distance from mid-window into the synthesizer word, which
 keeps the phase centred through a Doppler ramp. At acquisition a
-feed-forward block estimate presets the Farrow phase.
+feed-forward block estimate presets the Farrow phase. A second square-law
+estimate on tr's own output watches for the case in which the loop cannot
+follow and the sampling phase slides through a whole symbol without a wrap.
+Such a slide is reported as a slip and raises the ``track_lost`` flag.
 
 Arithmetic follows the front end's conventions (``>>>`` is a floor shift,
 ``sat_w`` a signed clip to w bits). L2N is log2(N).
@@ -156,10 +159,14 @@ cycle:
     t       = tau - step
     tau    <= t >= 3 * 2^17 ? t - 2^19 : t < -3 * 2^17 ? t + 2^19 : t
     centre <= (tau << 16) >>> kc_shift                    [36]
-    fsum   <= istep - centre                              [49]   (0 while held)
+    fsum   <= istep - centre                              [49]   (0 while held,
+                                                                    kick at a slide)
 
 A wrap down (t at or above 3 * 2^17) is an insert and a wrap up (t below
--3 * 2^17) is a drop. The flag is held beside ``tau``. In cycle b + 14 the
+-3 * 2^17) is a drop. The flag is held beside ``tau``. In a cycle in which
+the slide flag (see Slides) is held and the loop is not held, ``fsum``
+takes the kick ``+2^(40 - L2N)`` for a drop or ``-2^(40 - L2N)`` for an
+insert instead of ``istep - centre``. In cycle b + 14 the
 frequency integrator ``acc`` [41] (16 fraction bits below the word LSB)
 takes ``acc <= sat_41(acc + fsum)``, and in cycle b + 15 the word register
 takes ``word <= clip(2^23 + (acc >>> 16), 0, 2^24 - 1)``. The word resets
@@ -220,6 +227,105 @@ insert and a drop in quick succession. A preset write is not a wrap.
 the outputs, and the status pulses ``slip_drop`` and ``slip_insert`` are
 high in the same cycle. Slips, erasures and their pulses are suppressed
 while ``valid_o`` is low.
+
+Slides
+~~~~~~
+
+When the loop cannot follow the symbol rate, the sampling phase moves
+against the symbols without a wrap of ``tau``. Once it has moved half a
+symbol the Gardner detector pulls it on towards the next symbol, so a
+symbol is lost or repeated and the detector mean comes back to zero. We
+catch this with the square-law timing vector of "A New Non-Data-Aided
+Feedforward Symbol Timing Estimator Using Two Samples per Symbol" (Lee), the
+same estimator as the preset, run on tr's own output. Its angle is the
+sampling error modulo one symbol (zero on time, positive for late samples),
+so a slide turns it once round the circle. The vector of output beat b is,
+over every output sample o_j of the beat (j = 0 to 2N-1), both
+polarizations added:
+
+.. code-block:: text
+
+    Vr = (sum_{j=0}^{2N-1} (-1)^j (re_j^2 + im_j^2)) >>> L2N       [24]
+    Vi = (sum_{j=1}^{2N-1} (-1)^j (re_j re_{j-1} + im_j im_{j-1})) >>> L2N   [24]
+
+The products are held in cycle b + 7, the signed sums of each sample index
+(both polarizations, re and im) in b + 8, and a 4-stage tree makes Vr and
+Vi readable in cycle b + 12, beside E. At the end of that cycle the
+averages take
+
+.. code-block:: text
+
+    Ar <= Ar + ((Vr - Ar) >>> S)                          [24]
+    Ai <= Ai + ((Vi - Ai) >>> S)                          [24]
+
+with ``S = max(9 - L2N, 0)`` (3 at N = 64, 6 at N = 8), about 512 symbols,
+or zero if the loop is held in that cycle. The sector of the averages held
+in a cycle is
+
+.. code-block:: text
+
+    sector = Ar > |Ai| ? 0 : -Ar > |Ai| ? 2 : Ai >= 0 ? 1 : 3
+
+so sector 0 is on time, 1 late, 2 half a symbol off and 3 early. Three
+registers follow it: ``previous``, the sector of the cycle before, ``side``
+(none, 1 or 3), the last of sectors 1 and 3 visited, and ``armed``, which
+is set at the end of every cycle in which ``locked`` is high and cleared at
+the end of a cycle with ``acquire_i`` high. At the end of every cycle in
+which ``armed`` is set and the loop is not held, and ``sector`` is 1 or 3:
+
+* a slide is found if ``previous`` is 2 and ``side`` is the other one of 1
+  and 3. It is a drop if ``sector`` is 3 (the samples came ever later) and
+  an insert if it is 1.
+* ``side`` takes ``sector``.
+
+``previous`` takes ``sector`` at the end of every cycle. ``acquire_i`` sets
+``side`` to none. The slide flag (valid, drop) is registered from this test
+and so held in the cycle after it, and is zero in every other cycle. The
+vector of beat b is therefore tested in cycle b + 13 and its slide flag
+held in b + 14, the cycle in which it kicks the integrator (see Loop).
+
+The side rule gives the test a quarter of a symbol of hysteresis. The
+vector has to pass from sector 1 through sector 2 into sector 3, which is
+five eighths of a symbol from on time, and it must come back through 2 into
+1 to count the other way. In lock the averaged vector stays in sector 0,
+and a slide moves it steadily round.
+
+A slide is reported as a slip on the outputs exactly as a wrap: ``slip_o``
+is ``{valid: 1, drop, lane: 0}``, ``erase_o[0]`` is set for an insert, and
+``slip_drop`` or ``slip_insert`` pulse. The slide flag held in cycle c goes
+with the beat on the outputs in cycle c, unless that beat carries a wrap.
+It then waits one cycle in a pending register and goes with the next beat,
+which never carries a wrap because wraps are at least five beats apart. The
+symbol that was lost or repeated left some beats earlier, so the report is
+late by the detector's delay and averaging. A slide never masks lane 0 of
+the Gardner detector, because no lane of the reporting beat spans it.
+
+The kick is the frequency of one symbol per 256 beats. ``2^(40 - L2N)`` in
+the integrator is ``2^(24 - L2N)`` word LSB, which moves the sampling phase
+by 1/128 sample per beat at every N (61 ppm at N = 64, 488 ppm at N = 8). A loop
+that slides has a detector mean near zero and its integrator barely moves,
+so without the kick it would slide on long after the rate has stopped
+changing. Each slide moves the frequency one step towards the rate, so a
+ramp that the integrator cannot follow is followed by a slip every few
+dozen beats, and the loop catches up as soon as the ramp stops.
+
+Track loss
+~~~~~~~~~~
+
+``track_lost`` is high while the loop cannot follow the symbol rate. It is
+set at the end of every cycle in which ``armed`` is set and either a slide
+flag is held or the Farrow step is clipped (``|pstep + fstep| > 65536``
+from the values held in that cycle, see Loop). A counter [6] is cleared at
+the same time. While ``track_lost`` is set and neither happens, the counter
+counts up by one per cycle, and ``track_lost`` is cleared at the end of the
+cycle in which the counter holds 63. So the flag falls after 64 cycles
+with neither a slide nor a clipped step. ``acquire_i`` and ``clear_i``
+clear the flag and the counter. While ``track_lost`` is set, ``locked`` is
+low (see Lock).
+
+The clipped step matters beyond twice the synthesizer range. There the
+loop has no step left to follow with, so the flag stays up between slides
+even while the phase is between two of them.
 
 Feed-forward preset
 -------------------
@@ -316,17 +422,23 @@ Lock
 ----
 
 ``locked`` is set when ``|avg| < 4096`` has held for 32 consecutive
-beats and cleared when ``|avg| >= 8192`` or when ``acquire_i`` is high.
-With the detector gain below, 4096 is about 0.06 sample of mean timing
-error. The counter [6] and the flag update at the end of every cycle from
-the ``avg`` held in it (the ``avg`` of beat b is held in cycle b + 13):
+beats and cleared when ``|avg| >= 8192``, when ``acquire_i`` is high or
+while ``track_lost`` is set. With the detector gain below, 4096 is about
+0.06 sample of mean timing error. The counter [6] and the flag update at
+the end of every cycle from the ``avg`` held in it (the ``avg`` of beat b
+is held in cycle b + 13). ``lost`` is the value that ``track_lost`` takes
+at the end of the same cycle, so ``locked`` is never high while
+``track_lost`` is:
 
 .. code-block:: text
 
     in_range = |avg| < 4096
-    count  <= acquire_i ? 0 : in_range ? min(count + 1, 32) : 0
-    locked <= acquire_i ? 0 : |avg| >= 8192 ? 0
+    count  <= acquire_i || lost ? 0 : in_range ? min(count + 1, 32) : 0
+    locked <= acquire_i || lost ? 0 : |avg| >= 8192 ? 0
             : (in_range && count == 31) ? 1 : locked
+
+After ``track_lost`` falls, ``locked`` rises by the same rule, at the
+earliest 32 cycles later.
 
 Settings
 --------
@@ -364,8 +476,10 @@ Status
      - meaning
    * - ``locked``
      - lock flag, as above
+   * - ``track_lost``
+     - the loop cannot follow, see Track loss
    * - ``slip_drop``, ``slip_insert``
-     - one-cycle pulses with the slip report
+     - one-cycle pulses with the slip report, of a wrap or a slide
    * - ``timing_error``
      - ``sat_16(avg)``
    * - ``synth_word``
@@ -534,85 +648,82 @@ range.
 
 A faster ramp than the integrator can follow, or a rate beyond twice the
 synthesizer range, lets the sampling phase slide through whole symbols
-without a wrap, and those symbols are lost without a slip report. Note that
-``locked`` stays set while this happens, because the detector mean of a
-sliding phase averages out close to zero.
+without a wrap. The slide detector (see Slides) reports each of them as a
+slip, raises ``track_lost`` and kicks the integrator towards the rate. Note
+that the detector mean of a sliding phase averages out close to zero, so
+the old lock rule alone would keep ``locked`` set.
 
-The table lists closed-loop runs of the model with the testbench's channel
-(PM-QPSK at 18 dB, roll-off 0.2, seed 1), in which the symbol rate was
-ramped from 0 ppm to the target after the loop had locked. "Counted" means
-that the symbols the channel sent, less the counted drops plus inserts,
-kept their distance from the symbols that left tr to within one symbol
-(three at 3,800 ppm, where the symbols in flight in fe and tr account for
-the difference). A symbol lost without a slip report moves the distance by
-one for good, and in the failing runs it grew into the thousands.
+The count of slides is exact as long as the averaged vector turns slowly
+enough to pass through every sector. Its average spans about 512 symbols,
+which at N = 64 is 8 beats, and the faster the slides come the more the
+average shrinks the vector and the more noise turns it back. Beyond the
+follow range the kicks cannot help, because the integrator is at its end,
+so the slides come as fast as the rate demands (one per 26 beats at
+4,500 ppm and N = 64).
+
+The table lists closed-loop runs of the fixed-point definition above with
+the testbench's channel (PM-QPSK, roll-off 0.2, seed 1, N = 64), in which
+the symbol rate was moved from 0 ppm to the target at the given ramp after
+the loop had locked. "Counted" means that the symbols the channel sent
+into each output beat, less the counted drops plus inserts of wraps and
+slides, kept their distance from the symbols that left tr to within one
+symbol over the whole run. "Missed" gives the largest distance, which then
+grows with every slide that was not counted.
 
 .. list-table::
    :header-rows: 1
 
-   * - N
-     - target (ppm)
+   * - target (ppm)
      - ramp (ppm per symbol)
-     - first slip at (ppm)
+     - Es/N0 (dB)
+     - wraps and slides
+     - ``track_lost``
      - result
-   * - 8
-     - 2,300
-     - 0.05 to 2
-     - 2,186 (at 0.05)
-     - counted, one drop per 360 clocks
-   * - 16
-     - 2,300
-     - 0.023
-     - 2,084
-     - counted
-   * - 32
-     - 2,300
-     - 0.0059
-     - 2,018
-     - counted
-   * - 32
-     - 2,300
-     - 0.0117
-     - 497
-     - counted
-   * - 32
-     - 2,300
+   * - 2,300
      - 0.05
-     - none
-     - symbols lost during the ramp
-   * - 64
-     - +2,300 and -2,300
-     - 0.0015
-     - +1,985 and -1,985
-     - counted, one drop (insert) per about 45 clocks
-   * - 64
-     - 2,300
-     - 0.001
-     - 1,984
+     - 18 and 12
+     - 26 drops by wrap, 36 by slide
+     - set for about 1,100 clocks, then clear
      - counted
-   * - 64
-     - 2,300
-     - 0.003 and 0.005
-     - 218 and 143
+   * - 2,300
+     - 0.05
+     - 9.3
+     - 26 drops by wrap, 36 drops and 1 insert by slide
+     - as above
+     - missed, up to 5 symbols
+   * - 4,500
+     - 0.01
+     - 18
+     - 807 drops by wrap, 234 by slide
+     - set from the first slide on
      - counted
-   * - 64
-     - 2,300
-     - 0.007 to 0.05
-     - none
-     - symbols lost during the ramp
-   * - 64
-     - 3,800
-     - 0.003
-     - 218
+   * - 4,500
+     - 0.01
+     - 12
+     - 807 drops by wrap, 231 drops and 1 insert by slide
+     - set from the first slide on
+     - missed, up to 5 symbols
+   * - 4,500
+     - 0.01
+     - 9.3
+     - 806 drops by wrap, 217 drops and 6 inserts by slide
+     - set from the first slide on
+     - missed, up to 25 symbols
+   * - +/-50, triangle
+     - 10^-4
+     - 9.3
+     - none in 10^6 symbols, six seeds (and at N = 8, three seeds)
+     - never set
      - counted
-   * - 64
-     - 4,500
-     - 0.005
-     - 143
-     - symbols lost from about 4,000 ppm on
+
+Below 18 dB a slide rate near one per 26 beats at N = 64 is beyond what the
+detector counts exactly. Slower slides, such as those of a ramp that the
+kicks keep up with, are counted down to 12 dB.
 
 A ramp of at most ``6 / N^2`` ppm per symbol, capped at 0.05 for small N,
 keeps the phase inside the window and the first slip beyond the synthesizer
 range (0.0015 ppm per symbol at N = 64, where 2,300 ppm is reached after
-about 24,000 clocks). The Doppler ramp of the loop design above, 100 ppm in
-10^6 symbols, is 10^-4 ppm per symbol and far below this at every N.
+about 24,000 clocks). At N = 8 and above such a forcing slips by wraps
+alone and never sets
+``track_lost``. The Doppler ramp of the loop design above, 100 ppm in 10^6
+symbols, is 10^-4 ppm per symbol and far below this at every N.
