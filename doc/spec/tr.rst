@@ -270,8 +270,9 @@ so sector 0 is on time, 1 late, 2 half a symbol off and 3 early. Three
 registers follow it: ``previous``, the sector of the cycle before, ``side``
 (none, 1 or 3), the last of sectors 1 and 3 visited, and ``armed``, which
 is set at the end of every cycle in which ``locked`` is high and cleared at
-the end of a cycle with ``acquire_i`` high. At the end of every cycle in
-which ``armed`` is set and the loop is not held, and ``sector`` is 1 or 3:
+the end of a cycle with ``acquire_i`` high (the clear wins). At the end of
+every cycle in which ``armed`` is set, the loop is not held, ``acquire_i``
+is low and ``sector`` is 1 or 3:
 
 * a slide is found if ``previous`` is 2 and ``side`` is the other one of 1
   and 3. It is a drop if ``sector`` is 3 (the samples came ever later) and
@@ -279,7 +280,7 @@ which ``armed`` is set and the loop is not held, and ``sector`` is 1 or 3:
 * ``side`` takes ``sector``.
 
 ``previous`` takes ``sector`` at the end of every cycle. ``acquire_i`` sets
-``side`` to none. The slide flag (valid, drop) is registered from this test
+``side`` to none. All three reset to 0, none and 0. The slide flag (valid, drop) is registered from this test
 and so held in the cycle after it, and is zero in every other cycle. The
 vector of beat b is therefore tested in cycle b + 13 and its slide flag
 held in b + 14, the cycle in which it kicks the integrator (see Loop).
@@ -319,8 +320,8 @@ from the values held in that cycle, see Loop). A counter [6] is cleared at
 the same time. While ``track_lost`` is set and neither happens, the counter
 counts up by one per cycle, and ``track_lost`` is cleared at the end of the
 cycle in which the counter holds 63. So the flag falls after 64 cycles
-with neither a slide nor a clipped step. ``acquire_i`` and ``clear_i``
-clear the flag and the counter. While ``track_lost`` is set, ``locked`` is
+with neither a slide nor a clipped step. ``acquire_i`` clears the flag and
+the counter, and takes priority over setting them. While ``track_lost`` is set, ``locked`` is
 low (see Lock).
 
 The clipped step matters beyond twice the synthesizer range. There the
@@ -724,6 +725,5 @@ A ramp of at most ``6 / N^2`` ppm per symbol, capped at 0.05 for small N,
 keeps the phase inside the window and the first slip beyond the synthesizer
 range (0.0015 ppm per symbol at N = 64, where 2,300 ppm is reached after
 about 24,000 clocks). At N = 8 and above such a forcing slips by wraps
-alone and never sets
-``track_lost``. The Doppler ramp of the loop design above, 100 ppm in 10^6
+alone and never sets ``track_lost``. The Doppler ramp of the loop design above, 100 ppm in 10^6
 symbols, is 10^-4 ppm per symbol and far below this at every N.
