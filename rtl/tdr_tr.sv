@@ -5,7 +5,9 @@
 // inside this unit. The integral step and a slow recentring term on tau
 // drive the synthesizer word, and the part the word cannot reach steps tau.
 // A wrap of tau past the three-sample window moves the read position by one
-// symbol and is a slip at lane 0 of the beat that first uses it.
+// symbol and is a slip at lane 0 of the beat that first uses it. A slide of
+// the sampling phase through a symbol without a wrap is found on the output,
+// reported the same way, and kicks the integrator; track_lost says so.
 module tdr_tr
   import tdr_pkg::*;
 #(
@@ -66,6 +68,9 @@ module tdr_tr
   localparam int LOCK_LEAVE = 8192;
   localparam int LOCK_BEATS = 32;
   localparam int LOCK_COUNT_W = 6;
+  localparam int LOST_CYCLES = 64;
+  localparam int LOST_COUNT_W = $clog2(LOST_CYCLES);
+  localparam int KICK_SHIFT = 40 - LOG2_N;
   localparam int FARROW_DEPTH = 4;
   localparam int GARDNER_DEPTH = 2;
   localparam int TREE_DEPTH = 4;
@@ -332,6 +337,28 @@ module tdr_tr
 
   assign loop_held = hold_q || los_i;
 
+  // Slides of the sampling phase, tested in stage 13 of the output beat
+  logic locked_q;
+  logic slide;
+  logic slide_drop;
+  logic armed;
+
+  tdr_tr_slide #(
+      .SYM_PER_CLK(N),
+      .PARTS      (PARTS)
+  ) u_slide (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .clear_i  (clear_i),
+      .acquire_i(acquire_i),
+      .held_i   (loop_held),
+      .locked_i (locked_q),
+      .block_i  (farrow_out),
+      .slide_o  (slide),
+      .drop_o   (slide_drop),
+      .armed_o  (armed)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pstep_q <= '0;
@@ -495,6 +522,13 @@ module tdr_tr
   logic [FSUM_HIGH_W-1:0] fsum_plain_q;
   logic [FSUM_HIGH_W-1:0] fsum_borrow_q;
 
+  // A slide replaces the step by a kick of one symbol per 256 beats. The
+  // kick has no low half, so it enters as the upper half with a carry.
+  localparam logic [FSUM_HIGH_W-1:0] KICK_UP = FSUM_HIGH_W'(64'sd1 <<< (KICK_SHIFT - FSUM_LOW_W));
+  logic [FSUM_HIGH_W-1:0] kick_high;
+
+  assign kick_high = slide_drop ? KICK_UP : -KICK_UP;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fsum_low_q <= '0;
@@ -506,6 +540,11 @@ module tdr_tr
       fsum_carry_q <= 1'b0;
       fsum_plain_q <= '0;
       fsum_borrow_q <= '0;
+    end else if (slide) begin
+      fsum_low_q <= '0;
+      fsum_carry_q <= 1'b1;
+      fsum_plain_q <= kick_high;
+      fsum_borrow_q <= kick_high;
     end else begin
       fsum_low_q <= fsum_low[FSUM_LOW_W-1:0];
       fsum_carry_q <= fsum_low[FSUM_LOW_W];
@@ -581,16 +620,45 @@ module tdr_tr
   logic [ERROR_W-1:0] avg_magnitude;
   logic in_range;
   logic [LOCK_COUNT_W-1:0] lock_count_q;
-  logic locked_q;
 
   assign avg_magnitude = avg_q[ERROR_W-1] ? ERROR_W'(-avg_q) : ERROR_W'(avg_q);
   assign in_range = avg_magnitude < ERROR_W'(LOCK_ENTER);
+
+  // Track loss: a slide or a clipped step, released after quiet cycles
+  logic lost_d;
+  logic lost_q;
+  logic [LOST_COUNT_W-1:0] lost_count_q;
+
+  always_comb begin
+    lost_d = lost_q;
+    if (clear_i || acquire_i) begin
+      lost_d = 1'b0;
+    end else if (armed && (slide || step_high || step_low)) begin
+      lost_d = 1'b1;
+    end else if (lost_q && (lost_count_q == LOST_COUNT_W'(LOST_CYCLES - 1))) begin
+      lost_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_q <= 1'b0;
+      lost_count_q <= '0;
+    end else begin
+      lost_q <= lost_d;
+      if (clear_i || acquire_i || (armed && (slide || step_high || step_low))) begin
+        lost_count_q <= '0;
+      end else if (lost_q) begin
+        lost_count_q <= lost_count_q + 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lock_count_q <= '0;
       locked_q <= 1'b0;
-    end else if (clear_i || acquire_i) begin
+    end else if (clear_i || acquire_i || lost_d) begin
       lock_count_q <= '0;
       locked_q <= 1'b0;
     end else begin
@@ -623,12 +691,37 @@ module tdr_tr
 
   assign valid_o = (valid_count_q == VALID_COUNT_W'(VALID_DELAY));
 
+  // A slide goes with the beat on the outputs, or with the next one when
+  // this beat carries a wrap
+  logic wrap_beat;
+  logic pending_q;
+  logic pending_drop_q;
+  logic slide_report;
+  logic slide_report_drop;
+
+  assign wrap_beat = out_insert || out_drop;
+  assign slide_report = pending_q || (slide && !wrap_beat);
+  assign slide_report_drop = pending_q ? pending_drop_q : slide_drop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= 1'b0;
+      pending_drop_q <= 1'b0;
+    end else if (clear_i) begin
+      pending_q <= 1'b0;
+      pending_drop_q <= 1'b0;
+    end else begin
+      pending_q <= slide && wrap_beat;
+      pending_drop_q <= slide_drop;
+    end
+  end
+
   // Outputs
   logic slip_insert;
   logic slip_drop;
 
-  assign slip_insert = valid_o && out_insert;
-  assign slip_drop   = valid_o && out_drop;
+  assign slip_insert = valid_o && (out_insert || (slide_report && !slide_report_drop));
+  assign slip_drop   = valid_o && (out_drop || (slide_report && slide_report_drop));
 
   for (genvar j = 0; j < SAMPLES; j++) begin : g_out
     assign x_o[j].re = farrow_out[PART_X_RE][j];
@@ -654,7 +747,7 @@ module tdr_tr
 
   assign stat_o = '{
           locked: locked_q,
-          track_lost: 1'b0,
+          track_lost: lost_q,
           slip_drop: slip_drop,
           slip_insert: slip_insert,
           timing_error: error_report,
@@ -682,6 +775,8 @@ module tdr_tr
   `TDR_ASSERT_NEVER(erase_only_inserted, (erase_o != '0) && !(slip_o.valid && !slip_o.drop), clk_i,
                     rst_ni)
   `TDR_ASSERT(valid_stays, valid_o && !clear_i |=> valid_o, clk_i, rst_ni)
+  `TDR_ASSERT_NEVER(lost_unlocked, lost_q && locked_q, clk_i, rst_ni)
+  `TDR_ASSERT_NEVER(pending_alone, pending_q && (slide || wrap_beat), clk_i, rst_ni)
   `TDR_ASSERT_KNOWN(word_known, synth_word_o, clk_i, rst_ni)
   `TDR_ASSERT_KNOWN(output_known, {x_o, y_o, erase_o, slip_o, valid_o}, clk_i, rst_ni)
 

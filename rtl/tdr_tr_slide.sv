@@ -1,0 +1,253 @@
+// Slide detector of timing recovery
+//
+// We run the square-law timing estimate on tr's own output, where its angle
+// is the sampling error modulo one symbol, and average it over about 512
+// symbols. A loop that cannot follow lets that angle turn through half a
+// symbol, so the averaged vector passes from one side of sector 2 to the
+// other, and that passage is a symbol lost or repeated without a wrap.
+module tdr_tr_slide
+  import tdr_pkg::*;
+#(
+    parameter int SYM_PER_CLK = 8,
+    parameter int PARTS = 4
+) (
+    input logic clk_i,
+    // The assertions' disable iff reads the reset as data, which is harmless
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input logic clear_i,
+    input logic acquire_i,
+    input logic held_i,
+    input logic locked_i,
+    input logic [PARTS-1:0][2*SYM_PER_CLK-1:0][SMP_W-1:0] block_i,
+    output logic slide_o,
+    output logic drop_o,
+    output logic armed_o
+);
+
+  `include "tdr_assert.svh"
+
+  localparam int N = SYM_PER_CLK;
+  localparam int SAMPLES = 2 * N;
+  localparam int LOG2_N = $clog2(N);
+  localparam int NEG_W = SMP_W + 1;
+  localparam int PRODUCT_W = NEG_W + SMP_W;
+  localparam int TERM_W = PRODUCT_W + 2;
+  localparam int TREE_W = TERM_W + $clog2(SAMPLES);
+  localparam int VECTOR_W = 24;
+  localparam int AVG_SHIFT = (9 > LOG2_N) ? 9 - LOG2_N : 0;
+
+  typedef enum logic [1:0] {
+    SECTOR_ON_TIME = 2'd0,
+    SECTOR_LATE    = 2'd1,
+    SECTOR_HALF    = 2'd2,
+    SECTOR_EARLY   = 2'd3
+  } sector_e;
+
+  typedef logic signed [SMP_W-1:0] sample_t;
+  typedef logic signed [NEG_W-1:0] signed_sample_t;
+  typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [TERM_W-1:0] term_t;
+  typedef logic signed [VECTOR_W-1:0] vector_t;
+
+  sample_t [PARTS-1:0][SAMPLES-1:0] block;
+  assign block = block_i;
+
+  // Odd samples enter with their sign flipped, so the products carry the
+  // alternating sign and the sums need no negation
+  signed_sample_t [PARTS-1:0][SAMPLES-1:0] flipped;
+
+  always_comb begin
+    for (int c = 0; c < PARTS; c++) begin
+      for (int j = 0; j < SAMPLES; j++) begin
+        flipped[c][j] = (j % 2 == 1) ? -NEG_W'(block[c][j]) : NEG_W'(block[c][j]);
+      end
+    end
+  end
+
+  // Powers and neighbour products
+  product_t [PARTS-1:0][SAMPLES-1:0] power_q;
+  product_t [PARTS-1:0][SAMPLES-1:0] cross_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < PARTS; c++) begin
+        power_q[c] <= '0;
+        cross_q[c] <= '0;
+      end
+    end else if (clear_i) begin
+      for (int c = 0; c < PARTS; c++) begin
+        power_q[c] <= '0;
+        cross_q[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < PARTS; c++) begin
+        for (int j = 0; j < SAMPLES; j++) begin
+          power_q[c][j] <= PRODUCT_W'(flipped[c][j]) * PRODUCT_W'(block[c][j]);
+          if (j == 0) begin
+            cross_q[c][j] <= '0;
+          end else begin
+            cross_q[c][j] <= PRODUCT_W'(flipped[c][j]) * PRODUCT_W'(block[c][j-1]);
+          end
+        end
+      end
+    end
+  end
+
+  // Per-sample sums over both polarizations, re and im
+  term_t [SAMPLES-1:0] power_term_q;
+  term_t [SAMPLES-1:0] cross_term_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      power_term_q <= '0;
+      cross_term_q <= '0;
+    end else if (clear_i) begin
+      power_term_q <= '0;
+      cross_term_q <= '0;
+    end else begin
+      for (int j = 0; j < SAMPLES; j++) begin
+        power_term_q[j] <= TERM_W'(power_q[0][j]) + TERM_W'(power_q[1][j])
+            + TERM_W'(power_q[2][j]) + TERM_W'(power_q[3][j]);
+        cross_term_q[j] <= TERM_W'(cross_q[0][j]) + TERM_W'(cross_q[1][j])
+            + TERM_W'(cross_q[2][j]) + TERM_W'(cross_q[3][j]);
+      end
+    end
+  end
+
+  // Sums over the beat, readable four clocks later beside the Gardner mean
+  logic signed [TREE_W-1:0] power_sum;
+  logic signed [TREE_W-1:0] cross_sum;
+
+  tdr_fe_sum #(
+      .COUNT(SAMPLES),
+      .IN_W (TERM_W)
+  ) u_power_sum (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(clear_i),
+      .data_i (power_term_q),
+      .sum_o  (power_sum)
+  );
+
+  tdr_fe_sum #(
+      .COUNT(SAMPLES),
+      .IN_W (TERM_W)
+  ) u_cross_sum (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(clear_i),
+      .data_i (cross_term_q),
+      .sum_o  (cross_sum)
+  );
+
+  // Averages over about 512 symbols, zero while the loop is held
+  vector_t vector_re;
+  vector_t vector_im;
+  vector_t average_re_q;
+  vector_t average_im_q;
+  logic signed [VECTOR_W:0] difference_re;
+  logic signed [VECTOR_W:0] difference_im;
+  vector_t step_re;
+  vector_t step_im;
+
+  assign vector_re = VECTOR_W'(power_sum >>> LOG2_N);
+  assign vector_im = VECTOR_W'(cross_sum >>> LOG2_N);
+  assign difference_re = (VECTOR_W + 1)'(vector_re) - (VECTOR_W + 1)'(average_re_q);
+  assign difference_im = (VECTOR_W + 1)'(vector_im) - (VECTOR_W + 1)'(average_im_q);
+  assign step_re = VECTOR_W'(difference_re >>> AVG_SHIFT);
+  assign step_im = VECTOR_W'(difference_im >>> AVG_SHIFT);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      average_re_q <= '0;
+      average_im_q <= '0;
+    end else if (clear_i || held_i) begin
+      average_re_q <= '0;
+      average_im_q <= '0;
+    end else begin
+      average_re_q <= average_re_q + step_re;
+      average_im_q <= average_im_q + step_im;
+    end
+  end
+
+  // Sector of the averaged vector
+  logic signed [VECTOR_W:0] re_wide;
+  logic signed [VECTOR_W:0] im_magnitude;
+  sector_e sector;
+
+  assign re_wide = (VECTOR_W + 1)'(average_re_q);
+  assign im_magnitude = average_im_q[VECTOR_W-1] ? -(VECTOR_W + 1)'(average_im_q)
+      : (VECTOR_W + 1)'(average_im_q);
+
+  always_comb begin
+    if (re_wide > im_magnitude) begin
+      sector = SECTOR_ON_TIME;
+    end else if (-re_wide > im_magnitude) begin
+      sector = SECTOR_HALF;
+    end else if (!average_im_q[VECTOR_W-1]) begin
+      sector = SECTOR_LATE;
+    end else begin
+      sector = SECTOR_EARLY;
+    end
+  end
+
+  // Passage through sector 2 from one side to the other
+  sector_e previous_q;
+  logic side_valid_q;
+  logic side_early_q;
+  logic armed_q;
+  logic test;
+  logic slide_d;
+  logic slide_q;
+  logic drop_q;
+
+  assign test = armed_q && !held_i && !acquire_i
+      && (sector == SECTOR_LATE || sector == SECTOR_EARLY);
+  assign slide_d = test && (previous_q == SECTOR_HALF) && side_valid_q
+      && (side_early_q != (sector == SECTOR_EARLY));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      previous_q <= SECTOR_ON_TIME;
+      side_valid_q <= 1'b0;
+      side_early_q <= 1'b0;
+      armed_q <= 1'b0;
+      slide_q <= 1'b0;
+      drop_q <= 1'b0;
+    end else if (clear_i) begin
+      previous_q <= SECTOR_ON_TIME;
+      side_valid_q <= 1'b0;
+      side_early_q <= 1'b0;
+      armed_q <= 1'b0;
+      slide_q <= 1'b0;
+      drop_q <= 1'b0;
+    end else begin
+      previous_q <= sector;
+      armed_q <= !acquire_i && (armed_q || locked_i);
+      slide_q <= slide_d;
+      drop_q <= slide_d && (sector == SECTOR_EARLY);
+      if (acquire_i) begin
+        side_valid_q <= 1'b0;
+        side_early_q <= 1'b0;
+      end else if (test) begin
+        side_valid_q <= 1'b1;
+        side_early_q <= (sector == SECTOR_EARLY);
+      end
+    end
+  end
+
+  assign slide_o = slide_q;
+  assign drop_o  = drop_q;
+  assign armed_o = armed_q;
+
+  if (TREE_W - LOG2_N > VECTOR_W) begin : g_bad_width
+    $error("tdr_tr_slide: the beat sums do not fit the vector width");
+  end
+
+  `TDR_ASSERT(slide_needs_arming, slide_q |-> $past(armed_q), clk_i, rst_ni)
+  `TDR_ASSERT(slides_apart, slide_q |=> !slide_q, clk_i, rst_ni)
+  `TDR_ASSERT_KNOWN(slide_known, {slide_o, drop_o}, clk_i, rst_ni)
+
+endmodule
