@@ -21,8 +21,12 @@
 #define TR_HOLD_CYCLES 58
 #define TR_BOOST_CYCLES 512
 #define TR_HISTORY 16
+#define TR_TRACK_QUIET 63
 
 enum { SLIP_NONE = 0, SLIP_INSERT = 1, SLIP_DROP = 2 };
+
+/* Sectors of the averaged timing vector, and no side yet */
+enum { SECTOR_ON_TIME = 0, SECTOR_LATE = 1, SECTOR_HALF = 2, SECTOR_EARLY = 3, SIDE_NONE = -1 };
 
 #ifndef TDR_MODEL_DOUBLE
 static const int tr_cordic_angle[TR_CORDIC_STEPS] = {8192, 4836, 2555, 1297, 651, 326, 163,
@@ -49,6 +53,8 @@ struct tdr_tr {
   tdr_acc_t tau_hist[TR_HISTORY];
   int flag_hist[TR_HISTORY];
   tdr_acc_t gardner[TR_HISTORY];
+  tdr_acc_t vector_re[TR_HISTORY];
+  tdr_acc_t vector_im[TR_HISTORY];
   tdr_acc_t preset_re[TR_HISTORY];
   tdr_acc_t preset_im[TR_HISTORY];
   tdr_smp_beat_t last_out;
@@ -71,6 +77,17 @@ struct tdr_tr {
   /* Acquisition boost of the loop gains */
   int boost;
   int boost_count;
+
+  /* Slide detector and track loss */
+  tdr_acc_t average_re;
+  tdr_acc_t average_im;
+  int previous;
+  int side;
+  int armed;
+  int slide;
+  int slide_pending;
+  int track_lost;
+  int quiet_count;
 
   /* Preset */
   int preset_active;
@@ -147,6 +164,8 @@ static void tr_clear_state(tdr_tr_t *tr)
   memset(tr->tau_hist, 0, sizeof(tr->tau_hist));
   memset(tr->flag_hist, 0, sizeof(tr->flag_hist));
   memset(tr->gardner, 0, sizeof(tr->gardner));
+  memset(tr->vector_re, 0, sizeof(tr->vector_re));
+  memset(tr->vector_im, 0, sizeof(tr->vector_im));
   memset(tr->preset_re, 0, sizeof(tr->preset_re));
   memset(tr->preset_im, 0, sizeof(tr->preset_im));
   memset(&tr->last_out, 0, sizeof(tr->last_out));
@@ -166,6 +185,15 @@ static void tr_clear_state(tdr_tr_t *tr)
   tr->hold_count = 0;
   tr->boost = 0;
   tr->boost_count = 0;
+  tr->average_re = 0;
+  tr->average_im = 0;
+  tr->previous = SECTOR_ON_TIME;
+  tr->side = SIDE_NONE;
+  tr->armed = 0;
+  tr->slide = SLIP_NONE;
+  tr->slide_pending = SLIP_NONE;
+  tr->track_lost = 0;
+  tr->quiet_count = 0;
   tr->preset_active = 0;
   tr->preset_start = 0;
   tr->preset_acc_re = 0;
@@ -277,6 +305,39 @@ static tdr_acc_t tr_gardner(const tdr_tr_t *tr, const tdr_smp_beat_t *o, int sli
   return TDR_SHR(sum, tr->log2n);
 }
 
+/* Square-law timing vector of one output beat, both polarizations */
+static void tr_vector(const tdr_tr_t *tr, const tdr_smp_beat_t *o, tdr_acc_t *vr, tdr_acc_t *vi)
+{
+  int samples = 2 * tr->n;
+  tdr_acc_t sum_re = 0;
+  tdr_acc_t sum_im = 0;
+  for (int pol = 0; pol < 2; pol++) {
+    const tdr_cplx_t *s = pol == 0 ? o->x : o->y;
+    for (int j = 0; j < samples; j++) {
+      tdr_acc_t power = (tdr_acc_t)s[j].re * s[j].re + (tdr_acc_t)s[j].im * s[j].im;
+      sum_re += (j & 1) ? -power : power;
+      if (j > 0) {
+        tdr_acc_t cross = (tdr_acc_t)s[j].re * s[j - 1].re + (tdr_acc_t)s[j].im * s[j - 1].im;
+        sum_im += (j & 1) ? -cross : cross;
+      }
+    }
+  }
+  *vr = TDR_SHR(sum_re, tr->log2n);
+  *vi = TDR_SHR(sum_im, tr->log2n);
+}
+
+static int tr_sector(tdr_acc_t re, tdr_acc_t im)
+{
+  tdr_acc_t magnitude = im < 0 ? -im : im;
+  if (re > magnitude) {
+    return SECTOR_ON_TIME;
+  }
+  if (-re > magnitude) {
+    return SECTOR_HALF;
+  }
+  return im >= 0 ? SECTOR_LATE : SECTOR_EARLY;
+}
+
 /* Feed-forward timing estimate terms of one input beat */
 static void tr_preset_terms(const tdr_tr_t *tr, const tdr_smp_beat_t *beat, tdr_acc_t *xr, tdr_acc_t *xi)
 {
@@ -355,6 +416,7 @@ void tdr_tr_step(tdr_tr_t *tr, const tdr_tr_in_t *in, tdr_tr_out_t *out)
   tdr_smp_beat_t o;
   tr_farrow(tr, b, tau_b, &o);
   tr->gardner[(t + 1) % TR_HISTORY] = tr_gardner(tr, &o, slip != SLIP_NONE);
+  tr_vector(tr, &o, &tr->vector_re[(t + 1) % TR_HISTORY], &tr->vector_im[(t + 1) % TR_HISTORY]);
   tr->last_out = o;
 
   /* Loop registers written at the end of cycle t */
@@ -382,8 +444,13 @@ void tdr_tr_step(tdr_tr_t *tr, const tdr_tr_in_t *in, tdr_tr_out_t *out)
     tau = moved + TR_TAU_WRAP;
     flag = SLIP_DROP;
   }
-  /* The recentring term is registered from the phase of the cycle before */
+  /* The recentring term is registered from the phase of the cycle before,
+     and a slide kicks the integrator by a symbol per 256 beats instead */
   tdr_acc_t fsum = loop_held ? 0 : tr->istep - tr->centre;
+  if (!loop_held && tr->slide != SLIP_NONE) {
+    tdr_acc_t kick = (tdr_acc_t)((int64_t)1 << (40 - tr->log2n));
+    fsum = tr->slide == SLIP_DROP ? kick : -kick;
+  }
   tdr_acc_t centre = TDR_SHR(tr->tau * (tdr_acc_t)65536, cfg.kc_shift);
   tdr_acc_t acc = (tdr_acc_t)TDR_SAT(tr->acc + tr->fsum, TR_ACC_W);
 
@@ -399,12 +466,49 @@ void tdr_tr_step(tdr_tr_t *tr, const tdr_tr_in_t *in, tdr_tr_out_t *out)
   tdr_acc_t fstep = loop_held ? 0 : TDR_SHR(excess * (tdr_acc_t)tr->n, 13);
   int64_t word = (int64_t)tr_clip(TR_WORD_CENTER + TDR_SHR(tr->acc, 16), 0, TR_WORD_MAX);
 
-  /* Lock from the average of beat t-13 */
+  /* Timing vector averages, from the vector of beat t-12 */
+  int average_shift = tdr_max(9 - tr->log2n, 0);
+  tdr_acc_t vector_re = e_beat_cycle >= 1 ? tr->vector_re[e_beat_cycle % TR_HISTORY] : 0;
+  tdr_acc_t vector_im = e_beat_cycle >= 1 ? tr->vector_im[e_beat_cycle % TR_HISTORY] : 0;
+  tdr_acc_t average_re = loop_held ? 0 : tr->average_re + TDR_SHR(vector_re - tr->average_re, average_shift);
+  tdr_acc_t average_im = loop_held ? 0 : tr->average_im + TDR_SHR(vector_im - tr->average_im, average_shift);
+
+  /* Slide test on the averages held in this cycle */
+  int sector = tr_sector(tr->average_re, tr->average_im);
+  int side = tr->side;
+  int slide = SLIP_NONE;
+  if (in->acquire) {
+    side = SIDE_NONE;
+  } else if (tr->armed && !loop_held && (sector == SECTOR_LATE || sector == SECTOR_EARLY)) {
+    if (tr->previous == SECTOR_HALF && tr->side != SIDE_NONE && tr->side != sector) {
+      slide = sector == SECTOR_EARLY ? SLIP_DROP : SLIP_INSERT;
+    }
+    side = sector;
+  }
+  int armed = in->acquire ? 0 : (tr->armed || tr->locked);
+
+  /* Track loss on a slide or a clipped Farrow step, until 64 quiet cycles */
+  tdr_acc_t step_sum = tr->pstep + tr->fstep;
+  int clipped = step_sum > TR_STEP_MAX || step_sum < -TR_STEP_MAX;
+  int track_lost = tr->track_lost;
+  int quiet_count = tr->quiet_count;
+  if (in->acquire) {
+    track_lost = 0;
+    quiet_count = 0;
+  } else if (tr->armed && (tr->slide != SLIP_NONE || clipped)) {
+    track_lost = 1;
+    quiet_count = 0;
+  } else if (tr->track_lost) {
+    track_lost = tr->quiet_count != TR_TRACK_QUIET;
+    quiet_count = (tr->quiet_count + 1) & TR_TRACK_QUIET;
+  }
+
+  /* Lock from the average of beat t-13, never while the track is lost */
   tdr_acc_t magnitude = tr->avg < 0 ? -tr->avg : tr->avg;
   int in_range = magnitude < 4096;
-  int lock_count = in->acquire ? 0 : (in_range ? tdr_min(tr->lock_count + 1, TR_LOCK_BEATS) : 0);
+  int lock_count = in->acquire || track_lost ? 0 : (in_range ? tdr_min(tr->lock_count + 1, TR_LOCK_BEATS) : 0);
   int locked = tr->locked;
-  if (in->acquire || magnitude >= 8192) {
+  if (in->acquire || track_lost || magnitude >= 8192) {
     locked = 0;
   } else if (in_range && tr->lock_count == TR_LOCK_BEATS - 1) {
     locked = 1;
@@ -483,12 +587,31 @@ void tdr_tr_step(tdr_tr_t *tr, const tdr_tr_in_t *in, tdr_tr_out_t *out)
   tr->hold_count = hold_count;
   tr->boost = boost;
   tr->boost_count = boost_count;
+  tr->average_re = average_re;
+  tr->average_im = average_im;
+  tr->previous = sector;
+  tr->side = side;
+  tr->armed = armed;
+  tr->slide = slide;
+  tr->track_lost = track_lost;
+  tr->quiet_count = quiet_count;
 
   if (in->cfg_load) {
     tr->active.kp_shift = in->cfg_pend.kp_shift;
     tr->active.ki_shift = in->cfg_pend.ki_shift;
     tr->active.kc_shift = in->cfg_pend.kc_shift;
     tr->active.preset_enable = in->cfg_pend.preset_enable;
+  }
+
+  /* A slide goes with the beat of the cycle in which its flag is held, or the
+     next one if that beat carries a wrap */
+  if (slip == SLIP_NONE && valid) {
+    slip = tr->slide_pending != SLIP_NONE ? tr->slide_pending : tr->slide;
+    tr->slide_pending = SLIP_NONE;
+  } else if (valid) {
+    tr->slide_pending = tr->slide;
+  } else {
+    tr->slide_pending = SLIP_NONE;
   }
 
   /* Outputs in cycle t+1 */
@@ -505,6 +628,7 @@ void tdr_tr_step(tdr_tr_t *tr, const tdr_tr_in_t *in, tdr_tr_out_t *out)
   out->slip_insert = slip == SLIP_INSERT;
   out->synth_word = (uint32_t)tr->word;
   out->locked = tr->locked;
+  out->track_lost = tr->track_lost;
   out->timing_error = (int)tdr_sat((int64_t)tr->avg, 16);
 
   tr->cycle++;

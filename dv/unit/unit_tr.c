@@ -196,10 +196,11 @@ void unit_tr_check(int valid, const int *x_re, const int *x_im, const int *y_re,
       bad = 1;
     }
   }
-  long stat_want[5] = {e->locked, e->slip_drop, e->slip_insert, e->timing_error, (long)e->synth_word};
-  static const char *stat_names[5] = {"stat.locked", "stat.slip_drop", "stat.slip_insert",
-                                      "stat.timing_error", "stat.synth_word"};
-  for (int i = 0; i < 5; i++) {
+  long stat_want[6] = {e->locked,       e->slip_drop, e->slip_insert, e->timing_error, (long)e->synth_word,
+                       e->track_lost};
+  static const char *stat_names[6] = {"stat.locked",       "stat.slip_drop",  "stat.slip_insert",
+                                      "stat.timing_error", "stat.synth_word", "stat.track_lost"};
+  for (int i = 0; i < 6; i++) {
     if (stat[i] != stat_want[i]) {
       tr_report(stat_names[i], 0, stat_want[i], stat[i]);
       bad = 1;
