@@ -27,6 +27,11 @@ typedef struct {
   int valid;
   uint64_t start;
   unsigned number;
+  /* Slips after the start: the history in the clock after the report, then
+     every slip of the next three beats */
+  int64_t inserts;
+  int64_t drops;
+  int ambiguous;
 } ctl_report_t;
 
 struct tdr_ctl {
@@ -237,36 +242,42 @@ void tdr_ctl_step(tdr_ctl_t *ctl, const tdr_ctl_in_t *in)
   int drop_candidate = 0;
   int search_anchor = 0;
   int ambiguous = 0;
+  /* The report of the last clock looks into the history, which holds the
+     slips of the beats up to that clock. A drop on its start leaves the
+     frame's first symbol open. */
+  ctl_report_t *fresh = &ctl->report[0];
+  if (fresh->valid) {
+    for (int i = 0; i < CTL_SLIPS; i++) {
+      if (!ctl->slips[i].valid) {
+        continue;
+      }
+      if (ctl_after(ctl->slips[i].index, fresh->start)) {
+        if (ctl->slips[i].drop) {
+          fresh->drops++;
+        } else {
+          fresh->inserts++;
+        }
+      }
+      if (ctl->slips[i].drop && ctl->slips[i].index == fresh->start) {
+        fresh->ambiguous = 1;
+      }
+    }
+  }
+
   ctl_report_t *due = &ctl->report[CTL_REPORT_STAGES - 1];
   int64_t report_countdown = 0;
   unsigned report_number = 0;
   if (due->valid && (state == TDR_ACQ_SEARCH || state == TDR_ACQ_UP)) {
     report_seen = 1;
-    int64_t inserts = 0;
-    int64_t drops = 0;
-    for (int i = 0; i < CTL_SLIPS; i++) {
-      if (ctl->slips[i].valid && ctl_after(ctl->slips[i].index, due->start)) {
-        if (ctl->slips[i].drop) {
-          drops++;
-        } else {
-          inserts++;
-        }
-      }
-    }
     uint64_t implied =
-        (due->start + ctl->x.length + (uint64_t)inserts - (uint64_t)drops) & CTL_INDEX_MASK;
+        (due->start + ctl->x.length + (uint64_t)due->inserts - (uint64_t)due->drops) & CTL_INDEX_MASK;
     report_countdown = (int64_t)((implied - index) & CTL_INDEX_MASK);
     if (report_countdown >= (int64_t)CTL_HALF_INDEX) {
       report_countdown -= (int64_t)(CTL_INDEX_MASK + 1);
     }
     report_number = (due->number + 1) & 0xffff;
 
-    /* A drop on the reported start leaves the frame's first symbol open */
-    for (int i = 0; i < CTL_SLIPS; i++) {
-      if (ctl->slips[i].valid && ctl->slips[i].drop && ctl->slips[i].index == due->start) {
-        ambiguous = 1;
-      }
-    }
+    ambiguous = due->ambiguous;
     /* A report may name a beat processed before tr locked, if timing was lost lately */
     uint32_t window = in->link.report_delay + (uint32_t)ctl->out_latency + 1 + CTL_REPORT_STAGES;
     int stale = ctl->since_timing < window;
@@ -500,6 +511,16 @@ void tdr_ctl_step(tdr_ctl_t *ctl, const tdr_ctl_in_t *in)
   if (acq != TDR_ACQ_UP && acq != TDR_ACQ_SEARCH) {
     ctl->x.valid = 0;
     ctl->y.valid = 0;
+  }
+
+  /* The slip of this beat counts for the reports of the three clocks before */
+  if (slip.valid) {
+    for (int k = 0; k < CTL_REPORT_STAGES - 1; k++) {
+      if (ctl->report[k].valid) {
+        ctl->report[k].drops += slip.drop ? 1 : 0;
+        ctl->report[k].inserts += slip.drop ? 0 : 1;
+      }
+    }
   }
 
   /* Report stages: a report of this clock is compared four clocks on */
