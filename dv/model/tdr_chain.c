@@ -129,6 +129,7 @@ void tdr_model_set_standin(tdr_model_t *m, const tdr_model_standin_t *standin)
 
 void tdr_model_set_ctl(tdr_model_t *m, const tdr_model_ctl_t *ctl) { m->ctl_in = *ctl; }
 
+const tdr_tr_out_t *tdr_model_tr_out(const tdr_model_t *m) { return &m->tr_out; }
 const tdr_eq_out_t *tdr_model_eq_out(const tdr_model_t *m) { return &m->eq_out; }
 const tdr_cpe_out_t *tdr_model_cpe_out(const tdr_model_t *m) { return &m->cpe_out; }
 const tdr_det_out_t *tdr_model_det_out(const tdr_model_t *m) { return &m->det_out; }

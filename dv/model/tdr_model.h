@@ -431,6 +431,7 @@ void tdr_model_step(tdr_model_t *model, const int8_t adc[TDR_ADC_LANES][TDR_MAX_
                     tdr_model_out_t *out);
 void tdr_model_free(tdr_model_t *model);
 /* Unit outputs of the last tdr_model_step, as the unit ports carry them */
+const tdr_tr_out_t *tdr_model_tr_out(const tdr_model_t *model);
 const tdr_eq_out_t *tdr_model_eq_out(const tdr_model_t *model);
 const tdr_cpe_out_t *tdr_model_cpe_out(const tdr_model_t *model);
 const tdr_det_out_t *tdr_model_det_out(const tdr_model_t *model);

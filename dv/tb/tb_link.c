@@ -13,6 +13,7 @@
 #define TB_BEAT_LOG 16384
 #define TB_SLOT_LOG 65536
 #define TB_REPORT_FAULTS 8
+#define TB_INJECTED_REPORTS 8
 
 typedef struct {
   int sym_per_clk;
@@ -39,6 +40,15 @@ typedef struct {
   int report_fault_count;
   int report_number_offset;
 
+  /* Reports the test drives itself, and a mute for the framer's own */
+  struct {
+    long long cycle;
+    int frame;
+    int lane;
+  } injected[TB_INJECTED_REPORTS];
+  int injected_count;
+  int report_mute;
+
   /* Chain model, stepped with the same ADC beats */
   tdr_model_t *model;
   tdr_model_ctl_t ctl;
@@ -50,6 +60,12 @@ typedef struct {
   uint64_t steps_since_reset;
   uint64_t model_mismatches;
   uint64_t side_mismatches;
+
+  /* tr's track-lost flag in the model: rises, clocks high and the first rise */
+  uint64_t track_rises;
+  uint64_t track_high;
+  long long track_first;
+  int track_now;
   int8_t adc[4][TDR_MAX_SAMPLES];
 
   /* Input-to-output latency of each frame start, in symbols: input position
@@ -158,6 +174,7 @@ int tb_link_set(const char *name, double value) {
     if (tb.report_fault_count == TB_REPORT_FAULTS) return -1;
     tb.report_faults[tb.report_fault_count++] = (int)value;
   } else if (!strcmp(name, "report_number_offset")) tb.report_number_offset = (int)value;
+  else if (!strcmp(name, "report_mute")) tb.report_mute = (int)value;
   else {
     fprintf(stderr, "tb_link_set: unknown setting %s\n", name);
     return -1;
@@ -296,6 +313,13 @@ void tb_link_adc(long long cycle, int synth_word, int lo_word, int frame_valid, 
   tb.ctl.frame_lane = frame_lane;
   tdr_model_set_ctl(tb.model, &tb.ctl);
   tdr_model_step(tb.model, (const int8_t(*)[TDR_MAX_SAMPLES])tb.adc, &tb.expect);
+  int track = tdr_model_tr_out(tb.model)->track_lost;
+  if (track && !tb.track_now) {
+    if (tb.track_rises == 0) tb.track_first = cycle;
+    tb.track_rises++;
+  }
+  tb.track_high += (uint64_t)track;
+  tb.track_now = track;
   tb.steps_since_reset++;
   tb.expect_valid = 1;
   memset(&tb.ctl.cmd, 0, sizeof(tb.ctl.cmd));
@@ -342,10 +366,28 @@ int tb_link_output(long long cycle, int tvalid, const svBitVecVal *tdata, int tu
   return diffs;
 }
 
+/* A report of the test's own, driven in the clock given; 0 when queued */
+int tb_link_inject_report(long long cycle, int frame, int lane) {
+  if (tb.injected_count == TB_INJECTED_REPORTS) return -1;
+  tb.injected[tb.injected_count].cycle = cycle;
+  tb.injected[tb.injected_count].frame = frame;
+  tb.injected[tb.injected_count].lane = lane;
+  tb.injected_count++;
+  return 0;
+}
+
 int tb_link_report(long long cycle, int *frame, int *lane) {
   uint16_t number = 0;
   int where = 0;
+  for (int i = 0; i < tb.injected_count; i++) {
+    if (tb.injected[i].cycle != cycle) continue;
+    *frame = tb.injected[i].frame & 0xffff;
+    *lane = tb.injected[i].lane;
+    tb.injected[i] = tb.injected[--tb.injected_count];
+    return 1;
+  }
   if (!chan_framer_report(&tb.framer, (uint64_t)cycle, &number, &where)) return 0;
+  if (tb.report_mute) return 0;
   number = (uint16_t)(number + tb.report_number_offset);
   if (tb.report_fault_count > 0) {
     number = (uint16_t)(number + tb.report_faults[0]);
@@ -400,6 +442,26 @@ double tb_timing_error(long long first_cycle, long long position) {
     if (after - time < fabs(error)) error = time - after;
   }
   return error;
+}
+
+/*
+ * Transmitted symbols whose slot time lies before sample 0 of the ADC beat
+ * of a clock, or -1 when that beat or its symbols have left the logs
+ */
+long long tb_sent_symbols(long long cycle) {
+  if (cycle < 0 || tb.slots_logged == 0) return -1;
+  double time = tb.beat_start[(uint64_t)cycle % TB_BEAT_LOG];
+  uint64_t low = tb.slots_logged > TB_SLOT_LOG ? tb.slots_logged - TB_SLOT_LOG : 0;
+  uint64_t high = tb.slots_logged;
+  if (tb.slot_time[low % TB_SLOT_LOG] >= time) return -1;
+  while (high - low > 1) {
+    uint64_t middle = low + (high - low) / 2;
+    if (tb.slot_time[middle % TB_SLOT_LOG] < time)
+      low = middle;
+    else
+      high = middle;
+  }
+  return (long long)high;
 }
 
 /* Input position of every frame start whose first symbol is sampled in this beat */
@@ -477,6 +539,10 @@ double tb_link_stat(const char *name) {
   if (!strcmp(name, "commit_lane")) return tb.commit_lane;
   if (!strcmp(name, "model_beats")) return (double)tb.model_beats;
   if (!strcmp(name, "model_mismatches")) return (double)tb.model_mismatches;
+  if (!strcmp(name, "model_track_rises")) return (double)tb.track_rises;
+  if (!strcmp(name, "model_track_high")) return (double)tb.track_high;
+  if (!strcmp(name, "model_track_first")) return tb.track_rises ? (double)tb.track_first : -1.0;
+  if (!strcmp(name, "model_track_lost")) return (double)tb.track_now;
   if (!strcmp(name, "tx_frame")) return (double)tb.tx.frame_number;
   if (!strcmp(name, "tx_index")) return (double)tb.tx.index;
   if (!strcmp(name, "frame_len")) return (double)tb.frame_len;

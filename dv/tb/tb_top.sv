@@ -2232,6 +2232,7 @@ module tb;
   `include "../dv/tb/test_formats.svh"
   `include "../dv/tb/test_reports.svh"
   `include "../dv/tb/test_readouts.svh"
+  `include "../dv/tb/test_link.svh"
 
   initial begin
     rst_n = 1'b1;
@@ -2295,6 +2296,9 @@ module tb;
       "evm": test_evm();
       "length_switch": test_length_switch();
       "report_anchor": test_report_anchor();
+      "track_force": test_track_force();
+      "track_ramp": test_track_ramp();
+      "report_ambiguous": test_report_ambiguous();
       default: check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -288,9 +288,10 @@
     bring_up(link_timeout);
     wait_cycles(4 * frame_len / N);
 
-    // Steady slips: a rate below the synthesizer's range, reached slowly. Every
-    // slip is then an insert, because a drop of a frame's first symbol makes
-    // a report ambiguous and costs the tracker a second mismatch.
+    // Steady slips: a rate beyond the synthesizer's range, reached slowly,
+    // inserts below it and drops above it. A drop on a reported start makes
+    // the report ambiguous, and the re-anchor must still cost exactly the
+    // two mismatches of its pair, so both directions are run.
     set("rate_target_ppm", slip_rate);
     set("rate_slew_ppm", SLIP_RAMP_PPM);
     while (tb_link_stat("rate_ppm") != slip_rate) @(clock_done);

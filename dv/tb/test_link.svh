@@ -1,0 +1,403 @@
+// Timing forced beyond what tr follows: slip accounting, track loss and the way back
+
+  import "DPI-C" function longint tb_sent_symbols(input longint cycle);
+
+  // UNIT_STATUS and STATUS fields
+  localparam int UNIT_TR_LOCKED = 1;
+  localparam int UNIT_TR_TRACK_LOST = 5;
+  localparam int IRQ_TRACK_LOST = 12;
+  localparam int ACQ_UP_CODE = 5;
+
+  // The Farrow window spans a symbol and a half either way, and the ADC beat
+  // that samples a symbol is fixed to within a symbol, so an accounted
+  // stream keeps its distance to within this many symbols
+  localparam longint ACCOUNT_SLACK = 3;
+
+  // Slip accounting on the output stream: the symbols the channel sent
+  // before the ADC beat of each output beat, less the drops plus the inserts
+  // marked so far, against the symbols out
+  longint account_out;
+  longint account_drops;
+  longint account_inserts;
+  longint account_first;
+  longint account_low;
+  longint account_high;
+  longint account_last;
+  longint account_worst_cycle;
+  bit account_running;
+
+  task automatic account_start();
+    account_out = 0;
+    account_drops = 0;
+    account_inserts = 0;
+    account_first = -1;
+    account_low = 0;
+    account_high = 0;
+    account_worst_cycle = -1;
+    account_running = 1'b1;
+    fork
+      while (account_running) begin
+        @(clock_done);
+        account_beat();
+      end
+    join_none
+  endtask
+
+  task automatic account_beat();
+    longint sent;
+    longint distance;
+    if (!rst_n || !m_axis_tvalid) return;
+    for (int lane = 0; lane < N; lane++) begin
+      if (m_axis_tdata[AXIS_SYM_W*lane+SYM_SLIP]) begin
+        if (m_axis_tuser[USER_OVERRUN]) account_drops++;
+        else account_inserts++;
+      end
+    end
+    account_out += SYM_L;
+    sent = tb_sent_symbols(cycle - LATENCY);
+    if (sent < 0) return;
+    distance = sent - account_drops + account_inserts - account_out;
+    account_last = distance;
+    if (account_first < 0) begin
+      account_first = distance;
+      account_low = distance;
+      account_high = distance;
+    end
+    if (distance < account_low) account_low = distance;
+    if (distance > account_high) account_high = distance;
+    if ((distance - account_first > ACCOUNT_SLACK || account_first - distance > ACCOUNT_SLACK) &&
+        account_worst_cycle < 0) begin
+      account_worst_cycle = cycle;
+      $display("%s: cycle %0d: %0d symbols sent, %0d out, %0d drops, %0d inserts, distance %0d moved by %0d",
+               test_name, cycle, sent, account_out, account_drops, account_inserts, distance,
+               distance - account_first);
+    end
+  endtask
+
+  task automatic account_check(input string what);
+    account_running = 1'b0;
+    $display("%s: distance from sent to out %0d to %0d symbols, %0d at the end, %0d drops and %0d inserts marked %s",
+             test_name, account_low - account_first, account_high - account_first,
+             account_last - account_first, account_drops, account_inserts, what);
+    check(account_first >= 0, $sformatf("slip accounting ran %s", what));
+    check(account_high - account_first <= ACCOUNT_SLACK && account_first - account_low <= ACCOUNT_SLACK,
+          $sformatf(
+          "every symbol sent is accounted for by the slip marks %s, distance moved by %0d to %0d",
+          what, account_low - account_first, account_high - account_first));
+  endtask
+
+  // Link state seen through the registers while the rate is forced
+  int watch_reads;
+  int watch_lost_reads;
+  int watch_locked_while_lost;
+  longint watch_unlocked;
+  longint watch_track_lost;
+  longint watch_link_down;
+  int watch_lowest_acq;
+
+  // The first TR_TRACK_LOST read may trail the model's flag by the polling
+  // interval and the monitor's register stage
+  localparam longint TRACK_SEEN_CLOCKS = 32;
+
+  task automatic watch_reset();
+    watch_reads = 0;
+    watch_lost_reads = 0;
+    watch_locked_while_lost = 0;
+    watch_unlocked = -1;
+    watch_track_lost = -1;
+    watch_link_down = -1;
+    watch_lowest_acq = ACQ_UP_CODE;
+  endtask
+
+  task automatic watch_status();
+    int unit;
+    int status;
+    reg_read("UNIT_STATUS", unit);
+    reg_read("STATUS", status);
+    watch_reads++;
+    if (!unit[UNIT_TR_LOCKED] && watch_unlocked < 0) watch_unlocked = cycle;
+    if (unit[UNIT_TR_TRACK_LOST]) begin
+      watch_lost_reads++;
+      if (unit[UNIT_TR_LOCKED]) watch_locked_while_lost++;
+      if (watch_track_lost < 0) watch_track_lost = cycle;
+    end
+    if (status[2:0] != 3'(ACQ_UP_CODE) && watch_link_down < 0) watch_link_down = cycle;
+    if (int'(status[2:0]) < watch_lowest_acq) watch_lowest_acq = int'(status[2:0]);
+  endtask
+
+  // What a track loss must have done by the end of the forcing
+  task automatic check_track_loss(input string what);
+    int data;
+    real first;
+    reg_read("IRQ_STATUS", data);
+    first = tb_link_stat("model_track_first");
+    $display("%s: %s: lock fell at cycle %0d, TR_TRACK_LOST read at %0d (model %0.0f, %0.0f rises, %0.0f clocks high), link down at %0d, lowest state %0d, IRQ_STATUS 0x%04x, irq %0d",
+             test_name, what, watch_unlocked, watch_track_lost, first,
+             tb_link_stat("model_track_rises"), tb_link_stat("model_track_high"), watch_link_down,
+             watch_lowest_acq, data, irq);
+    check(first >= 0, $sformatf("the model's tr loses track %s", what));
+    check(watch_track_lost >= 0, $sformatf("TR_TRACK_LOST is set %s", what));
+    check(watch_track_lost >= longint'(first) && watch_track_lost <= longint'(first) + TRACK_SEEN_CLOCKS,
+          $sformatf("TR_TRACK_LOST first read at cycle %0d, the model's flag rose at %0.0f",
+                    watch_track_lost, first));
+    check(watch_unlocked >= 0, $sformatf("the lock flag falls %s", what));
+    check(watch_locked_while_lost == 0, $sformatf(
+          "TR_LOCKED low in every read with TR_TRACK_LOST, %0d of %0d reads had both",
+          watch_locked_while_lost, watch_lost_reads));
+    check(data[IRQ_TRACK_LOST], "the TRACK_LOST cause is set");
+    check(irq, "irq_o follows the enabled TRACK_LOST cause");
+    check(watch_lowest_acq == 1, $sformatf(
+          "the link falls back to ACQ_TIMING and no further, lowest state %0d", watch_lowest_acq));
+  endtask
+
+  // Once the link is back, the flags are as in steady traffic
+  task automatic check_track_back();
+    int unit;
+    reg_read("UNIT_STATUS", unit);
+    check(unit[UNIT_TR_LOCKED] && !unit[UNIT_TR_TRACK_LOST], $sformatf(
+          "TR_LOCKED set and TR_TRACK_LOST clear with the link back, UNIT_STATUS 0x%02x", unit));
+    check(tb_link_stat("model_track_lost") == 0, "the model's flag is clear with the link back");
+  endtask
+
+  // Drives the rate to a target at a slew, watching the registers meanwhile
+  task automatic drive_rate(input real target, input real slew, input longint timeout);
+    longint start;
+    start = cycle;
+    set("rate_target_ppm", target);
+    set("rate_slew_ppm", slew);
+    while (tb_link_stat("rate_ppm") != target && cycle - start < timeout) watch_status();
+    check(tb_link_stat("rate_ppm") == target, $sformatf(
+          "the symbol rate reaches %0.0f ppm within %0d cycles", target, timeout));
+  endtask
+
+  task automatic watch_cycles(input longint clocks);
+    longint start;
+    start = cycle;
+    while (cycle - start < clocks) watch_status();
+  endtask
+
+  // After the forcing the link must come back and meet the BER target
+  task automatic check_link_back(input string what);
+    real ber;
+    real bits;
+    bring_up(link_timeout);
+    wait_cycles(2 * frame_len / N);
+    measure(measure_symbols, ber, bits);
+    $display("%s: BER %0.3e over %0.0f bits %s", test_name, ber, bits, what);
+    check(bits >= measure_symbols, $sformatf("bits compared %s", what));
+    check(ber <= BER_TARGET, $sformatf("BER %0.3e %s within %0.1e", ber, what, BER_TARGET));
+    check_frames();
+  endtask
+
+  // The symbol rate driven beyond twice the synthesizer range, where no
+  // slip can keep up, then back
+  task automatic test_track_force();
+    real force_ppm;
+    real ramp;
+    int hold;
+    if (!$value$plusargs("force_ppm=%f", force_ppm)) force_ppm = 4500.0;
+    if (!$value$plusargs("force_ramp=%f", ramp)) begin
+      ramp = 0.01 * (64.0 / N) * (64.0 / N);
+      if (ramp > 0.05) ramp = 0.05;
+    end
+    if (!$value$plusargs("force_hold=%d", hold)) hold = 2000;
+    set("esn0_db", esn0_or(18.0));
+    start_link();
+    bring_up(link_timeout);
+    wait_cycles(4 * frame_len / N);
+    reg_write("IRQ_STATUS", 32'h1fff);
+    reg_write("IRQ_ENABLE", 1 << IRQ_TRACK_LOST);
+    account_start();
+    watch_reset();
+
+    drive_rate(force_ppm, ramp, longint'(2.0 * force_ppm / ramp / N) + 1000);
+    watch_cycles(hold);
+    check_track_loss($sformatf("at %0.0f ppm", force_ppm));
+    drive_rate(0.0, ramp, longint'(2.0 * force_ppm / ramp / N) + 1000);
+    check_link_back("after the forcing");
+    check_track_back();
+    account_check($sformatf("through the forcing at %0.0f ppm and back", force_ppm));
+    check_model();
+  endtask
+
+  // A symbol-rate ramp ten times steeper than tr's loop follows, up to a
+  // rate inside the synthesizer range, where the link must come back
+  task automatic test_track_ramp();
+    real target;
+    real slope;
+    int hold;
+    if (!$value$plusargs("ramp_target=%f", target)) target = 1500.0;
+    if (!$value$plusargs("ramp_slope=%f", slope)) slope = 10.0 * 0.005 * (64.0 / N) * (64.0 / N);
+    if (!$value$plusargs("ramp_hold=%d", hold)) hold = 200;
+    set("esn0_db", esn0_or(18.0));
+    start_link();
+    bring_up(link_timeout);
+    wait_cycles(4 * frame_len / N);
+    reg_write("IRQ_STATUS", 32'h1fff);
+    reg_write("IRQ_ENABLE", 1 << IRQ_TRACK_LOST);
+    account_start();
+    watch_reset();
+
+    drive_rate(target, slope, longint'(2.0 * target / slope / N) + 1000);
+    watch_cycles(hold);
+    check_track_loss($sformatf("in the ramp of %0.4f ppm per symbol to %0.0f ppm", slope, target));
+    check_link_back("after the ramp");
+    check_track_back();
+    account_check($sformatf("through the ramp to %0.0f ppm", target));
+    check_model();
+  endtask
+
+  // Ambiguous framer reports: the test drives the reports itself, naming a
+  // start on a drop, with the framer's own reports muted meanwhile
+  import "DPI-C" function int tb_link_inject_report(
+    input longint cycle,
+    input int     frame,
+    input int     lane
+  );
+
+  // Output indices of frame marks and slips, and the direction of each slip
+  longint mark_log[$];
+  longint slip_at[$];
+  bit slip_drop_log[$];
+  bit marks_running;
+
+  task automatic marks_start();
+    mark_log.delete();
+    slip_at.delete();
+    slip_drop_log.delete();
+    marks_running = 1'b1;
+    fork
+      while (marks_running) begin
+        @(clock_done);
+        if (rst_n && m_axis_tvalid) begin
+          for (int lane = 0; lane < N; lane++) begin
+            longint index;
+            index = SYM_L * (cycle - stream_start) + longint'(lane);
+            if (m_axis_tdata[AXIS_SYM_W*lane+SYM_FRAME]) mark_log.push_back(index);
+            if (m_axis_tdata[AXIS_SYM_W*lane+SYM_SLIP]) begin
+              slip_at.push_back(index);
+              slip_drop_log.push_back(m_axis_tuser[USER_OVERRUN]);
+            end
+          end
+        end
+      end
+    join_none
+  endtask
+
+  // A start moved by every slip after a given index, as ctl moves its marks
+  function automatic longint moved_start(input longint start, input longint since);
+    longint position;
+    position = start;
+    foreach (slip_at[i]) begin
+      if (slip_at[i] <= since) continue;
+      if (!slip_drop_log[i] && position >= slip_at[i]) position++;
+      else if (slip_drop_log[i] && position > slip_at[i]) position--;
+    end
+    return position;
+  endfunction
+
+  function automatic bit drop_at(input longint index);
+    foreach (slip_at[i]) if (slip_at[i] == index && slip_drop_log[i]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit marked(input longint index);
+    foreach (mark_log[i]) if (mark_log[i] == index) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // The example of the control specification: a new alignment whose first
+  // report is ambiguous, because a drop fell on its start, and whose frame
+  // lost its first symbol there. That report becomes an ambiguous candidate
+  // one symbol late, the next report confirms it one symbol earlier, and
+  // the frame after is marked on its exact symbol after two mismatches.
+  task automatic test_report_ambiguous();
+    real drift;
+    int counted_first;
+    int counted_pair;
+    int restored;
+    int next_frame;
+    int number;
+    longint drop;
+    longint drop_cycle;
+    longint second;
+    longint expected;
+    longint seen_slips;
+    longint start;
+    real untagged;
+    real found;
+    if (!$value$plusargs("slip_rate_ppm=%f", drift)) drift = 2600.0;
+    set("esn0_db", esn0_or(18.0));
+    start_link();
+    bring_up(link_timeout);
+    wait_cycles(4 * frame_len / N);
+
+    // Drops at a steady rate beyond the synthesizer range
+    set("rate_target_ppm", drift);
+    set("rate_slew_ppm", 0.2);
+    start = cycle;
+    while (tb_link_stat("rate_ppm") != drift && cycle - start < 4 * SLIP_TIMEOUT) @(clock_done);
+    wait_cycles(4 * frame_len / N);
+    marks_start();
+    reg_read("CNT_REPORT_MISMATCH", counted_first);
+    reg_read("FRAME", next_frame);
+    number = ((next_frame & 'hffff) + 1000) & 'hffff;
+
+    // The first report names a drop on lane 0 as the start of frame number
+    seen_slips = slip_at.size();
+    drop = -1;
+    start = cycle;
+    while (drop < 0 && cycle - start < 4 * SLIP_TIMEOUT) begin
+      @(clock_done);
+      if (slip_at.size() != seen_slips) begin
+        seen_slips = slip_at.size();
+        if (slip_drop_log[$] && slip_at[$] % SYM_L == 0) drop = slip_at[$];
+      end
+    end
+    check(drop >= 0, "a drop to name in a report");
+    if (drop < 0) begin
+      check_model();
+      finish_test();
+    end
+    set("report_mute", 1);
+    drop_cycle = stream_start + drop / SYM_L;
+    check(tb_link_inject_report(drop_cycle + report_delay, number, 0) == 0,
+          "the ambiguous report is queued");
+
+    // Frame number lost its first symbol, so number + 1 starts a length less
+    // one after the drop, moved by the slips after it
+    wait_cycles(frame_len / N + 4);
+    second = moved_start(drop + longint'(frame_len) - 1, drop);
+    check(!drop_at(second), $sformatf("no drop on the second reported start %0d", second));
+    check(tb_link_inject_report(stream_start + second / SYM_L + report_delay, number + 1,
+                                int'(second % SYM_L)) == 0, "the confirming report is queued");
+
+    // The start of number + 2 once its beat has left
+    wait_cycles(frame_len / N + int'(LATENCY) + 8);
+    expected = moved_start(second + longint'(frame_len), second);
+    while (SYM_L * (cycle - stream_start) < expected + 4 * SYM_L) @(clock_done);
+    reg_read("CNT_REPORT_MISMATCH", counted_pair);
+    $display("%s: drop at %0d named as frame %0d, frame %0d at %0d, frame %0d expected at %0d, marked %0d, a symbol early %0d, late %0d",
+             test_name, drop, number, number + 1, second, number + 2, expected, marked(expected),
+             marked(expected - 1), marked(expected + 1));
+    check(counted_pair - counted_first == 2, $sformatf("two mismatches for the two reports, counted %0d",
+                                         counted_pair - counted_first));
+    check(marked(expected), $sformatf("frame %0d marked on its exact start %0d", number + 2,
+                                      expected));
+    check(!marked(expected - 1) && !marked(expected + 1), "no mark a symbol off that start");
+
+    // The framer's own reports put the trackers back with two mismatches
+    set("report_mute", 0);
+    wait_reports(4);
+    reg_read("CNT_REPORT_MISMATCH", restored);
+    check(restored - counted_pair == 2, $sformatf("two mismatches to return to the framer's frames, counted %0d",
+                                           restored - counted_pair));
+    untagged = tb_link_stat("frames_untagged");
+    found = tb_link_stat("frames_found");
+    wait_cycles(3 * frame_len / N);
+    marks_running = 1'b0;
+    check(tb_link_stat("frames_found") > found, "frames found after the return");
+    check(tb_link_stat("frames_untagged") == untagged, "every frame found after the return is marked");
+    check(tb_link_stat("format_mismatches") == 0, "output format matches the transmitter");
+    check_model();
+  endtask
