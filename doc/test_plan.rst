@@ -125,6 +125,10 @@ The framer model looks only at beats with the search flag and forgets its
 history at every beat without it. It skips erased symbols, takes the format of
 each lane from TUSER and the commit mark, and accepts a header with at most
 three wrong bits in the alignment word and a consistent frame number. It
+refuses a header with a drop mark on any symbol after its first, because
+every header bit after a drop has moved by one symbol, and so it never finds
+a frame whose first symbol was dropped. A drop mark on the first symbol
+itself removed a symbol before the frame and leaves the header whole. It
 reports each start ``LINK_REPORT_DELAY`` clocks after the output beat that
 carried it, or later by a programmable extra delay. A start found too late
 for its report clock is reported at once and counted as late.
@@ -152,7 +156,11 @@ the PM-QPSK BER of a one-sample receiver at 10 dB matches the closed form at
 7 dB within 10%, the synthesizer and LO words cancel a 50 ppm and 0.05 Rs
 offset, a pi/2 step in y costs one or two symbols, a one-symbol timing jump
 moves the received frames by exactly one symbol, and a lost signal leaves the
-1 LSB floor.
+1 LSB floor. In every format a drop inside a frame header or on the frame's
+first symbol keeps the framer from finding that frame, while a frame just
+after a drop is found on its exact symbol with its own number, and the bit
+checker counts no error across any of them (``dropped_header``, 640 frames
+per format fed to the framer as ideal decisions).
 
 Checks in every run
 -------------------
@@ -390,6 +398,45 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
        shift, the pending arm cancelled, NEXT_FRAME three further ahead of
        the framer's frames, no mismatch after, frames, model match
      - CI (control group)
+   * - report_anchor
+     - PM-QPSK at Es/N0 18 dB with tr slipping steadily, inserts at
+       -3,000 ppm and drops at +3,000 ppm (``+slip_rate_ppm``). 1,200
+       reports in pairs, each pair with its frame numbers 1,000 too high or
+       right again (``report_number_offset``)
+     - exactly two mismatches per pair, the second report of each pair
+       re-anchors the trackers, at least one re-anchor on a beat with a slip,
+       frames, model match. A drop on a reported start makes that report
+       ambiguous and must cost no third mismatch
+     - CI (readouts group, inserts; link group, drops)
+   * - report_ambiguous
+     - PM-QPSK at Es/N0 18 dB with drops at +2,600 ppm. The testbench mutes
+       the framer's reports (``report_mute``) and drives two of its own: one
+       that names a drop on lane 0 as the start of a frame numbered 1,000
+       ahead, and one that places the next frame a length less one symbol
+       later, as if the first had lost its first symbol there. Then the
+       framer's reports return
+     - two mismatches for the two reports, the frame after them marked on
+       the exact symbol that the second report implies and on neither
+       neighbour, two mismatches to return to the framer's frames, every
+       frame found after that marked, model match
+     - CI (link group)
+   * - track_ramp
+     - N = 64, PM-QPSK at Es/N0 18 dB. After link-up the symbol rate ramps
+       to +1,500 ppm at 0.05 ppm per symbol, ten times the ramp that tr's
+       loop follows, and stays there
+     - slip accounting through the whole run (below), TR_TRACK_LOST read
+       within 32 clocks after the model's flag rises and never together
+       with TR_LOCKED, the lock flag falls, the TRACK_LOST cause is set
+       and drives ``irq_o``, the state falls to ACQ_TIMING and no further.
+       Then link up, TR_LOCKED back, BER within the target over 200,000
+       symbols, frames, model match
+     - CI (link group)
+   * - track_force
+     - as track_ramp, but the rate ramps to +4,500 ppm at 0.01 ppm per
+       symbol, beyond twice the synthesizer range, is held there for 2,000
+       clocks and ramps back to 0 ppm
+     - as track_ramp
+     - test-long
    * - ppm_slips
      - PM-2-PPM-QPSK on a D = 9 link at Es/N0 18 dB, a drop and then an
        insert forced as in slips
@@ -419,6 +466,16 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
        symbol of that mean from a symbol index of at most 16,384 on, no
        slip, model match
      - accept-timing
+
+The slip accounting of the track tests follows every output beat. It takes
+the symbols that the channel sent before sample 0 of the ADC beat that the
+output beat came from (a total latency earlier), less the drops plus the
+inserts marked on the output so far, less the symbols out. The Farrow window
+spans a symbol and a half either way and a slide is reported some beats after
+its symbol left, so this distance may move by up to three symbols from its
+first value. A symbol lost or repeated without a slip report moves it for
+good, and at 4,500 ppm a design that does not count slides moves it by
+thousands.
 
 Two slips closer than D cannot be made at the top level. tr's wrap
 hysteresis needs more than a sample of travel between slips, at least five
@@ -629,6 +686,10 @@ Running
        N = 64 traffic runs in PS-QPSK, 128-SP-QAM and PPM (70 to 120 s
        each) are listed as ``FORMAT_SMOKE_RUNS`` and run with
        ``LONG_RUNS='$(FORMAT_SMOKE_RUNS)'``
+   * - ``make -f dv/dv.mk test-link``
+     - report_ambiguous and report_anchor with drops at N = 8, and
+       track_ramp at N = 64. It is one of the ``make test`` groups, and
+       track_force runs in test-long
    * - ``make -f dv/dv.mk accept-ber``
      - BER crossing per format, fixed-point against double chain, and an RTL
        run at the crossing
@@ -649,7 +710,10 @@ A single run is started with the simulator on ``rtl/tdr_sim.f``,
 ``+timing_symbols`` and ``+lock_bound`` (timing_lock), ``+jones_theta``
 (swap_acquire) and ``+settle_frames`` (offset_switch). The tests of the
 power-efficient formats and 128-SP-QAM sit in ``dv/tb/test_formats.svh``,
-which ``tb_top.sv`` includes.
+which ``tb_top.sv`` includes. The link tests (report_ambiguous, track_ramp
+and track_force) sit in ``dv/tb/test_link.svh`` and take ``+slip_rate_ppm``,
+``+ramp_target``, ``+ramp_slope``, ``+ramp_hold``, ``+force_ppm``,
+``+force_ramp`` and ``+force_hold``.
 
 ``make -f dv/dv.mk test`` runs its groups (``test-top``, ``test-control``,
 ``test-smoke``, ``test-qam16``, ``test-formats``, ``test-cases``,
