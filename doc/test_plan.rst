@@ -432,9 +432,11 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
        symbols, frames, model match
      - CI (link group)
    * - track_force
-     - as track_ramp, but the rate ramps to +4,500 ppm at 0.01 ppm per
-       symbol, beyond twice the synthesizer range, is held there for 2,000
-       clocks and ramps back to 0 ppm
+     - as track_ramp, but the rate ramps to +4,500 ppm at 0.005 ppm per
+       symbol, which the loop follows, so the link stays up through the
+       wraps beyond the synthesizer range and loses the track only beyond
+       twice that range. The rate is held there for 2,000 clocks and ramps
+       back to 0 ppm
      - as track_ramp
      - test-long
    * - ppm_slips

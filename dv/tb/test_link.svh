@@ -190,14 +190,15 @@
   endtask
 
   // The symbol rate driven beyond twice the synthesizer range, where no
-  // slip can keep up, then back
+  // slip can keep up, then back. The ramp is one the loop follows, so the
+  // track is lost by the rate alone.
   task automatic test_track_force();
     real force_ppm;
     real ramp;
     int hold;
     if (!$value$plusargs("force_ppm=%f", force_ppm)) force_ppm = 4500.0;
     if (!$value$plusargs("force_ramp=%f", ramp)) begin
-      ramp = 0.01 * (64.0 / N) * (64.0 / N);
+      ramp = 0.005 * (64.0 / N) * (64.0 / N);
       if (ramp > 0.05) ramp = 0.05;
     end
     if (!$value$plusargs("force_hold=%d", hold)) hold = 2000;
