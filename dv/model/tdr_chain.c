@@ -129,6 +129,7 @@ void tdr_model_set_standin(tdr_model_t *m, const tdr_model_standin_t *standin)
 
 void tdr_model_set_ctl(tdr_model_t *m, const tdr_model_ctl_t *ctl) { m->ctl_in = *ctl; }
 
+const tdr_tr_out_t *tdr_model_tr_out(const tdr_model_t *m) { return &m->tr_out; }
 const tdr_eq_out_t *tdr_model_eq_out(const tdr_model_t *m) { return &m->eq_out; }
 const tdr_cpe_out_t *tdr_model_cpe_out(const tdr_model_t *m) { return &m->cpe_out; }
 const tdr_det_out_t *tdr_model_det_out(const tdr_model_t *m) { return &m->det_out; }
@@ -170,6 +171,7 @@ void tdr_model_step(tdr_model_t *m, const int8_t adc[TDR_ADC_LANES][TDR_MAX_SAMP
   ctl_in->frame_lane = m->ctl_in.frame_lane;
   ctl_in->fe_los = m->fe_out.los;
   ctl_in->tr_locked = m->tr_out.locked;
+  ctl_in->tr_track_lost = m->tr_out.track_lost;
   ctl_in->eq_converged = m->eq_out.converged;
   ctl_in->eq_singular = m->eq_out.singular;
   ctl_in->pal_lead_swap = m->pal_out.lead_swap;
