@@ -314,19 +314,24 @@ Track loss
 ~~~~~~~~~~
 
 ``track_lost`` is high while the loop cannot follow the symbol rate. It is
-set at the end of every cycle in which ``armed`` is set and either a slide
-flag is held or the Farrow step is clipped (``|pstep + fstep| > 65536``
-from the values held in that cycle, see Loop). A counter [6] is cleared at
-the same time. While ``track_lost`` is set and neither happens, the counter
-counts up by one per cycle, and ``track_lost`` is cleared at the end of the
-cycle in which the counter holds 63. So the flag falls after 64 cycles
-with neither a slide nor a clipped step. ``acquire_i`` clears the flag and
+set at the end of every cycle in which ``armed`` is set and a slide flag is
+held, the Farrow step is clipped (``|pstep + fstep| > 65536`` from the
+values held in that cycle, see Loop) or the integrator ``acc`` held in the
+cycle is at either end of its range (``2^40 - 1`` or ``-2^40``). A counter
+[6] is cleared at the same time. While ``track_lost`` is set and none of
+these happens, the counter counts up by one per cycle, and ``track_lost``
+is cleared at the end of the cycle in which the counter holds 63. So the
+flag falls after 64 quiet cycles. ``acquire_i`` clears the flag and
 the counter, and takes priority over setting them. While ``track_lost`` is set, ``locked`` is
 low (see Lock).
 
-The clipped step matters beyond twice the synthesizer range. There the
-loop has no step left to follow with, so the flag stays up between slides
-even while the phase is between two of them.
+The clipped step and the integrator's end matter beyond twice the
+synthesizer range. There the loop has no frequency left to follow with, so
+the flag stays up between slides. At N = 8 and below the step never clips
+there, and what is left of the rate falls to the proportional path alone,
+which holds it with a standing error and slips quickly now and then. Those
+slips can be too quick for the detector (see Tracking limits), so the
+integrator's end is what keeps the flag up.
 
 Feed-forward preset
 -------------------
@@ -720,6 +725,18 @@ grows with every slide that was not counted.
 Below 18 dB a slide rate near one per 26 beats at N = 64 is beyond what the
 detector counts exactly. Slower slides, such as those of a ramp that the
 kicks keep up with, are counted down to 12 dB.
+
+At N = 8 the average spans 64 beats, which is longer than a slip of the
+loop takes, because the loop's time constants are counted in beats. A
+shorter average at N = 8 turns noise into false slides in lock (the same
+loop with ``S = 3``, an average of 8 beats, found 291 false slides in 10^6
+symbols of the +/-50 ppm ramp at 9.3 dB, seed 1). So at
+N = 8 a rate beyond twice the synthesizer range (4,500 ppm reached at 0.05
+ppm per symbol, 18 dB) loses about four symbols in 1,000 beats without a
+slip report, in the bit-exact model with the testbench's channel. The
+integrator then sits at its end, so ``track_lost`` is up and ``locked`` is
+down for as long as the rate stays there, and the frames are found again
+after it.
 
 A ramp of at most ``6 / N^2`` ppm per symbol, capped at 0.05 for small N,
 keeps the phase inside the window and the first slip beyond the synthesizer
