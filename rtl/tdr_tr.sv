@@ -624,16 +624,21 @@ module tdr_tr
   assign avg_magnitude = avg_q[ERROR_W-1] ? ERROR_W'(-avg_q) : ERROR_W'(avg_q);
   assign in_range = avg_magnitude < ERROR_W'(LOCK_ENTER);
 
-  // Track loss: a slide or a clipped step, released after quiet cycles
+  // Track loss: a slide, a clipped step or the integrator at its end,
+  // released after quiet cycles
   logic lost_d;
   logic lost_q;
+  logic lost_cause;
   logic [LOST_COUNT_W-1:0] lost_count_q;
+
+  assign lost_cause = armed && (slide || step_high || step_low || (acc_q == ACC_W'(ACC_MAX))
+      || (acc_q == ACC_W'(ACC_MIN)));
 
   always_comb begin
     lost_d = lost_q;
     if (clear_i || acquire_i) begin
       lost_d = 1'b0;
-    end else if (armed && (slide || step_high || step_low)) begin
+    end else if (lost_cause) begin
       lost_d = 1'b1;
     end else if (lost_q && (lost_count_q == LOST_COUNT_W'(LOST_CYCLES - 1))) begin
       lost_d = 1'b0;
@@ -646,7 +651,7 @@ module tdr_tr
       lost_count_q <= '0;
     end else begin
       lost_q <= lost_d;
-      if (clear_i || acquire_i || (armed && (slide || step_high || step_low))) begin
+      if (clear_i || acquire_i || lost_cause) begin
         lost_count_q <= '0;
       end else if (lost_q) begin
         lost_count_q <= lost_count_q + 1'b1;
