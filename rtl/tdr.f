@@ -37,6 +37,7 @@ ${TDR_ROOT}/rtl/tdr_tr_farrow.sv
 ${TDR_ROOT}/rtl/tdr_tr_gardner.sv
 ${TDR_ROOT}/rtl/tdr_tr_cordic.sv
 ${TDR_ROOT}/rtl/tdr_tr_preset.sv
+${TDR_ROOT}/rtl/tdr_tr_sum.sv
 ${TDR_ROOT}/rtl/tdr_tr_slide.sv
 ${TDR_ROOT}/rtl/tdr_tr.sv
 ${TDR_ROOT}/rtl/tdr_eq_lane.sv

@@ -75,7 +75,7 @@ module tdr_tr_gardner
     end
   end
 
-  tdr_fe_sum #(
+  tdr_tr_sum #(
       .COUNT(TERMS),
       .IN_W (PRODUCT_W)
   ) u_sum (

@@ -120,7 +120,7 @@ module tdr_tr_slide
   logic signed [TREE_W-1:0] power_sum;
   logic signed [TREE_W-1:0] cross_sum;
 
-  tdr_fe_sum #(
+  tdr_tr_sum #(
       .COUNT(SAMPLES),
       .IN_W (TERM_W)
   ) u_power_sum (
@@ -131,7 +131,7 @@ module tdr_tr_slide
       .sum_o  (power_sum)
   );
 
-  tdr_fe_sum #(
+  tdr_tr_sum #(
       .COUNT(SAMPLES),
       .IN_W (TERM_W)
   ) u_cross_sum (

@@ -1,0 +1,79 @@
+// Pipelined adder tree of timing recovery, four clocks, widths grown by level
+//
+// Each adder is only as wide as its level needs, so the carry chains of the
+// first stages are short. Two adder levels sit between registers, so up to
+// 256 inputs fit the four stages.
+module tdr_tr_sum #(
+    parameter int COUNT = 16,
+    parameter int IN_W  = 8,
+    parameter int SUM_W = IN_W + $clog2(COUNT)
+) (
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       clear_i,
+    input  logic [COUNT-1:0][IN_W-1:0] data_i,
+    output logic [SUM_W-1:0]           sum_o
+);
+
+  `include "tdr_assert.svh"
+
+  localparam int STAGES = 4;
+  localparam int LEVELS = $clog2(COUNT);
+  localparam int LAST = 2 * STAGES;
+
+  // Level l holds COUNT >> l values of IN_W + l bits. Even levels after the
+  // first are registered, odd levels are the adder between two registers.
+  for (genvar l = 0; l <= LAST; l++) begin : g_level
+    localparam int NODES = (l >= LEVELS) ? 1 : (COUNT >> l);
+    localparam int WIDTH = IN_W + ((l >= LEVELS) ? LEVELS : l);
+
+    logic signed [NODES-1:0][WIDTH-1:0] node;
+
+    if (l == 0) begin : g_input
+      assign node = data_i;
+    end else begin : g_add
+      localparam int BELOW = (l - 1 >= LEVELS) ? 1 : (COUNT >> (l - 1));
+      localparam int BELOW_W = IN_W + ((l - 1 >= LEVELS) ? LEVELS : l - 1);
+
+      logic signed [BELOW-1:0][BELOW_W-1:0] below;
+
+      // The level below is registered when it is even
+      if ((l - 1) % 2 == 0 && l - 1 > 0) begin : g_from_register
+        assign below = g_level[l-1].g_register.node_q;
+      end else begin : g_from_adder
+        assign below = g_level[l-1].node;
+      end
+
+      if (BELOW > 1) begin : g_pairs
+        for (genvar i = 0; i < NODES; i++) begin : g_node
+          assign node[i] = WIDTH'($signed(below[2*i])) + WIDTH'($signed(below[2*i+1]));
+        end
+      end else begin : g_pass
+        assign node[0] = WIDTH'($signed(below[0]));
+      end
+    end
+
+    if (l % 2 == 0 && l > 0) begin : g_register
+      logic signed [NODES-1:0][WIDTH-1:0] node_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          node_q <= '0;
+        end else if (clear_i) begin
+          node_q <= '0;
+        end else begin
+          node_q <= node;
+        end
+      end
+    end
+  end
+
+  assign sum_o = SUM_W'($signed(g_level[LAST].g_register.node_q[0]));
+
+  if (COUNT > 256 || COUNT != (1 << LEVELS)) begin : g_bad_count
+    $error("tdr_tr_sum: COUNT must be a power of two up to 256");
+  end
+
+  `TDR_ASSERT_KNOWN(sum_known, sum_o, clk_i, rst_ni)
+
+endmodule
