@@ -170,3 +170,18 @@ loss-study: $(LOSS_STUDY_FIXED) $(LOSS_STUDY_DOUBLE)
 	$(LOSS_STUDY_DOUBLE) $(LOSS_STUDY_SYMBOLS) $(LOSS_STUDY_SIZE) $(LOSS_STUDY_SEED) $(LOSS_STUDY_CASES) \
 	  > $(MODEL_BUILD)/loss_study_double.txt
 	grep -h -e '^case' -e '^zero' $(MODEL_BUILD)/loss_study_fixed.txt $(MODEL_BUILD)/loss_study_double.txt
+
+# Slip accounting of the fe and tr models in closed loop over the testbench
+# channel: rate ramps beyond tr's follow range, the forced-slip ramp and the
+# +/-50 ppm use case, each with its drops, inserts, track-loss cycles and the
+# distance between the symbols sent and those accounted for
+TRACK_STUDY_SOURCES := $(CHANNEL_DIR)/track_study.c $(CHANNEL_DIR)/tdr_tx.c $(CHANNEL_DIR)/tdr_channel.c
+TRACK_STUDY := $(MODEL_BUILD)/track_study
+
+$(TRACK_STUDY): $(TRACK_STUDY_SOURCES) $(CHANNEL_DIR)/tdr_channel.h $(MODEL_LIB) $(MODEL_HEADERS)
+	$(MODEL_CC) $(MODEL_CFLAGS) -I$(CHANNEL_DIR) -I$(MODEL_DIR) $(TRACK_STUDY_SOURCES) $(MODEL_LIB) \
+	  $(MODEL_LIBS) -o $@
+
+.PHONY: track-study
+track-study: $(TRACK_STUDY)
+	$(TRACK_STUDY) | tee $(MODEL_BUILD)/track_study.txt

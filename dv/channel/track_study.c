@@ -1,0 +1,142 @@
+/* Slip accounting of the fe and tr models in closed loop over the testbench channel */
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "tdr_channel.h"
+#include "tdr_model.h"
+
+#define FLIGHT_BEATS 17
+#define ACQUIRE_CYCLE 20
+#define BASE_CYCLE 700
+
+typedef struct {
+  int n;
+  double esn0_db;
+  double target_ppm;
+  /* ppm per symbol towards the target, or negative for a +/-50 ppm triangle */
+  double ramp_ppm;
+  long cycles;
+  int seed;
+} track_case_t;
+
+static const track_case_t cases[] = {
+    {64, 18.0, 2300.0, 0.05, 3000, 1},    {64, 12.0, 2300.0, 0.05, 3000, 1},
+    {64, 9.3, 2300.0, 0.05, 3000, 1},     {64, 18.0, 4500.0, 0.01, 12000, 1},
+    {64, 12.0, 4500.0, 0.01, 12000, 1},   {64, 9.3, 4500.0, 0.01, 12000, 1},
+    {64, 18.0, 2300.0, 0.0015, 40000, 1}, {64, 9.3, 0.0, -1e-4, 16000, 1},
+    {64, 9.3, 0.0, -1e-4, 16000, 2},      {64, 9.3, 0.0, -1e-4, 16000, 3},
+    {8, 18.0, 2300.0, 0.05, 20000, 1},    {8, 18.0, 4500.0, 0.05, 40000, 1},
+    {8, 9.3, 0.0, -1e-4, 125000, 1},
+};
+
+/* Symbols sent up to time t, with the fraction of the one in progress */
+static double sent_at(const chan_line_t *line, double t)
+{
+  uint64_t k = line->slots;
+  while (k > 1 && line->ring[(k - 1) % CHAN_LINE_RING].time > t) {
+    k--;
+  }
+  double t0 = line->ring[(k - 1) % CHAN_LINE_RING].time;
+  double t1 = line->ring[k % CHAN_LINE_RING].time;
+  return (double)(k - 1) + (t - t0) / (t1 - t0);
+}
+
+static void run_case(const track_case_t *c)
+{
+  chan_tx_t tx;
+  chan_line_t line;
+  chan_tx_init(&tx, (uint64_t)c->seed, CHAN_PM_QPSK, 4096, 0);
+  chan_line_init(&line, &tx, (uint64_t)c->seed + 100);
+  line.esn0_db = c->esn0_db;
+  line.start_phase = 0.37;
+  chan_line_random_jones(&line);
+  if (c->ramp_ppm < 0.0) {
+    line.rate_ppm = -50.0;
+    line.rate_ramp_ppm = -c->ramp_ppm;
+  }
+  chan_line_update(&line);
+
+  tdr_fe_t *fe = tdr_fe_new(c->n);
+  tdr_tr_t *tr = tdr_tr_new(c->n);
+  tdr_fe_in_t fe_in;
+  tdr_fe_out_t fe_out;
+  tdr_tr_in_t tr_in;
+  tdr_tr_out_t tr_out;
+  memset(&fe_in, 0, sizeof(fe_in));
+  memset(&tr_in, 0, sizeof(tr_in));
+  memset(&tr_out, 0, sizeof(tr_out));
+  tr_out.synth_word = 1u << 23;
+
+  int8_t adc[4][CHAN_MAX_SAMPLES];
+  double start[64];
+  long sent_out = 0, drops = 0, inserts = 0, lost = 0, first_lost = -1;
+  double base = 0.0, low = 0.0, high = 0.0;
+  long ramp_start = 20000 / c->n + 400;
+
+  for (long cycle = 0; cycle < c->cycles; cycle++) {
+    if (c->ramp_ppm > 0.0 && cycle == ramp_start) {
+      line.rate_target_ppm = c->target_ppm;
+      line.rate_slew_ppm = c->ramp_ppm;
+    }
+    start[cycle % 64] = line.sample_time;
+    chan_line_beat(&line, c->n, tr_out.synth_word, 0, adc);
+    for (int lane = 0; lane < 4; lane++) {
+      memcpy(fe_in.adc[lane], adc[lane], (size_t)(2 * c->n));
+    }
+    tdr_fe_step(fe, &fe_in, &fe_out);
+    tr_in.data = fe_out.data;
+    tr_in.acquire = cycle == ACQUIRE_CYCLE;
+    tdr_tr_step(tr, &tr_in, &tr_out);
+
+    if (tr_out.valid) {
+      sent_out += c->n;
+    }
+    if (tr_out.slip.valid) {
+      if (tr_out.slip.drop) {
+        drops++;
+      } else {
+        inserts++;
+      }
+    }
+    if (tr_out.track_lost) {
+      lost++;
+      if (first_lost < 0) {
+        first_lost = cycle;
+      }
+    }
+
+    /* Symbols sent into the beat now leaving tr, less those accounted for */
+    double now = line.sample_time;
+    double then = cycle >= FLIGHT_BEATS ? start[(cycle - FLIGHT_BEATS) % 64] : 0.0;
+    double in_flight = (now - then) * (1.0 + 1e-6 * line.rate_ppm);
+    double distance = sent_at(&line, now) - in_flight - (double)(sent_out + drops - inserts);
+    if (cycle == BASE_CYCLE) {
+      base = distance;
+    } else if (cycle > BASE_CYCLE) {
+      low = fmin(low, distance - base);
+      high = fmax(high, distance - base);
+    }
+  }
+
+  printf("case N=%d %.1f dB target %.0f ppm ramp %g: drops %ld inserts %ld, track_lost %ld cycles "
+         "(first at %ld), distance %.2f to %.2f, %s\n",
+         c->n, c->esn0_db, c->target_ppm, c->ramp_ppm, drops, inserts, lost, first_lost, low, high,
+         (low >= -1.5 && high <= 1.5) ? "counted" : "missed");
+  tdr_fe_free(fe);
+  tdr_tr_free(tr);
+  chan_tx_free(&tx);
+}
+
+int main(int argc, char **argv)
+{
+  int only = argc > 1 ? atoi(argv[1]) : -1;
+  for (size_t i = 0; i < sizeof(cases) / sizeof(cases[0]); i++) {
+    if (only < 0 || (size_t)only == i) {
+      run_case(&cases[i]);
+      fflush(stdout);
+    }
+  }
+  return 0;
+}
