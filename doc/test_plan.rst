@@ -429,14 +429,18 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
        with TR_LOCKED, the lock flag falls, the TRACK_LOST cause is set
        and drives ``irq_o``, the state falls to ACQ_TIMING and no further.
        Then link up, TR_LOCKED back, BER within the target over 200,000
-       symbols, frames, model match
+       symbols and every frame found from then on marked, model match
+       throughout
      - CI (link group)
    * - track_force
      - as track_ramp, but the rate ramps to +4,500 ppm at 0.005 ppm per
        symbol, which the loop follows, so the link stays up through the
        wraps beyond the synthesizer range and loses the track only beyond
        twice that range. The rate is held there for 2,000 clocks and ramps
-       back to 0 ppm
+       back to 0 ppm. Above about 3,000 ppm a report window holds more than
+       eight slips, so reports may move the frame marks while the link is
+       still up, as the control specification allows. Those marks are
+       checked against the model only
      - as track_ramp
      - test-long
    * - ppm_slips

@@ -176,17 +176,29 @@
     while (cycle - start < clocks) watch_status();
   endtask
 
-  // After the forcing the link must come back and meet the BER target
+  // After the forcing the link must come back and meet the BER target. A
+  // report window that holds more than eight slips may move the frame marks
+  // while the link is up (the control specification's slip history), so the
+  // marks are checked from the return on, and against the model throughout.
   task automatic check_link_back(input string what);
     real ber;
     real bits;
+    real found;
+    real untagged;
     bring_up(link_timeout);
     wait_cycles(2 * frame_len / N);
+    found = tb_link_stat("frames_found");
+    untagged = tb_link_stat("frames_untagged");
     measure(measure_symbols, ber, bits);
-    $display("%s: BER %0.3e over %0.0f bits %s", test_name, ber, bits, what);
+    $display("%s: BER %0.3e over %0.0f bits %s, %0.0f found frames without a mark before", test_name,
+             ber, bits, what, untagged);
     check(bits >= measure_symbols, $sformatf("bits compared %s", what));
     check(ber <= BER_TARGET, $sformatf("BER %0.3e %s within %0.1e", ber, what, BER_TARGET));
-    check_frames();
+    check(tb_link_stat("frames_found") > found, $sformatf("the framer finds frames %s", what));
+    check(tb_link_stat("frames_untagged") == untagged, $sformatf(
+          "every frame found %s carries its mark, %0.0f do not", what,
+          tb_link_stat("frames_untagged") - untagged));
+    check(tb_link_stat("format_mismatches") == 0, "output format matches the transmitter");
   endtask
 
   // The symbol rate driven beyond twice the synthesizer range, where no
