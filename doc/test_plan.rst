@@ -431,7 +431,7 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
        Then link up, TR_LOCKED back, BER within the target over 200,000
        symbols and every frame found from then on marked, model match
        throughout
-     - CI (link group)
+     - CI (link group), also at N = 8 with the ramp scaled by (64/N)^2
    * - track_force
      - as track_ramp, but the rate ramps to +4,500 ppm at 0.005 ppm per
        symbol, which the loop follows, so the link stays up through the
@@ -442,7 +442,7 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
        still up, as the control specification allows. Those marks are
        checked against the model only
      - as track_ramp
-     - test-long
+     - test-long, and at N = 8 with a ramp of 0.05 ppm per symbol in CI
    * - ppm_slips
      - PM-2-PPM-QPSK on a D = 9 link at Es/N0 18 dB, a drop and then an
        insert forced as in slips
@@ -693,9 +693,9 @@ Running
        each) are listed as ``FORMAT_SMOKE_RUNS`` and run with
        ``LONG_RUNS='$(FORMAT_SMOKE_RUNS)'``
    * - ``make -f dv/dv.mk test-link``
-     - report_ambiguous and report_anchor with drops at N = 8, and
-       track_ramp at N = 64. It is one of the ``make test`` groups, and
-       track_force runs in test-long
+     - report_ambiguous and report_anchor with drops at N = 8, track_ramp
+       at N = 64, and both track tests at N = 8. It is one of the
+       ``make test`` groups, and track_force at N = 64 runs in test-long
    * - ``make -f dv/dv.mk accept-ber``
      - BER crossing per format, fixed-point against double chain, and an RTL
        run at the crossing
