@@ -423,8 +423,10 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
    * - track_ramp
      - N = 64, PM-QPSK at Es/N0 18 dB. After link-up the symbol rate ramps
        to +1,500 ppm at 0.05 ppm per symbol, ten times the ramp that tr's
-       loop follows, and stays there
-     - slip accounting through the whole run (below), TR_TRACK_LOST read
+       loop follows, and stays there. An arm eight frames ahead waits
+       when the ramp starts
+     - the arm cancelled (ARM_CANCELLED) and never committed, slip
+       accounting through the whole run (below), TR_TRACK_LOST read
        within 32 clocks after the model's flag rises and never together
        with TR_LOCKED, the lock flag falls, the TRACK_LOST cause is set
        and drives ``irq_o``, the state falls to ACQ_TIMING and no further.

@@ -238,7 +238,9 @@
   task automatic test_track_ramp();
     real target;
     real slope;
+    real commits;
     int hold;
+    int data;
     if (!$value$plusargs("ramp_target=%f", target)) target = 1500.0;
     if (!$value$plusargs("ramp_slope=%f", slope)) slope = 10.0 * 0.005 * (64.0 / N) * (64.0 / N);
     if (!$value$plusargs("ramp_hold=%d", hold)) hold = 200;
@@ -251,10 +253,23 @@
     account_start();
     watch_reset();
 
+    // An arm eight frames ahead, which the track loss must cancel
+    reg_read("FRAME", data);
+    reg_write("ARM_FRAME", ((data & 'hffff) + 8) & 'hffff);
+    reg_write("CTRL", 32'h1);
+    reg_read("STATUS", data);
+    check(data[5], "the arm before the ramp is pending");
+    commits = tb_link_stat("commit_frames");
+
     drive_rate(target, slope, longint'(2.0 * target / slope / N) + 1000);
     watch_cycles(hold);
     check_track_loss($sformatf("in the ramp of %0.4f ppm per symbol to %0.0f ppm", slope, target));
+    reg_read("IRQ_STATUS", data);
+    check(data[2], "the track loss cancels the pending arm");
+    reg_read("STATUS", data);
+    check(!data[5] && !data[6], "nothing pending or in flight after the track loss");
     check_link_back("after the ramp");
+    check(tb_link_stat("commit_frames") == commits, "the cancelled arm never commits");
     check_track_back();
     account_check($sformatf("through the ramp to %0.0f ppm", target));
     check_model();
