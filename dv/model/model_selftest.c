@@ -592,6 +592,97 @@ static void check_ctl_candidate(void)
   tdr_ctl_free(ctl);
 }
 
+/*
+ * Ambiguous reports against a candidate, the rows of ctl.rst's table. After
+ * link-up on a grid, report A names a start one beat late (frame 8), so it
+ * becomes the candidate, and report B names frame 9 where a drop makes it
+ * ambiguous. kind 0: the drop is on the candidate's start, which agrees one
+ * symbol earlier and anchors on the candidate. kind 1: the drop is just
+ * before it, which agrees at the implied start. kind 2: A is ambiguous too,
+ * which never agrees, so the marks stay on the grid.
+ */
+static void check_ctl_ambiguous(int kind)
+{
+  int n = 8;
+  int64_t length = 2000;
+  tdr_gen_cfg_t shadow;
+  tdr_gen_cfg_reset(&shadow, n);
+  shadow.frame_len = (uint32_t)length;
+  tdr_ctl_t *ctl = tdr_ctl_new(n, &shadow);
+  tdr_ctl_in_t in;
+  memset(&in, 0, sizeof(in));
+  in.shadow = shadow;
+  tdr_link_cfg_default(&in.link);
+  in.tr_valid = 1;
+  in.tr_locked = 1;
+  in.eq_converged = 1;
+  in.cpe_locked = 1;
+
+  int out_latency = tdr_eq_latency(n) + tdr_pal_latency(n) + tdr_foe_latency(n) +
+                    tdr_cpe_latency(n) + tdr_det_latency(n) + tdr_dif_latency(n);
+  int64_t back = (int64_t)n * (in.link.report_delay + out_latency + 1);
+  int64_t grid = -1;
+  int64_t late = 0;
+  int64_t drops[2] = {-1, -1};
+  int64_t expected = -1;
+  int64_t second_clock = -1;
+  int64_t first_mark = -1;
+  int reports = 0;
+  for (int clock = 0; clock < 6000; clock++) {
+    const tdr_ctl_out_t *out = tdr_ctl_output(ctl);
+    int64_t shown = (int64_t)out->sym_count;
+    if (out->side.valid && out->side.frame_x.valid && second_clock >= 0 && clock > second_clock + 6 &&
+        first_mark < 0) {
+      first_mark = shown + out->side.frame_x.lane;
+    }
+
+    in.foe_locked = clock >= 20;
+    in.frame_valid = 0;
+    memset(&in.slip, 0, sizeof(in.slip));
+    int64_t start = shown + n - back;
+    int64_t processed = shown + n;
+    if (grid < 0 && out->acq == TDR_ACQ_SEARCH && clock > 200) {
+      in.frame_valid = 1;
+      in.frame_number = 7;
+      in.frame_lane = 0;
+      grid = start;
+      late = grid + length + n;
+      int64_t candidate_start = late + length;
+      drops[0] = kind == 2 ? late : -1;
+      drops[1] = kind == 1 ? candidate_start - 1 : candidate_start;
+      reports++;
+    }
+    for (int i = 0; i < 2 && grid >= 0; i++) {
+      if (drops[i] >= processed && drops[i] < processed + n) {
+        in.slip.valid = 1;
+        in.slip.drop = 1;
+        in.slip.lane = (int)(drops[i] - processed);
+      }
+    }
+    if (grid >= 0 && reports == 1 && start == late) {
+      in.frame_valid = 1;
+      in.frame_number = 8;
+      in.frame_lane = 0;
+      reports++;
+    } else if (grid >= 0 && reports == 2 && start == drops[1] - drops[1] % n) {
+      in.frame_valid = 1;
+      in.frame_number = 9;
+      in.frame_lane = (unsigned)(drops[1] % n);
+      second_clock = clock;
+      reports++;
+      /* Frame 10 where the table says; on the grid moved by both drops for kind 2 */
+      expected = kind == 0 ? drops[1] + length - 1 : kind == 1 ? drops[1] + length : grid + 3 * length - 2;
+    }
+    tdr_ctl_step(ctl, &in);
+  }
+  check(reports == 3, "ctl ambiguous: three reports sent", reports, 3);
+  check(first_mark == expected, kind == 0   ? "ctl ambiguous: drop on the candidate's start anchors on the candidate"
+                                : kind == 1 ? "ctl ambiguous: drop before the candidate's start anchors on the report"
+                                            : "ctl ambiguous: two ambiguous reports move nothing",
+        (long)first_mark, (long)expected);
+  tdr_ctl_free(ctl);
+}
+
 /* Reset values of the shadow and link registers as the register header gives them */
 static void check_register_resets(void)
 {
@@ -731,6 +822,9 @@ int main(void)
   check_chain_idle();
   check_ctl_frames();
   check_ctl_candidate();
+  for (int kind = 0; kind < 3; kind++) {
+    check_ctl_ambiguous(kind);
+  }
   check_register_resets();
   printf("model selftest: %d passed, %d failed\n", passed, failed);
   return failed != 0;
