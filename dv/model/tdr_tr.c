@@ -487,15 +487,19 @@ void tdr_tr_step(tdr_tr_t *tr, const tdr_tr_in_t *in, tdr_tr_out_t *out)
   }
   int armed = in->acquire ? 0 : (tr->armed || tr->locked);
 
-  /* Track loss on a slide or a clipped Farrow step, until 64 quiet cycles */
+  /* Track loss on a slide, a clipped Farrow step or the integrator at either
+     end of its range, until 64 quiet cycles. The double build never
+     saturates, so its integrator never reaches an end. */
   tdr_acc_t step_sum = tr->pstep + tr->fstep;
-  int clipped = step_sum > TR_STEP_MAX || step_sum < -TR_STEP_MAX;
+  tdr_acc_t acc_end = (tdr_acc_t)(((int64_t)1 << (TR_ACC_W - 1)) - 1);
+  int at_limit = step_sum > TR_STEP_MAX || step_sum < -TR_STEP_MAX || tr->acc == acc_end ||
+                tr->acc == -acc_end - 1;
   int track_lost = tr->track_lost;
   int quiet_count = tr->quiet_count;
   if (in->acquire) {
     track_lost = 0;
     quiet_count = 0;
-  } else if (tr->armed && (tr->slide != SLIP_NONE || clipped)) {
+  } else if (tr->armed && (tr->slide != SLIP_NONE || at_limit)) {
     track_lost = 1;
     quiet_count = 0;
   } else if (tr->track_lost) {
