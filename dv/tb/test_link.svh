@@ -8,9 +8,10 @@
   localparam int IRQ_TRACK_LOST = 12;
   localparam int ACQ_UP_CODE = 5;
 
-  // The Farrow window spans a symbol and a half either way, and the ADC beat
-  // that samples a symbol is fixed to within a symbol, so an accounted
-  // stream keeps its distance to within this many symbols
+  // The Farrow window spans a symbol and a half either way, the ADC beat
+  // that samples a symbol is fixed to within a symbol, and a slide is
+  // reported some beats after its symbol left, so an accounted stream keeps
+  // its distance to within this many symbols
   localparam longint ACCOUNT_SLACK = 3;
 
   // Slip accounting on the output stream: the symbols the channel sent
@@ -23,7 +24,8 @@
   longint account_low;
   longint account_high;
   longint account_last;
-  longint account_worst_cycle;
+  longint account_beyond_cycle;
+  int account_unlogged;
   bit account_running;
 
   task automatic account_start();
@@ -33,7 +35,8 @@
     account_first = -1;
     account_low = 0;
     account_high = 0;
-    account_worst_cycle = -1;
+    account_beyond_cycle = -1;
+    account_unlogged = 0;
     account_running = 1'b1;
     fork
       while (account_running) begin
@@ -55,7 +58,10 @@
     end
     account_out += SYM_L;
     sent = tb_sent_symbols(cycle - LATENCY);
-    if (sent < 0) return;
+    if (sent < 0) begin
+      account_unlogged++;
+      return;
+    end
     distance = sent - account_drops + account_inserts - account_out;
     account_last = distance;
     if (account_first < 0) begin
@@ -66,8 +72,8 @@
     if (distance < account_low) account_low = distance;
     if (distance > account_high) account_high = distance;
     if ((distance - account_first > ACCOUNT_SLACK || account_first - distance > ACCOUNT_SLACK) &&
-        account_worst_cycle < 0) begin
-      account_worst_cycle = cycle;
+        account_beyond_cycle < 0) begin
+      account_beyond_cycle = cycle;
       $display("%s: cycle %0d: %0d symbols sent, %0d out, %0d drops, %0d inserts, distance %0d moved by %0d",
                test_name, cycle, sent, account_out, account_drops, account_inserts, distance,
                distance - account_first);
@@ -79,7 +85,9 @@
     $display("%s: distance from sent to out %0d to %0d symbols, %0d at the end, %0d drops and %0d inserts marked %s",
              test_name, account_low - account_first, account_high - account_first,
              account_last - account_first, account_drops, account_inserts, what);
-    check(account_first >= 0, $sformatf("slip accounting ran %s", what));
+    check(account_first >= 0 && account_unlogged == 0, $sformatf(
+          "slip accounting ran on every beat %s, %0d beats without the sent count", what,
+          account_unlogged));
     check(account_high - account_first <= ACCOUNT_SLACK && account_first - account_low <= ACCOUNT_SLACK,
           $sformatf(
           "every symbol sent is accounted for by the slip marks %s, distance moved by %0d to %0d",
