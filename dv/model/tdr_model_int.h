@@ -169,6 +169,7 @@ typedef struct {
   uint64_t sym_count;
   tdr_acq_t acq;
   int link_up;
+  int track_lost;
   int in_flight;
   int arm_pending;
   int arm_accepted;
@@ -178,7 +179,6 @@ typedef struct {
   int committed;
   int load_done;
   int assign_flip;
-  int track_lost;
 } tdr_ctl_out_t;
 
 typedef struct tdr_ctl tdr_ctl_t;

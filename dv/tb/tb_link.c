@@ -313,6 +313,10 @@ void tb_link_adc(long long cycle, int synth_word, int lo_word, int frame_valid, 
   tb.ctl.frame_lane = frame_lane;
   tdr_model_set_ctl(tb.model, &tb.ctl);
   tdr_model_step(tb.model, (const int8_t(*)[TDR_MAX_SAMPLES])tb.adc, &tb.expect);
+  tb.steps_since_reset++;
+  tb.expect_valid = 1;
+  memset(&tb.ctl.cmd, 0, sizeof(tb.ctl.cmd));
+
   int track = tdr_model_tr_out(tb.model)->track_lost;
   if (track && !tb.track_now) {
     if (tb.track_rises == 0) tb.track_first = cycle;
@@ -320,9 +324,6 @@ void tb_link_adc(long long cycle, int synth_word, int lo_word, int frame_valid, 
   }
   tb.track_high += (uint64_t)track;
   tb.track_now = track;
-  tb.steps_since_reset++;
-  tb.expect_valid = 1;
-  memset(&tb.ctl.cmd, 0, sizeof(tb.ctl.cmd));
 }
 
 /*

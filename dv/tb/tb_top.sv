@@ -2230,9 +2230,9 @@ module tb;
   endtask
 
   `include "../dv/tb/test_formats.svh"
+  `include "../dv/tb/test_link.svh"
   `include "../dv/tb/test_reports.svh"
   `include "../dv/tb/test_readouts.svh"
-  `include "../dv/tb/test_link.svh"
 
   initial begin
     rst_n = 1'b1;
@@ -2293,12 +2293,12 @@ module tb;
       "offset_switch": test_offset_switch();
       "ppm_slips": test_ppm_slips();
       "wrong_report": test_wrong_report();
-      "evm": test_evm();
-      "length_switch": test_length_switch();
-      "report_anchor": test_report_anchor();
       "track_force": test_track_force();
       "track_ramp": test_track_ramp();
       "report_ambiguous": test_report_ambiguous();
+      "evm": test_evm();
+      "length_switch": test_length_switch();
+      "report_anchor": test_report_anchor();
       default: check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
     finish_test();
