@@ -483,7 +483,10 @@ spans a symbol and a half either way and a slide is reported some beats after
 its symbol left, so this distance may move by up to three symbols from its
 first value. A symbol lost or repeated without a slip report moves it for
 good, and at 4,500 ppm a design that does not count slides moves it by
-thousands.
+thousands. The link tests (report_ambiguous, track_ramp and track_force) sit
+in ``dv/tb/test_link.svh`` and take ``+slip_rate_ppm``, ``+ramp_target``,
+``+ramp_slope``, ``+ramp_hold``, ``+force_ppm``, ``+force_ramp`` and
+``+force_hold``.
 
 Two slips closer than D cannot be made at the top level. tr's wrap
 hysteresis needs more than a sample of travel between slips, at least five
@@ -718,10 +721,7 @@ A single run is started with the simulator on ``rtl/tdr_sim.f``,
 ``+timing_symbols`` and ``+lock_bound`` (timing_lock), ``+jones_theta``
 (swap_acquire) and ``+settle_frames`` (offset_switch). The tests of the
 power-efficient formats and 128-SP-QAM sit in ``dv/tb/test_formats.svh``,
-which ``tb_top.sv`` includes. The link tests (report_ambiguous, track_ramp
-and track_force) sit in ``dv/tb/test_link.svh`` and take ``+slip_rate_ppm``,
-``+ramp_target``, ``+ramp_slope``, ``+ramp_hold``, ``+force_ppm``,
-``+force_ramp`` and ``+force_hold``.
+which ``tb_top.sv`` includes.
 
 ``make -f dv/dv.mk test`` runs its groups (``test-top``, ``test-control``,
 ``test-smoke``, ``test-qam16``, ``test-formats``, ``test-cases``,
