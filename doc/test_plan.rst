@@ -423,22 +423,28 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
    * - track_ramp
      - N = 64, PM-QPSK at Es/N0 18 dB. After link-up the symbol rate ramps
        to +1,500 ppm at 0.05 ppm per symbol, ten times the ramp that tr's
-       loop follows, and stays there
-     - slip accounting through the whole run (below), TR_TRACK_LOST read
+       loop follows, and stays there. An arm eight frames ahead waits
+       when the ramp starts
+     - the arm cancelled (ARM_CANCELLED) and never committed, slip
+       accounting through the whole run (below), TR_TRACK_LOST read
        within 32 clocks after the model's flag rises and never together
        with TR_LOCKED, the lock flag falls, the TRACK_LOST cause is set
        and drives ``irq_o``, the state falls to ACQ_TIMING and no further.
        Then link up, TR_LOCKED back, BER within the target over 200,000
-       symbols, frames, model match
-     - CI (link group)
+       symbols and every frame found from then on marked, model match
+       throughout
+     - CI (link group), also at N = 8 with the ramp scaled by (64/N)^2
    * - track_force
      - as track_ramp, but the rate ramps to +4,500 ppm at 0.005 ppm per
        symbol, which the loop follows, so the link stays up through the
        wraps beyond the synthesizer range and loses the track only beyond
        twice that range. The rate is held there for 2,000 clocks and ramps
-       back to 0 ppm
+       back to 0 ppm. Above about 3,000 ppm a report window holds more than
+       eight slips, so reports may move the frame marks while the link is
+       still up, as the control specification allows. Those marks are
+       checked against the model only
      - as track_ramp
-     - test-long
+     - test-long, and at N = 8 with a ramp of 0.05 ppm per symbol in CI
    * - ppm_slips
      - PM-2-PPM-QPSK on a D = 9 link at Es/N0 18 dB, a drop and then an
        insert forced as in slips
@@ -477,7 +483,10 @@ spans a symbol and a half either way and a slide is reported some beats after
 its symbol left, so this distance may move by up to three symbols from its
 first value. A symbol lost or repeated without a slip report moves it for
 good, and at 4,500 ppm a design that does not count slides moves it by
-thousands.
+thousands. The link tests (report_ambiguous, track_ramp and track_force) sit
+in ``dv/tb/test_link.svh`` and take ``+slip_rate_ppm``, ``+ramp_target``,
+``+ramp_slope``, ``+ramp_hold``, ``+force_ppm``, ``+force_ramp`` and
+``+force_hold``.
 
 Two slips closer than D cannot be made at the top level. tr's wrap
 hysteresis needs more than a sample of travel between slips, at least five
@@ -689,9 +698,9 @@ Running
        each) are listed as ``FORMAT_SMOKE_RUNS`` and run with
        ``LONG_RUNS='$(FORMAT_SMOKE_RUNS)'``
    * - ``make -f dv/dv.mk test-link``
-     - report_ambiguous and report_anchor with drops at N = 8, and
-       track_ramp at N = 64. It is one of the ``make test`` groups, and
-       track_force runs in test-long
+     - report_ambiguous and report_anchor with drops at N = 8, track_ramp
+       at N = 64, and both track tests at N = 8. It is one of the
+       ``make test`` groups, and track_force at N = 64 runs in test-long
    * - ``make -f dv/dv.mk accept-ber``
      - BER crossing per format, fixed-point against double chain, and an RTL
        run at the crossing
@@ -712,10 +721,7 @@ A single run is started with the simulator on ``rtl/tdr_sim.f``,
 ``+timing_symbols`` and ``+lock_bound`` (timing_lock), ``+jones_theta``
 (swap_acquire) and ``+settle_frames`` (offset_switch). The tests of the
 power-efficient formats and 128-SP-QAM sit in ``dv/tb/test_formats.svh``,
-which ``tb_top.sv`` includes. The link tests (report_ambiguous, track_ramp
-and track_force) sit in ``dv/tb/test_link.svh`` and take ``+slip_rate_ppm``,
-``+ramp_target``, ``+ramp_slope``, ``+ramp_hold``, ``+force_ppm``,
-``+force_ramp`` and ``+force_hold``.
+which ``tb_top.sv`` includes.
 
 ``make -f dv/dv.mk test`` runs its groups (``test-top``, ``test-control``,
 ``test-smoke``, ``test-qam16``, ``test-formats``, ``test-cases``,

@@ -8,9 +8,10 @@
   localparam int IRQ_TRACK_LOST = 12;
   localparam int ACQ_UP_CODE = 5;
 
-  // The Farrow window spans a symbol and a half either way, and the ADC beat
-  // that samples a symbol is fixed to within a symbol, so an accounted
-  // stream keeps its distance to within this many symbols
+  // The Farrow window spans a symbol and a half either way, the ADC beat
+  // that samples a symbol is fixed to within a symbol, and a slide is
+  // reported some beats after its symbol left, so an accounted stream keeps
+  // its distance to within this many symbols
   localparam longint ACCOUNT_SLACK = 3;
 
   // Slip accounting on the output stream: the symbols the channel sent
@@ -23,7 +24,8 @@
   longint account_low;
   longint account_high;
   longint account_last;
-  longint account_worst_cycle;
+  longint account_beyond_cycle;
+  int account_unlogged;
   bit account_running;
 
   task automatic account_start();
@@ -33,7 +35,8 @@
     account_first = -1;
     account_low = 0;
     account_high = 0;
-    account_worst_cycle = -1;
+    account_beyond_cycle = -1;
+    account_unlogged = 0;
     account_running = 1'b1;
     fork
       while (account_running) begin
@@ -55,7 +58,10 @@
     end
     account_out += SYM_L;
     sent = tb_sent_symbols(cycle - LATENCY);
-    if (sent < 0) return;
+    if (sent < 0) begin
+      account_unlogged++;
+      return;
+    end
     distance = sent - account_drops + account_inserts - account_out;
     account_last = distance;
     if (account_first < 0) begin
@@ -66,8 +72,8 @@
     if (distance < account_low) account_low = distance;
     if (distance > account_high) account_high = distance;
     if ((distance - account_first > ACCOUNT_SLACK || account_first - distance > ACCOUNT_SLACK) &&
-        account_worst_cycle < 0) begin
-      account_worst_cycle = cycle;
+        account_beyond_cycle < 0) begin
+      account_beyond_cycle = cycle;
       $display("%s: cycle %0d: %0d symbols sent, %0d out, %0d drops, %0d inserts, distance %0d moved by %0d",
                test_name, cycle, sent, account_out, account_drops, account_inserts, distance,
                distance - account_first);
@@ -79,7 +85,9 @@
     $display("%s: distance from sent to out %0d to %0d symbols, %0d at the end, %0d drops and %0d inserts marked %s",
              test_name, account_low - account_first, account_high - account_first,
              account_last - account_first, account_drops, account_inserts, what);
-    check(account_first >= 0, $sformatf("slip accounting ran %s", what));
+    check(account_first >= 0 && account_unlogged == 0, $sformatf(
+          "slip accounting ran on every beat %s, %0d beats without the sent count", what,
+          account_unlogged));
     check(account_high - account_first <= ACCOUNT_SLACK && account_first - account_low <= ACCOUNT_SLACK,
           $sformatf(
           "every symbol sent is accounted for by the slip marks %s, distance moved by %0d to %0d",
@@ -176,17 +184,29 @@
     while (cycle - start < clocks) watch_status();
   endtask
 
-  // After the forcing the link must come back and meet the BER target
+  // After the forcing the link must come back and meet the BER target. A
+  // report window that holds more than eight slips may move the frame marks
+  // while the link is up (the control specification's slip history), so the
+  // marks are checked from the return on, and against the model throughout.
   task automatic check_link_back(input string what);
     real ber;
     real bits;
+    real found;
+    real untagged;
     bring_up(link_timeout);
     wait_cycles(2 * frame_len / N);
+    found = tb_link_stat("frames_found");
+    untagged = tb_link_stat("frames_untagged");
     measure(measure_symbols, ber, bits);
-    $display("%s: BER %0.3e over %0.0f bits %s", test_name, ber, bits, what);
+    $display("%s: BER %0.3e over %0.0f bits %s, %0.0f found frames without a mark before", test_name,
+             ber, bits, what, untagged);
     check(bits >= measure_symbols, $sformatf("bits compared %s", what));
     check(ber <= BER_TARGET, $sformatf("BER %0.3e %s within %0.1e", ber, what, BER_TARGET));
-    check_frames();
+    check(tb_link_stat("frames_found") > found, $sformatf("the framer finds frames %s", what));
+    check(tb_link_stat("frames_untagged") == untagged, $sformatf(
+          "every frame found %s carries its mark, %0.0f do not", what,
+          tb_link_stat("frames_untagged") - untagged));
+    check(tb_link_stat("format_mismatches") == 0, "output format matches the transmitter");
   endtask
 
   // The symbol rate driven beyond twice the synthesizer range, where no
@@ -226,7 +246,9 @@
   task automatic test_track_ramp();
     real target;
     real slope;
+    real commits;
     int hold;
+    int data;
     if (!$value$plusargs("ramp_target=%f", target)) target = 1500.0;
     if (!$value$plusargs("ramp_slope=%f", slope)) slope = 10.0 * 0.005 * (64.0 / N) * (64.0 / N);
     if (!$value$plusargs("ramp_hold=%d", hold)) hold = 200;
@@ -239,10 +261,23 @@
     account_start();
     watch_reset();
 
+    // An arm eight frames ahead, which the track loss must cancel
+    reg_read("FRAME", data);
+    reg_write("ARM_FRAME", ((data & 'hffff) + 8) & 'hffff);
+    reg_write("CTRL", 32'h1);
+    reg_read("STATUS", data);
+    check(data[5], "the arm before the ramp is pending");
+    commits = tb_link_stat("commit_frames");
+
     drive_rate(target, slope, longint'(2.0 * target / slope / N) + 1000);
     watch_cycles(hold);
     check_track_loss($sformatf("in the ramp of %0.4f ppm per symbol to %0.0f ppm", slope, target));
+    reg_read("IRQ_STATUS", data);
+    check(data[2], "the track loss cancels the pending arm");
+    reg_read("STATUS", data);
+    check(!data[5] && !data[6], "nothing pending or in flight after the track loss");
     check_link_back("after the ramp");
+    check(tb_link_stat("commit_frames") == commits, "the cancelled arm never commits");
     check_track_back();
     account_check($sformatf("through the ramp to %0.0f ppm", target));
     check_model();
