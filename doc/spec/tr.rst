@@ -667,80 +667,139 @@ follow range the kicks cannot help, because the integrator is at its end,
 so the slides come as fast as the rate demands (one per 26 beats at
 4,500 ppm and N = 64).
 
-The table lists closed-loop runs of the fixed-point definition above with
-the testbench's channel (PM-QPSK, roll-off 0.2, seed 1, N = 64), in which
-the symbol rate was moved from 0 ppm to the target at the given ramp after
-the loop had locked. "Counted" means that the symbols the channel sent
-into each output beat, less the counted drops plus inserts of wraps and
-slides, kept their distance from the symbols that left tr to within one
-symbol over the whole run. "Missed" gives the largest distance, which then
-grows with every slide that was not counted.
+The table lists closed-loop runs of the bit-exact models of fe and tr over
+the testbench's channel (``make -f dv/model/model.mk track-study``,
+PM-QPSK, roll-off 0.2, seed 1 unless stated). The symbol rate was moved from
+0 ppm towards the target at the given ramp once the loop had locked, or
+swept as a triangle across +/-50 ppm. The distance is that between the
+symbols the channel sent into each beat leaving tr, less the drops plus
+inserts of wraps and slides so far, and the symbols that left tr. It
+includes the sampling phase within a symbol, so a run whose distance stays
+within 1.5 symbols of its start has every symbol counted ("counted"), and
+one that moves further has lost symbols without a report ("missed").
 
 .. list-table::
    :header-rows: 1
 
-   * - target (ppm)
+   * - N
+     - target (ppm)
      - ramp (ppm per symbol)
      - Es/N0 (dB)
-     - wraps and slides
-     - ``track_lost``
+     - drops and inserts
+     - ``track_lost`` high (clocks)
+     - distance (symbols)
      - result
-   * - 2,300
+   * - 64
+     - 2,300
      - 0.05
-     - 18 and 12
-     - 26 drops by wrap, 36 by slide
-     - set for about 1,100 clocks, then clear
+     - 18
+     - 62 and 0
+     - 1,049
+     - -0.56 to 1.13
      - counted
-   * - 2,300
+   * - 64
+     - 2,300
+     - 0.05
+     - 12
+     - 62 and 0
+     - 1,064
+     - -0.12 to 3.12
+     - missed
+   * - 64
+     - 2,300
      - 0.05
      - 9.3
-     - 26 drops by wrap, 36 drops and 1 insert by slide
-     - as above
-     - missed, up to 5 symbols
-   * - 4,500
+     - 62 and 0
+     - 1,079
+     - -0.12 to 4.20
+     - missed
+   * - 64
+     - 4,500
      - 0.01
      - 18
-     - 807 drops by wrap, 234 by slide
-     - set from the first slide on
+     - 1,040 and 0
+     - 8,322
+     - -1.00 to 1.21
      - counted
-   * - 4,500
+   * - 64
+     - 4,500
      - 0.01
      - 12
-     - 807 drops by wrap, 231 drops and 1 insert by slide
-     - set from the first slide on
-     - missed, up to 5 symbols
-   * - 4,500
+     - 1,040 and 2
+     - 8,406
+     - -0.95 to 4.21
+     - missed
+   * - 64
+     - 4,500
      - 0.01
      - 9.3
-     - 806 drops by wrap, 217 drops and 6 inserts by slide
-     - set from the first slide on
-     - missed, up to 25 symbols
-   * - +/-50, triangle
+     - 1,019 and 6
+     - 8,424
+     - -0.96 to 30.16
+     - missed
+   * - 64
+     - 2,300
+     - 0.0015
+     - 18
+     - 380 and 0
+     - 0
+     - -0.56 to 0.54
+     - counted
+   * - 64
+     - +/-50, seeds 1, 2 and 3
      - 10^-4
      - 9.3
-     - none in 10^6 symbols, six seeds (and at N = 8, three seeds)
-     - never set
+     - none in 10^6 symbols
+     - 0
+     - within 0.09
+     - counted
+   * - 8
+     - 2,300
+     - 0.05
+     - 18
+     - 33 and 0
+     - 0
+     - -0.06 to 0.98
+     - counted
+   * - 8
+     - 4,500
+     - 0.05
+     - 18
+     - 480 and 0
+     - 21,803
+     - -0.05 to 110.54
+     - missed
+   * - 8
+     - +/-50
+     - 10^-4
+     - 9.3
+     - none in 10^6 symbols
+     - 0
+     - within 0.34
      - counted
 
-Below 18 dB a slide rate near one per 26 beats at N = 64 is beyond what the
-detector counts exactly. Slower slides, such as those of a ramp that the
-kicks keep up with, are counted down to 12 dB.
+At N = 64 every slide is counted at 18 dB. Below that the vector is too
+noisy for slides as quick as these (one per 26 beats at 4,500 ppm), and a
+few are missed, while ``track_lost`` stays up as long as the loop cannot
+follow.
 
 At N = 8 the average spans 64 beats, which is longer than a slip of the
 loop takes, because the loop's time constants are counted in beats. A
 shorter average at N = 8 turns noise into false slides in lock (the same
 loop with ``S = 3``, an average of 8 beats, found 291 false slides in 10^6
-symbols of the +/-50 ppm ramp at 9.3 dB, seed 1). So at
-N = 8 a rate beyond twice the synthesizer range (4,500 ppm reached at 0.05
-ppm per symbol, 18 dB) loses about four symbols in 1,000 beats without a
-slip report, in the bit-exact model with the testbench's channel. The
-integrator then sits at its end, so ``track_lost`` is up and ``locked`` is
-down for as long as the rate stays there, and the frames are found again
-after it.
+symbols of the +/-50 ppm ramp at 9.3 dB in a trial run). So at N = 8 the
+quick slips of a loop that cannot follow escape the detector. Beyond twice
+the synthesizer range (4,500 ppm above) the integrator then sits at its
+end, so ``track_lost`` is up for as long as the rate stays there and the
+frames are found again after it. A ramp steep enough to make the loop slip
+inside the range (3.2 ppm per symbol to 1,500 ppm in the top-level test
+``track_ramp`` at N = 8) loses symbols without a report and without
+``track_lost``.
 
 A ramp of at most ``6 / N^2`` ppm per symbol, capped at 0.05 for small N,
 keeps the phase inside the window and the first slip beyond the synthesizer
 range (0.0015 ppm per symbol at N = 64, where 2,300 ppm is reached after
 about 24,000 clocks). At N = 8 and above such a forcing slips by wraps
-alone and never sets ``track_lost``. The Doppler ramp of the loop design above, 100 ppm in 10^6
-symbols, is 10^-4 ppm per symbol and far below this at every N.
+alone and never sets ``track_lost``. The Doppler ramp of the loop design
+above, 100 ppm in 10^6 symbols, is 10^-4 ppm per symbol and far below this
+at every N.

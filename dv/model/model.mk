@@ -28,7 +28,7 @@ MODEL_SELFTEST := $(MODEL_BUILD)/model_selftest
 # Unit runs: each test at every symbols-per-clock:seed pair, and one run
 # from a random start state
 UNIT_SIM_LIST := $(TDR_ROOT)/rtl/tdr_sim.f
-UNIT_TR_TESTS ?= steady late early events
+UNIT_TR_TESTS ?= steady late early events beyond
 UNIT_EQ_TESTS ?= cma switch clear mixed singular
 UNIT_CPE_TESTS ?= qam commit mixed phase sp128
 UNIT_PAL_TESTS ?= drops inserts drop_insert far short

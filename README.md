@@ -199,12 +199,14 @@ Design and verification issues:
 - At N = 64 tr's loop follows a rate ramp of at most about 0.005 ppm per
   symbol and no rate beyond 3,906 ppm. Beyond either, the sampling phase
   slides through whole symbols, and tr's slide detector reports each slide
-  as a slip and raises the track-lost flag. The count is exact at N = 64 for
-  a ramp ten times steeper than the loop follows down to 12 dB, and at
-  4,500 ppm at 18 dB, but misses a few slides at 4,500 ppm below that,
-  because one slide comes every 26 beats there. At N = 8 a quick slip near
-  the end of the integrator's range escapes the detector, and the track-lost
-  flag stays up instead. The use-case ramp is about 1e-4 ppm per symbol.
+  as a slip and raises the track-lost flag. At N = 64 the count is exact at
+  18 dB for a ramp ten times steeper than the loop follows and at 4,500 ppm,
+  but a few slides are missed at 12 dB and below, because they come one
+  every few dozen beats (`make -f dv/model/model.mk track-study`). At N = 8
+  the loop's quick slips escape the detector. Beyond twice the synthesizer
+  range the track-lost flag stays up there, but a steep ramp inside the
+  range (test `track_ramp` at N = 8) loses symbols without a report. The
+  use-case ramp is about 1e-4 ppm per symbol.
 - At N = 8 the steady RMS timing error is 0.030 symbol at 11 dB (0.037 at
   9.3 dB) against 0.02, which the use case sets at N = 64 and which is met
   there. A lower tracking bandwidth meets 0.02 at N = 8 but no longer follows
