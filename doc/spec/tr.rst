@@ -159,8 +159,8 @@ cycle:
     t       = tau - step
     tau    <= t >= 3 * 2^17 ? t - 2^19 : t < -3 * 2^17 ? t + 2^19 : t
     centre <= (tau << 16) >>> kc_shift                    [36]
-    fsum   <= istep - centre                              [49]   (0 while held,
-                                                                    kick at a slide)
+    fsum   <= istep - centre                              [49]
+              (0 while held, the kick at a slide)
 
 A wrap down (t at or above 3 * 2^17) is an insert and a wrap up (t below
 -3 * 2^17) is a drop. The flag is held beside ``tau``. In a cycle in which
@@ -245,8 +245,9 @@ polarizations added:
 
 .. code-block:: text
 
-    Vr = (sum_{j=0}^{2N-1} (-1)^j (re_j^2 + im_j^2)) >>> L2N       [24]
-    Vi = (sum_{j=1}^{2N-1} (-1)^j (re_j re_{j-1} + im_j im_{j-1})) >>> L2N   [24]
+    Vr = (sum_{j=0}^{2N-1} (-1)^j (re_j^2 + im_j^2)) >>> L2N           [24]
+    Vi = (sum_{j=1}^{2N-1} (-1)^j (re_j re_{j-1} + im_j im_{j-1})) >>> L2N
+                                                                    [24]
 
 The products are held in cycle b + 7, the signed sums of each sample index
 (both polarizations, re and im) in b + 8, and a 4-stage tree makes Vr and
@@ -280,8 +281,9 @@ is low and ``sector`` is 1 or 3:
 * ``side`` takes ``sector``.
 
 ``previous`` takes ``sector`` at the end of every cycle. ``acquire_i`` sets
-``side`` to none. All three reset to 0, none and 0. The slide flag (valid, drop) is registered from this test
-and so held in the cycle after it, and is zero in every other cycle. The
+``side`` to none. The three reset to 0, none and 0. The slide flag (valid,
+drop) is registered from this test and so held in the cycle after it, and
+is zero in every other cycle. The
 vector of beat b is therefore tested in cycle b + 13 and its slide flag
 held in b + 14, the cycle in which it kicks the integrator (see Loop).
 
@@ -303,11 +305,11 @@ the Gardner detector, because no lane of the reporting beat spans it.
 
 The kick is the frequency of one symbol per 256 beats. ``2^(40 - L2N)`` in
 the integrator is ``2^(24 - L2N)`` word LSB, which moves the sampling phase
-by 1/128 sample per beat at every N (61 ppm at N = 64, 488 ppm at N = 8). A loop
-that slides has a detector mean near zero and its integrator barely moves,
-so without the kick it would slide on long after the rate has stopped
-changing. Each slide moves the frequency one step towards the rate, so a
-ramp that the integrator cannot follow is followed by a slip every few
+by 1/128 sample per beat at every N (61 ppm at N = 64, 488 ppm at N = 8).
+A loop that slides has a detector mean near zero and its integrator barely
+moves, so without the kick it would slide on long after the rate has
+stopped changing. Each slide moves the frequency one step towards the rate,
+so a ramp that the integrator cannot follow is followed by a slip every few
 dozen beats, and the loop catches up as soon as the ramp stops.
 
 Track loss
@@ -321,9 +323,9 @@ cycle is at either end of its range (``2^40 - 1`` or ``-2^40``). A counter
 [6] is cleared at the same time. While ``track_lost`` is set and none of
 these happens, the counter counts up by one per cycle, and ``track_lost``
 is cleared at the end of the cycle in which the counter holds 63. So the
-flag falls after 64 quiet cycles. ``acquire_i`` clears the flag and
-the counter, and takes priority over setting them. While ``track_lost`` is set, ``locked`` is
-low (see Lock).
+flag falls after 64 quiet cycles. ``acquire_i`` clears the flag and the
+counter, and takes priority over setting them. While ``track_lost`` is set,
+``locked`` is low (see Lock).
 
 The clipped step and the integrator's end matter beyond twice the
 synthesizer range. There the loop has no frequency left to follow with, so
