@@ -145,6 +145,9 @@ except the two `inflight` runs and the N = 64 switch run with slips (seed 5).
 | outage of 1,000 clocks, and restart or loss of signal with the token in flight | link back, BER target met after reacquisition | below 3.8e-3 | `make test` (control, top), `make -f dv/dv.mk accept-switch` (inflight) |
 | timing at N = 64, random sampling phase, rate ramping across +/-50 ppm, 9.3 dB, 3 seeds | within 0.15 symbol from the first readout (symbol 7,040) on, RMS error 0.013, 0.015 and 0.013 symbol, no slip in 10^6 symbols | 16,384 symbols, 0.02 symbol, no slip | `make -f dv/dv.mk accept-timing` |
 | tr, eq, cpe and pal unit testbenches at N = 4, 8 and 64, pal with slip pairs 8 symbols apart on D = 32 and D = 8 links | bit exact with the model | bit exact | `make test` (unit) |
+| slip accounting of the fe and tr models beyond tr's follow range, N = 64, 18 dB: ramp of 0.05 ppm per symbol to 2,300 ppm, and 4,500 ppm | 62 and 1,040 drops counted (wraps and slides), distance sent to out within -1.00 to 1.21 symbols, track-lost flag high for 1,049 and 8,322 clocks | every symbol counted | `make -f dv/model/model.mk track-study` |
+| the same at 12 dB and 9.3 dB | up to 3 and 4 symbols missed on the ramp, up to 4 and 30 at 4,500 ppm, track-lost flag high throughout | every symbol counted (missed) | `make -f dv/model/model.mk track-study` |
+| the +/-50 ppm use case at 9.3 dB, N = 64 (3 seeds) and N = 8 | no slip and no track loss in 10^6 symbols | no slip | `make -f dv/model/model.mk track-study` |
 | D4 decision: even parity and nearest point | proved at 3-bit components over all 256 points, parity and tie rule at 6 bits, bounded depth 3 (covers the two-stage pipeline) | proved | `make formal` |
 | PS-QPSK decision against the rotated polarization rule | proved for every input at 5-bit components | proved | `make formal` |
 | line and branch coverage of the CI runs at N = 8 | 92.8% of lines (1,358 of 1,464) and 94.6% of branches (764 of 808), no exclusion, 3 of 3 cover points | 90% | `make coverage` |
@@ -152,7 +155,7 @@ except the two `inflight` runs and the N = 64 switch run with slips (seed 5).
 | worst estimated setup slack at 400 MHz, N = 64, over every module of the unit | eq -7.6 ps and cpe -10.2 ps (both missed), pal +0.3 ps, det +3.0 ps, mon +11.8 ps (previous version) | 0 | `make synth-full-eq` (and `-cpe`, `-pal`, `-det`, `-mon`) |
 | the same for fe, tr, foe, csr, dif and ctl, previous versions | every unit met, tr with 8 ps to spare, ctl with 201 ps | 0 | `make synth-full-tr` and the others |
 | cells at N = 64 | eq 3.74 million, cpe 3.00 million, det 251k, pal 65k, mon 60k | | `make synth-full-<unit>` |
-| unit synthesis at N = 8 of units changed in this version | tr +21.7 ps, ctl +14 ps (7,384 cells) | 0 | `make synth-unit-tr`, `make synth-unit-ctl` |
+| unit synthesis at N = 8 of units changed in this version | tr +4.5 ps (166,445 cells), ctl +14 ps (7,384 cells) | 0 | `make synth-unit-tr`, `make synth-unit-ctl` |
 | layout of mon with the capture RAM at N = 8, previous version | 24,262 cells, every net routed, no DRC violation, setup +264.4 ps, hold +20.9 ps, routed netlist proved equal to its RTL | no violation | `make pnr-mon` |
 | layout at N = 8 of dif, csr, ctl, pal and det, earlier versions of those units | every net routed, no router DRC violation, setup slack +292 to +1667 ps, hold slack +6.9 to +28 ps, each routed netlist proved equal to its RTL | no violation | `make pnr` |
 
