@@ -31,8 +31,7 @@ module tdr_tr_slide
   localparam int N = SYM_PER_CLK;
   localparam int SAMPLES = 2 * N;
   localparam int LOG2_N = $clog2(N);
-  localparam int NEG_W = SMP_W + 1;
-  localparam int PRODUCT_W = NEG_W + SMP_W;
+  localparam int PRODUCT_W = 2 * SMP_W;
   localparam int TERM_W = PRODUCT_W + 2;
   localparam int TREE_W = TERM_W + $clog2(SAMPLES);
   localparam int VECTOR_W = 24;
@@ -46,25 +45,12 @@ module tdr_tr_slide
   } sector_e;
 
   typedef logic signed [SMP_W-1:0] sample_t;
-  typedef logic signed [NEG_W-1:0] signed_sample_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [TERM_W-1:0] term_t;
   typedef logic signed [VECTOR_W-1:0] vector_t;
 
   sample_t [PARTS-1:0][SAMPLES-1:0] block;
   assign block = block_i;
-
-  // Odd samples enter with their sign flipped, so the products carry the
-  // alternating sign and the sums need no negation
-  signed_sample_t [PARTS-1:0][SAMPLES-1:0] flipped;
-
-  always_comb begin
-    for (int c = 0; c < PARTS; c++) begin
-      for (int j = 0; j < SAMPLES; j++) begin
-        flipped[c][j] = (j % 2 == 1) ? -NEG_W'(block[c][j]) : NEG_W'(block[c][j]);
-      end
-    end
-  end
 
   // Powers and neighbour products
   product_t [PARTS-1:0][SAMPLES-1:0] power_q;
@@ -84,20 +70,38 @@ module tdr_tr_slide
     end else begin
       for (int c = 0; c < PARTS; c++) begin
         for (int j = 0; j < SAMPLES; j++) begin
-          power_q[c][j] <= PRODUCT_W'(flipped[c][j]) * PRODUCT_W'(block[c][j]);
+          power_q[c][j] <= block[c][j] * block[c][j];
           if (j == 0) begin
             cross_q[c][j] <= '0;
           end else begin
-            cross_q[c][j] <= PRODUCT_W'(flipped[c][j]) * PRODUCT_W'(block[c][j-1]);
+            cross_q[c][j] <= block[c][j] * block[c][j-1];
           end
         end
       end
     end
   end
 
-  // Per-sample sums over both polarizations, re and im
+  // Per-sample sums over both polarizations, re and im. Odd samples count
+  // negative, and the inverted products plus one each make the negated sum
+  // without a second carry chain.
   term_t [SAMPLES-1:0] power_term_q;
   term_t [SAMPLES-1:0] cross_term_q;
+
+  function automatic term_t signed_sum(product_t [PARTS-1:0][SAMPLES-1:0] product, int j);
+    term_t sum;
+    sum = '0;
+    for (int c = 0; c < PARTS; c++) begin
+      if (j % 2 == 1) begin
+        sum = sum + TERM_W'($signed(~product[c][j]));
+      end else begin
+        sum = sum + TERM_W'($signed(product[c][j]));
+      end
+    end
+    if (j % 2 == 1) begin
+      sum = sum + TERM_W'(PARTS);
+    end
+    return sum;
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -108,10 +112,8 @@ module tdr_tr_slide
       cross_term_q <= '0;
     end else begin
       for (int j = 0; j < SAMPLES; j++) begin
-        power_term_q[j] <= TERM_W'(power_q[0][j]) + TERM_W'(power_q[1][j])
-            + TERM_W'(power_q[2][j]) + TERM_W'(power_q[3][j]);
-        cross_term_q[j] <= TERM_W'(cross_q[0][j]) + TERM_W'(cross_q[1][j])
-            + TERM_W'(cross_q[2][j]) + TERM_W'(cross_q[3][j]);
+        power_term_q[j] <= signed_sum(power_q, j);
+        cross_term_q[j] <= signed_sum(cross_q, j);
       end
     end
   end
