@@ -143,7 +143,7 @@ except the two `inflight` runs and the N = 64 switch run with slips (seed 5).
 | EVM windows, across a soft restart and under hold | equal to the model's sums | equal | `make test` (readouts, evm) |
 | capture of the cpe output at random indices off lane 0 | 4,095 and 255 captured symbols decided equal to the output stream | equal | `make test` (control, capture) |
 | outage of 1,000 clocks, and restart or loss of signal with the token in flight | link back, BER target met after reacquisition | below 3.8e-3 | `make test` (control, top), `make -f dv/dv.mk accept-switch` (inflight) |
-| timing at N = 64, random sampling phase, rate ramping across +/-50 ppm, 9.3 dB, 3 seeds | within 0.15 symbol from the first readout (symbol 7,040) on, RMS error 0.013, 0.015 and 0.013 symbol, no slip in 10^6 symbols | 16,384 symbols, 0.02 symbol, no slip | `make -f dv/dv.mk accept-timing` |
+| timing at N = 64, random sampling phase, rate ramping across +/-50 ppm, 9.3 dB, 3 seeds (rerun with tr's slide detector) | within 0.15 symbol from the first readout (symbol 7,040) on, RMS error 0.0131, 0.0148 and 0.0129 symbol, no slip in 10^6 symbols | 16,384 symbols, 0.02 symbol, no slip | `make -f dv/dv.mk accept-timing` |
 | tr, eq, cpe and pal unit testbenches at N = 4, 8 and 64, pal with slip pairs 8 symbols apart on D = 32 and D = 8 links | bit exact with the model | bit exact | `make test` (unit) |
 | slip accounting of the fe and tr models beyond tr's follow range, N = 64, 18 dB: ramp of 0.05 ppm per symbol to 2,300 ppm, and 4,500 ppm | 62 and 1,040 drops counted (wraps and slides), distance sent to out within -1.00 to 1.21 symbols, track-lost flag high for 1,049 and 8,322 clocks | every symbol counted | `make -f dv/model/model.mk track-study` |
 | the same at 12 dB and 9.3 dB | up to 3 and 4 symbols missed on the ramp, up to 4 and 30 at 4,500 ppm, track-lost flag high throughout | every symbol counted (missed) | `make -f dv/model/model.mk track-study` |
