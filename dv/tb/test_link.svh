@@ -119,7 +119,10 @@
 
   task automatic watch_status();
     int unit;
+    // Status words are read whole and only some flags are tested
+    /* verilator lint_off UNUSEDSIGNAL */
     int status;
+    /* verilator lint_on UNUSEDSIGNAL */
     reg_read("UNIT_STATUS", unit);
     reg_read("STATUS", status);
     watch_reads++;
@@ -232,7 +235,7 @@
     watch_reset();
 
     drive_rate(force_ppm, ramp, longint'(2.0 * force_ppm / ramp / N) + 1000);
-    watch_cycles(hold);
+    watch_cycles(longint'(hold));
     check_track_loss($sformatf("at %0.0f ppm", force_ppm));
     drive_rate(0.0, ramp, longint'(2.0 * force_ppm / ramp / N) + 1000);
     check_link_back("after the forcing");
@@ -270,7 +273,7 @@
     commits = tb_link_stat("commit_frames");
 
     drive_rate(target, slope, longint'(2.0 * target / slope / N) + 1000);
-    watch_cycles(hold);
+    watch_cycles(longint'(hold));
     check_track_loss($sformatf("in the ramp of %0.4f ppm per symbol to %0.0f ppm", slope, target));
     reg_read("IRQ_STATUS", data);
     check(data[2], "the track loss cancels the pending arm");
@@ -358,7 +361,7 @@
     longint drop_cycle;
     longint second;
     longint expected;
-    longint seen_slips;
+    int seen_slips;
     longint start;
     real untagged;
     real found;
@@ -397,7 +400,7 @@
     end
     set("report_mute", 1);
     drop_cycle = stream_start + drop / SYM_L;
-    check(tb_link_inject_report(drop_cycle + report_delay, number, 0) == 0,
+    check(tb_link_inject_report(drop_cycle + longint'(report_delay), number, 0) == 0,
           "the ambiguous report is queued");
 
     // Frame number lost its first symbol, so number + 1 starts a length less
@@ -405,7 +408,7 @@
     wait_cycles(frame_len / N + 4);
     second = moved_start(drop + longint'(frame_len) - 1, drop);
     check(!drop_at(second), $sformatf("no drop on the second reported start %0d", second));
-    check(tb_link_inject_report(stream_start + second / SYM_L + report_delay, number + 1,
+    check(tb_link_inject_report(stream_start + second / SYM_L + longint'(report_delay), number + 1,
                                 int'(second % SYM_L)) == 0, "the confirming report is queued");
 
     // The start of number + 2 once its beat has left
