@@ -133,6 +133,25 @@ const tdr_eq_out_t *tdr_model_eq_out(const tdr_model_t *m) { return &m->eq_out; 
 const tdr_cpe_out_t *tdr_model_cpe_out(const tdr_model_t *m) { return &m->cpe_out; }
 const tdr_det_out_t *tdr_model_det_out(const tdr_model_t *m) { return &m->det_out; }
 
+void tdr_model_status(const tdr_model_t *m, tdr_model_status_t *status)
+{
+  const tdr_ctl_out_t *ctl = tdr_ctl_output(m->ctl);
+  memset(status, 0, sizeof(*status));
+  status->acq = ctl->acq;
+  status->link_up = ctl->link_up;
+  status->los = ctl->los;
+  status->arm_refused = ctl->arm_refused;
+  status->arm_late = ctl->arm_late;
+  status->arm_cancelled = ctl->arm_cancelled;
+  status->committed = ctl->committed;
+  status->commit_done = ctl->commit_done;
+  status->load_done = ctl->load_done;
+  status->report = ctl->report;
+  status->report_mismatch = ctl->report_mismatch;
+  status->assign_flip = ctl->assign_flip;
+  status->overrun = ctl->overrun;
+}
+
 void tdr_model_step(tdr_model_t *m, const int8_t adc[TDR_ADC_LANES][TDR_MAX_SAMPLES],
                     tdr_model_out_t *out)
 {

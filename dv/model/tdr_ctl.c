@@ -195,6 +195,8 @@ void tdr_ctl_step(tdr_ctl_t *ctl, const tdr_ctl_in_t *in)
   if (ctl->flight_ending >= 0) {
     ctl->flight_ending--;
   }
+  /* commit_done shows in the clock in which the flight ends */
+  next.commit_done = ctl->flight_ending == 0;
 
   /* Report compare stage: the report of clock t-4 against the prediction */
   int reanchor = 0;
@@ -234,7 +236,9 @@ void tdr_ctl_step(tdr_ctl_t *ctl, const tdr_ctl_in_t *in)
     }
     int agrees_x = ctl_agrees(&ctl->x, report_countdown, report_number, ambiguous);
     int agrees_candidate = ctl_agrees(&ctl->candidate, report_countdown, report_number, ambiguous);
+    next.report = 1;
     if (state == TDR_ACQ_UP) {
+      next.report_mismatch = !agrees_x;
       if (agrees_x) {
         drop_candidate = 1;
       } else if (agrees_candidate) {
@@ -508,6 +512,8 @@ void tdr_ctl_step(tdr_ctl_t *ctl, const tdr_ctl_in_t *in)
     ctl->foe_unlocked = 1;
   }
 
+  next.los = in->fe_los;
+  next.overrun = in->dif_overrun;
   next.side = side;
   next.sym_count = index;
   if (restart) {

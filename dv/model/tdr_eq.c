@@ -18,7 +18,15 @@
 /* From a row's return to the edge that counts its pair costs */
 #define EQ_PAIR_DELAY 6
 
-enum { RULE_NONE = 0, RULE_CMA = 1, RULE_RDE = 2, RULE_DD = 3, RULE_PAIR = 4, RULE_POWER = 5, RULE_PSCMA = 6 };
+enum {
+  RULE_NONE = TDR_RULE_NONE,
+  RULE_CMA = TDR_RULE_CMA,
+  RULE_RDE = TDR_RULE_RDE,
+  RULE_DD = TDR_RULE_DD,
+  RULE_PAIR = TDR_RULE_PAIR,
+  RULE_POWER = TDR_RULE_POWER,
+  RULE_PSCMA = TDR_RULE_PSCMA
+};
 
 /* Beats of input samples and outputs kept for the lead fields of PS-CMA */
 #define EQ_LEAD_BEATS 16
@@ -97,6 +105,13 @@ struct tdr_eq {
   int step3_valid;
   tap_acc_t step3_delta;
   int hold_q;
+
+  /* Rules of the rows in the accumulator and in each step stage, one bit per rule */
+  unsigned acc_rules;
+  unsigned step1_rules;
+  unsigned step2_rules;
+  unsigned step3_rules;
+  unsigned snapshot_rules;
 
   /* Singularity tests in flight, by the cycle they are counted in */
   int test_valid[EQ_TEST_DELAY + 2];
@@ -187,6 +202,11 @@ void tdr_eq_reset(tdr_eq_t *eq)
   eq->step2_valid = 0;
   eq->step2_shift = 0;
   eq->step3_valid = 0;
+  eq->acc_rules = 0;
+  eq->step1_rules = 0;
+  eq->step2_rules = 0;
+  eq->step3_rules = 0;
+  eq->snapshot_rules = 0;
   /* Reset counts as a hold cycle, so the edge that ends cycle 0 restarts */
   eq->hold_q = 1;
   memset(eq->test_valid, 0, sizeof(eq->test_valid));
@@ -692,8 +712,17 @@ void tdr_eq_step(tdr_eq_t *eq, const tdr_eq_in_t *in, tdr_eq_out_t *out)
   int64_t c = t - eq->return_delay - EQ_GRADIENT_DELAY;
   const eq_row_t *old_row = c >= 0 ? &eq->rows[c % eq->row_count] : NULL;
   int gate = old_row != NULL && old_row->beat == c && eq->last_disrupt < c;
+  unsigned row_rules = 0;
   if (gate) {
     eq_row_gradient(eq, old_row, gradient, weight);
+    for (int u = 0; u < eq->lanes; u++) {
+      for (int o = 0; o < 2; o++) {
+        int rule = old_row->info[u].rule[o];
+        if (old_row->info[u].flag && rule != RULE_NONE && !(rule == RULE_DD && !old_row->phase_valid)) {
+          row_rules |= 1u << rule;
+        }
+      }
+    }
     int rule0 = old_row->info[0].rule[0];
     lane0_counts = old_row->info[0].flag && rule0 != RULE_NONE &&
                    !(rule0 == RULE_DD && !old_row->phase_valid);
@@ -717,6 +746,7 @@ void tdr_eq_step(tdr_eq_t *eq, const tdr_eq_in_t *in, tdr_eq_out_t *out)
 
   int converged_next = eq->filtered < (tdr_acc_t)threshold;
   int wrote = 0;
+  unsigned written_rules = 0;
   eq->snapshot_pending |= in->snapshot;
 
   if (hold) {
@@ -734,6 +764,7 @@ void tdr_eq_step(tdr_eq_t *eq, const tdr_eq_in_t *in, tdr_eq_out_t *out)
     eq->step1_valid = 0;
     eq->step2_valid = 0;
     eq->step3_valid = 0;
+    eq->acc_rules = 0;
     eq->last_disrupt = t;
     wrote = 1;
     if (hold) {
@@ -751,6 +782,7 @@ void tdr_eq_step(tdr_eq_t *eq, const tdr_eq_in_t *in, tdr_eq_out_t *out)
         }
       }
       wrote = 1;
+      written_rules = eq->step3_rules;
       int test_slot = (int)((t + 1 + EQ_TEST_DELAY) % (EQ_TEST_DELAY + 2));
       eq->test_valid[test_slot] = 1;
       eq->test_small[test_slot] = eq_singular_test(eq->master);
@@ -758,6 +790,8 @@ void tdr_eq_step(tdr_eq_t *eq, const tdr_eq_in_t *in, tdr_eq_out_t *out)
 
     /* Stage 2 shifts, stage 1 adds the rounding half */
     eq->step3_valid = eq->step2_valid;
+    eq->step3_rules = eq->step2_rules;
+    eq->step2_rules = eq->step1_rules;
     if (eq->step2_valid) {
       int s = eq->step2_shift;
       for (int f = 0; f < TDR_FILTERS; f++) {
@@ -785,8 +819,11 @@ void tdr_eq_step(tdr_eq_t *eq, const tdr_eq_in_t *in, tdr_eq_out_t *out)
         }
       }
     }
+    eq->acc_rules |= row_rules;
     eq->step1_valid = block_end;
     if (block_end) {
+      eq->step1_rules = eq->acc_rules;
+      eq->acc_rules = 0;
       memcpy(eq->step1_sum, eq->accumulator, sizeof(tap_acc_t));
       eq->step1_shift = (int)(mu_shift + block_log2);
       memset(eq->accumulator, 0, sizeof(tap_acc_t));
@@ -809,6 +846,7 @@ void tdr_eq_step(tdr_eq_t *eq, const tdr_eq_in_t *in, tdr_eq_out_t *out)
     }
     eq->snapshot_pending = 0;
     eq->snapshot_done = 1;
+    eq->snapshot_rules = written_rules;
   }
   eq->singular = rebuild;
   eq->converged = converged_next;
@@ -870,6 +908,7 @@ void tdr_eq_step(tdr_eq_t *eq, const tdr_eq_in_t *in, tdr_eq_out_t *out)
   out->converged = eq->converged;
   out->singular = eq->singular;
   out->snapshot_done = eq->snapshot_done;
+  out->snapshot_rules = eq->snapshot_rules;
 
   eq->cycle++;
 }

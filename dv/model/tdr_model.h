@@ -243,7 +243,17 @@ void tdr_tr_reset(tdr_tr_t *unit);
 void tdr_tr_step(tdr_tr_t *unit, const tdr_tr_in_t *in, tdr_tr_out_t *out);
 void tdr_tr_free(tdr_tr_t *unit);
 
-/* tdr_eq */
+/* tdr_eq, and its adaptation rules */
+typedef enum {
+  TDR_RULE_NONE = 0,
+  TDR_RULE_CMA = 1,
+  TDR_RULE_RDE = 2,
+  TDR_RULE_DD = 3,
+  TDR_RULE_PAIR = 4,
+  TDR_RULE_POWER = 5,
+  TDR_RULE_PSCMA = 6
+} tdr_eq_rule_t;
+
 typedef struct tdr_eq tdr_eq_t;
 typedef struct {
   tdr_smp_beat_t data;
@@ -264,6 +274,12 @@ typedef struct {
   int converged;
   int singular;
   int snapshot_done;
+  /*
+   * Rules of the rows whose gradients formed the step that taps shows, bit r
+   * for rule r of tdr_eq_rule_t, 0 when the snapshot shows a hold or rebuild.
+   * The RTL has no such port.
+   */
+  unsigned snapshot_rules;
 } tdr_eq_out_t;
 tdr_eq_t *tdr_eq_new(int sym_per_clk);
 void tdr_eq_reset(tdr_eq_t *unit);
@@ -429,6 +445,25 @@ void tdr_model_set_ctl(tdr_model_t *model, const tdr_model_ctl_t *ctl);
 void tdr_model_step(tdr_model_t *model, const int8_t adc[TDR_ADC_LANES][TDR_MAX_SAMPLES],
                     tdr_model_out_t *out);
 void tdr_model_free(tdr_model_t *model);
+/* ctl_status_t as csr and mon see it in the clock after the last tdr_model_step */
+typedef struct {
+  tdr_acq_t acq;
+  int link_up;
+  int los;
+  int arm_refused;
+  int arm_late;
+  int arm_cancelled;
+  int committed;
+  int commit_done;
+  int load_done;
+  int report;
+  int report_mismatch;
+  int assign_flip;
+  int overrun;
+} tdr_model_status_t;
+
+void tdr_model_status(const tdr_model_t *model, tdr_model_status_t *status);
+
 /* Unit outputs of the last tdr_model_step, as the unit ports carry them */
 const tdr_eq_out_t *tdr_model_eq_out(const tdr_model_t *model);
 const tdr_cpe_out_t *tdr_model_cpe_out(const tdr_model_t *model);

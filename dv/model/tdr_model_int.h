@@ -177,6 +177,11 @@ typedef struct {
   int committed;
   int load_done;
   int assign_flip;
+  int commit_done;
+  int report;
+  int report_mismatch;
+  int los;
+  int overrun;
 } tdr_ctl_out_t;
 
 typedef struct tdr_ctl tdr_ctl_t;
