@@ -88,12 +88,23 @@ FORMAT_SMOKE_RUNS := traffic:$(SMOKE_SIZE):1:+format=2,+pol_delay=16,$(SMOKE_LIM
 # slipping link and a switch that changes the frame length, at N = 8
 READOUT_RUNS ?= evm:$(TOP_SIZE):1: length_switch:$(TOP_SIZE):1: report_anchor:$(TOP_SIZE):1:
 
+# Tap snapshots through every equalizer rule, captures of the eq output, the
+# interrupt causes and foe through the Rs/8 edge, at N = 8, and the same at
+# N = 64 outside CI
+MONITOR_RUNS ?= tap_snapshot:$(TOP_SIZE):1:+format=1,+esn0_db=20 \
+  tap_snapshot:$(TOP_SIZE):1:+format=2,+pol_delay=16 tap_snapshot:$(TOP_SIZE):1:+format=4,+pol_delay=9 \
+  capture_eq:$(TOP_SIZE):1: interrupts:$(TOP_SIZE):1: offset_drift:$(TOP_SIZE):1:
+MONITOR_LONG_RUNS := tap_snapshot:64:1:+format=1,+esn0_db=20 tap_snapshot:64:1:+format=2,+pol_delay=16 \
+  tap_snapshot:64:1:+format=4,+pol_delay=9 capture_eq:64:1:+captures=2 offset_drift:64:1: \
+  offset_drift:64:1:+foe_block_log2=5
+
 # Longer runs outside CI: decision-directed tracking at 2 GHz on a D = 32
 # link, the other formats at N = 64, 36 to 40 switches each armed across a
 # slip, and the capture at N = 64
 LONG_RUNS := traffic:$(TOP_SIZE):1:+format=1,+pol_delay=32,+esn0_db=18 $(QAM16_SMOKE_RUN) $(FORMAT_SMOKE_RUNS) \
   slip_switch:$(TOP_SIZE):3:+all_slips,+max_slips=40 slip_switch:$(TOP_SIZE):5:+all_slips,+max_slips=36 \
   slip_switch:$(TOP_SIZE):4:+all_slips,+max_slips=40,+slip_direction=-1 capture:64:2:+captures=1
+LONG_RUNS += $(MONITOR_LONG_RUNS)
 
 # A run that fails and is listed in the known-failures file is reported with
 # its reason and does not fail the target. A listed run that passes fails
@@ -268,7 +279,7 @@ test-smoke:
 	$(call run_list,smoke,$(SMOKE_RUN))
 
 test-readouts:
-	$(call run_list,readouts,$(READOUT_RUNS))
+	$(call run_list,readouts,$(READOUT_RUNS) $(MONITOR_RUNS))
 
 test-long:
 	$(call run_list,long,$(LONG_RUNS))
@@ -300,7 +311,7 @@ COVERAGE_BIN := $(COVERAGE_DIR)/obj/Vtb
 COVERAGE_LIB := $(COVERAGE_DIR)/libtb.a
 # The CI runs at the size of the coverage build
 COVERAGE_RUNS ?= $(foreach entry,$(TOP_RUNS) $(CONTROL_RUNS) $(QAM16_RUNS) $(FORMAT_RUNS) $(CASE_RUNS) $(SWAP_RUNS) \
-  $(SWITCH_CI_RUN) $(READOUT_RUNS),$(if \
+  $(SWITCH_CI_RUN) $(READOUT_RUNS) $(MONITOR_RUNS),$(if \
   $(filter $(TOP_SIZE),$(word 2,$(subst :, ,$(entry)))),$(entry)))
 VERILATOR_INCLUDE = $(shell verilator --getenv VERILATOR_ROOT)/include/vltstd
 COVERAGE_RUN_ARGS := +no_fatal +verilator+error+limit+1000000

@@ -251,12 +251,19 @@ void tb_model_command(int arm, int arm_frame, int disarm, int load_now, int soft
 
 void tb_regs_reset(int symbols_per_clock);
 
+/* Interrupt mirror (tb_regs.c), tap snapshot and capture taps (tb_readouts.c) */
+void tb_irq_clock(long long cycle, const tdr_model_status_t *status);
+void tb_readouts_reset(void);
+void tb_readouts_clock(int *snapshot);
+void tb_readouts_stepped(long long cycle, int n);
+
 /* Reset of the whole block: the model and the register mirror restart */
 void tb_model_reset(int active) {
   if (active) {
     if (tb.model) tdr_model_reset(tb.model);
     ctl_defaults();
     tb_regs_reset(tb.sym_per_clk);
+    tb_readouts_reset();
     tb.expect_valid = 0;
     tb.steps_since_reset = 0;
   }
@@ -294,8 +301,13 @@ void tb_link_adc(long long cycle, int synth_word, int lo_word, int frame_valid, 
   tb.ctl.frame_valid = frame_valid;
   tb.ctl.frame_number = (unsigned)frame_number;
   tb.ctl.frame_lane = frame_lane;
+  tdr_model_status_t status;
+  tdr_model_status(tb.model, &status);
+  tb_irq_clock(cycle, &status);
+  tb_readouts_clock(&tb.ctl.cmd.snapshot);
   tdr_model_set_ctl(tb.model, &tb.ctl);
   tdr_model_step(tb.model, (const int8_t(*)[TDR_MAX_SAMPLES])tb.adc, &tb.expect);
+  tb_readouts_stepped(cycle, tb.sym_per_clk);
   tb.steps_since_reset++;
   tb.expect_valid = 1;
   memset(&tb.ctl.cmd, 0, sizeof(tb.ctl.cmd));

@@ -1,4 +1,4 @@
-/* DPI side of the readout checks: EVM windows and taps from the chain model */
+/* DPI side of the readout checks: EVM windows, taps and capture taps from the chain model */
 #include <stdint.h>
 #include <stdio.h>
 #include <string.h>
@@ -74,4 +74,115 @@ long long tb_evm_window(int first, int beats, int which) {
     default: return -1;
   }
   return (long long)(sum & 0xffffffffffffull);
+}
+
+/*
+ * Tap snapshot as mon and eq handle it. The SNAPSHOT write takes effect at
+ * the edge that ends its second access clock, and snapshot_o is high in the
+ * clock after that, which is where the model's eq takes the request.
+ */
+static int snapshot_countdown;
+static int snapshot_busy;
+static long long snapshot_cycle = -1;
+static int snapshot_count;
+
+/* Symbols at the two capture taps, by the tap's own index */
+#define CAPTURE_WORDS 4096
+#define CAPTURE_TAPS 2
+
+typedef struct {
+  long long beats;
+  long long from;
+  unsigned char seen[CAPTURE_WORDS];
+  tdr_cplx_t x[CAPTURE_WORDS];
+  tdr_cplx_t y[CAPTURE_WORDS];
+} capture_tap_t;
+
+static capture_tap_t capture_taps[CAPTURE_TAPS];
+
+void tb_readouts_reset(void) {
+  snapshot_countdown = 0;
+  snapshot_busy = 0;
+  for (int tap = 0; tap < CAPTURE_TAPS; tap++) capture_taps[tap].beats = 0;
+}
+
+/* TAP_CTRL.SNAPSHOT, called by the register mirror in the clock it reaches mon */
+void tb_tap_snapshot_write(void) {
+  if (snapshot_busy) return;
+  snapshot_busy = 1;
+  snapshot_countdown = 2;
+}
+
+/* Before the model steps a clock: the snapshot request of that clock */
+void tb_readouts_clock(int *snapshot) {
+  if (snapshot_countdown > 0 && --snapshot_countdown == 0) *snapshot = 1;
+}
+
+static void capture_record(capture_tap_t *tap, const tdr_sym_beat_t *beat, int n) {
+  if (!beat->side.valid) {
+    tap->beats = 0;
+    return;
+  }
+  for (int lane = 0; lane < n; lane++) {
+    long long at = tap->beats * n + lane - tap->from;
+    if (at < 0 || at >= CAPTURE_WORDS) continue;
+    tap->x[at] = beat->x[lane];
+    tap->y[at] = beat->y[lane];
+    tap->seen[at] = 1;
+  }
+  tap->beats++;
+}
+
+/* After the model has stepped clock cycle: its outputs are those of cycle + 1 */
+void tb_readouts_stepped(long long cycle, int n) {
+  const tdr_model_t *model = tb_link_model();
+  if (model == NULL) return;
+  const tdr_eq_out_t *eq = tdr_model_eq_out(model);
+  if (eq->snapshot_done) {
+    snapshot_busy = 0;
+    snapshot_cycle = cycle + 1;
+    snapshot_count++;
+  }
+  capture_record(&capture_taps[0], &eq->data, n);
+  capture_record(&capture_taps[1], &tdr_model_cpe_out(model)->data, n);
+}
+
+/* Word 9f + k of the tap window as the model's eq holds it */
+int tb_tap_word(int word) {
+  const tdr_model_t *model = tb_link_model();
+  if (model == NULL || word < 0 || word >= TDR_FILTERS * TDR_TAPS) return 0;
+  const tdr_cplx_t *tap = &tdr_model_eq_out(model)->taps[word / TDR_TAPS][word % TDR_TAPS];
+  return (int)(((uint32_t)(uint16_t)tap->im << 16) | (uint16_t)tap->re);
+}
+
+int tb_tap_snapshot_rules(void) {
+  const tdr_model_t *model = tb_link_model();
+  return model == NULL ? 0 : (int)tdr_model_eq_out(model)->snapshot_rules;
+}
+
+int tb_tap_snapshot_count(void) { return snapshot_count; }
+long long tb_tap_snapshot_cycle(void) { return snapshot_cycle; }
+
+/* Starts recording both taps from symbol index from */
+void tb_capture_window(long long from) {
+  for (int tap = 0; tap < CAPTURE_TAPS; tap++) {
+    capture_taps[tap].from = from;
+    memset(capture_taps[tap].seen, 0, sizeof(capture_taps[tap].seen));
+  }
+}
+
+static uint32_t capture_component(tdr_num_t value, int shift) {
+  int32_t v = (int32_t)value >> shift;
+  if (v > 127) v = 127;
+  if (v < -128) v = -128;
+  return (uint32_t)(uint8_t)(int8_t)v;
+}
+
+/* Expected capture word k of a tap (0 eq, 1 cpe) with SHIFT, or -1 if not recorded */
+long long tb_capture_expect(int source, int k, int shift) {
+  if (source < 0 || source >= CAPTURE_TAPS || k < 0 || k >= CAPTURE_WORDS) return -1;
+  const capture_tap_t *tap = &capture_taps[source];
+  if (!tap->seen[k]) return -1;
+  return (long long)(capture_component(tap->x[k].re, shift) | capture_component(tap->x[k].im, shift) << 8 |
+                     capture_component(tap->y[k].re, shift) << 16 | capture_component(tap->y[k].im, shift) << 24);
 }

@@ -1,4 +1,5 @@
 /* Register map of the testbench, mirrored into the model's control inputs */
+#include <stddef.h>
 #include <stdio.h>
 #include <string.h>
 
@@ -128,6 +129,10 @@ static int sym_per_clk = 8;
 int tb_model_shadow(const char *name, long long field);
 void tb_model_command(int arm, int arm_frame, int disarm, int load_now, int soft_restart);
 
+/* Tap snapshot request (tb_readouts.c) and the interrupt mirror below */
+void tb_tap_snapshot_write(void);
+static void irq_write(const char *name, uint32_t written, uint32_t value);
+
 static int find_addr(unsigned addr) {
   for (int i = 0; i < REG_COUNT; i++)
     if (regs[i].addr == (addr & 0xfffcu)) return i;
@@ -143,9 +148,12 @@ static uint32_t reset_of(int row) {
   }
 }
 
+void tb_irq_reset(void);
+
 void tb_regs_reset(int symbols_per_clock) {
   sym_per_clk = symbols_per_clock;
   for (int i = 0; i < REG_COUNT; i++) value[i] = reset_of(i);
+  tb_irq_reset();
 }
 
 int tb_reg_count(void) { return REG_COUNT; }
@@ -284,6 +292,7 @@ int tb_reg_write(int addr, int data, int strobe) {
       if (!legal_word(row, word)) return 1;
       value[row] = (value[row] & ~lanes) | written;
       mirror_field(regs[row].name, value[row]);
+      irq_write(regs[row].name, written, value[row]);
       break;
     case ACCESS_W1P:
       if (!strcmp(regs[row].name, "CTRL") && written) {
@@ -291,9 +300,159 @@ int tb_reg_write(int addr, int data, int strobe) {
         tb_model_command((written >> 0) & 1, (int)value[arm_row], (written >> 1) & 1, (written >> 2) & 1,
                          (written >> 3) & 1);
       }
+      if (!strcmp(regs[row].name, "TAP_CTRL") && (written & 1)) tb_tap_snapshot_write();
+      break;
+    case ACCESS_W1C:
+      irq_write(regs[row].name, written, value[row]);
       break;
     default:
       break;
   }
   return 0;
+}
+
+/*
+ * Interrupt mirror. Each cause is set by its event in ctl_status (a pulse, or
+ * the rise or fall of a level), visible in the clock after the event. A W1C
+ * write clears at the edge that ends its first access clock, and an event in
+ * that same clock keeps the bit set. irq_o is the OR of the enabled bits.
+ */
+enum { EVENT_PULSE, EVENT_RISE, EVENT_FALL };
+
+/* How the test raises each cause (test_monitors.svh) */
+enum {
+  TRIGGER_ARM_REFUSED,
+  TRIGGER_ARM_LATE,
+  TRIGGER_LOAD_NOW,
+  TRIGGER_REPORTS,
+  TRIGGER_COMMIT,
+  TRIGGER_LOSS,
+  TRIGGER_FLIP,
+  TRIGGER_DROP
+};
+
+typedef struct {
+  int bit;
+  const char *name;
+  int kind;
+  size_t field;
+  int trigger;
+  /* The event is judged in the clock that a CTRL write reaches ctl, so no
+     later transfer on the bus can clear in the clock of the event */
+  int bus_locked;
+} irq_cause_t;
+
+static const irq_cause_t irq_causes[] = {
+    {0, "ARM_REFUSED", EVENT_PULSE, offsetof(tdr_model_status_t, arm_refused), TRIGGER_ARM_REFUSED, 1},
+    {1, "ARM_LATE", EVENT_PULSE, offsetof(tdr_model_status_t, arm_late), TRIGGER_ARM_LATE, 1},
+    {2, "ARM_CANCELLED", EVENT_PULSE, offsetof(tdr_model_status_t, arm_cancelled), TRIGGER_REPORTS, 0},
+    {3, "COMMITTED", EVENT_PULSE, offsetof(tdr_model_status_t, committed), TRIGGER_COMMIT, 0},
+    {4, "COMMIT_DONE", EVENT_PULSE, offsetof(tdr_model_status_t, commit_done), TRIGGER_COMMIT, 0},
+    {5, "LOAD_DONE", EVENT_PULSE, offsetof(tdr_model_status_t, load_done), TRIGGER_LOAD_NOW, 1},
+    {6, "LINK_UP", EVENT_RISE, offsetof(tdr_model_status_t, link_up), TRIGGER_LOSS, 0},
+    {7, "LINK_DOWN", EVENT_FALL, offsetof(tdr_model_status_t, link_up), TRIGGER_LOSS, 0},
+    {8, "LOS", EVENT_RISE, offsetof(tdr_model_status_t, los), TRIGGER_LOSS, 0},
+    {9, "REPORT_MISMATCH", EVENT_PULSE, offsetof(tdr_model_status_t, report_mismatch), TRIGGER_REPORTS, 0},
+    {10, "ASSIGN_FLIP", EVENT_PULSE, offsetof(tdr_model_status_t, assign_flip), TRIGGER_FLIP, 0},
+    {11, "OVERRUN", EVENT_PULSE, offsetof(tdr_model_status_t, overrun), TRIGGER_DROP, 0},
+};
+
+#define IRQ_CAUSES ((int)(sizeof(irq_causes) / sizeof(irq_causes[0])))
+#define IRQ_HISTORY 64
+
+typedef struct {
+  uint32_t status;
+  uint32_t enable;
+  /* Events of the last clock, and clears written for it */
+  uint32_t events;
+  uint32_t clears;
+  tdr_model_status_t last;
+  long long cycle[IRQ_HISTORY];
+  uint32_t held[IRQ_HISTORY];
+  uint32_t enabled[IRQ_HISTORY];
+  /* Per cause: events, clears of a set bit with no event, and events that met a clear */
+  long set_count[32];
+  long clear_count[32];
+  long meet_count[32];
+} irq_mirror_t;
+
+static irq_mirror_t irq;
+
+void tb_irq_reset(void) {
+  memset(&irq, 0, sizeof(irq));
+  for (int i = 0; i < IRQ_HISTORY; i++) irq.cycle[i] = -1;
+}
+
+static int status_field(const tdr_model_status_t *status, size_t field) {
+  return *(const int *)((const char *)status + field);
+}
+
+/*
+ * Called for clock cycle before the model steps it, with ctl_status as it
+ * is in that clock. The status register of this clock follows from the
+ * events and clears of the clock before.
+ */
+void tb_irq_clock(long long cycle, const tdr_model_status_t *status) {
+  uint32_t before = irq.status;
+  for (int i = 0; i < IRQ_CAUSES; i++) {
+    uint32_t bit = 1u << irq_causes[i].bit;
+    if (irq.events & bit) irq.set_count[irq_causes[i].bit]++;
+    if ((irq.events & bit) && (irq.clears & bit)) irq.meet_count[irq_causes[i].bit]++;
+    if ((before & bit) && (irq.clears & bit) && !(irq.events & bit)) irq.clear_count[irq_causes[i].bit]++;
+  }
+  irq.status = (before & ~irq.clears) | irq.events;
+  irq.clears = 0;
+  int at = (int)(cycle % IRQ_HISTORY);
+  irq.cycle[at] = cycle;
+  irq.held[at] = irq.status;
+  irq.enabled[at] = irq.enable;
+
+  irq.events = 0;
+  for (int i = 0; i < IRQ_CAUSES; i++) {
+    int now = status_field(status, irq_causes[i].field);
+    int was = status_field(&irq.last, irq_causes[i].field);
+    int event = irq_causes[i].kind == EVENT_PULSE ? now != 0
+                : irq_causes[i].kind == EVENT_RISE ? now && !was
+                                                   : !now && was;
+    if (event) irq.events |= 1u << irq_causes[i].bit;
+  }
+  irq.last = *status;
+}
+
+/* IRQ_STATUS in a clock, or -1 if the mirror has no record of it */
+long long tb_irq_status_at(long long cycle) {
+  int at = (int)(cycle % IRQ_HISTORY);
+  return cycle >= 0 && irq.cycle[at] == cycle ? (long long)irq.held[at] : -1;
+}
+
+/* irq_o in a clock, or -1 */
+int tb_irq_expected(long long cycle) {
+  int at = (int)(cycle % IRQ_HISTORY);
+  if (cycle < 0 || irq.cycle[at] != cycle) return -1;
+  return (irq.held[at] & irq.enabled[at]) != 0;
+}
+
+int tb_irq_cause_count(void) { return IRQ_CAUSES; }
+
+void tb_irq_cause(int row, const char **name, int *bit, int *trigger, int *bus_locked) {
+  *name = irq_causes[row].name;
+  *bit = irq_causes[row].bit;
+  *trigger = irq_causes[row].trigger;
+  *bus_locked = irq_causes[row].bus_locked;
+}
+
+/* Events, clears of a set bit and events met by a clear, so far for a bit */
+long long tb_irq_tally(int bit, int which) {
+  if (bit < 0 || bit >= 32) return -1;
+  switch (which) {
+    case 0: return irq.set_count[bit];
+    case 1: return irq.clear_count[bit];
+    default: return irq.meet_count[bit];
+  }
+}
+
+/* IRQ_STATUS and IRQ_ENABLE writes act at the edge that ends the first access clock */
+static void irq_write(const char *name, uint32_t written, uint32_t value) {
+  if (!strcmp(name, "IRQ_STATUS")) irq.clears |= written;
+  if (!strcmp(name, "IRQ_ENABLE")) irq.enable = value;
 }

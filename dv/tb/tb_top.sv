@@ -2232,6 +2232,7 @@ module tb;
   `include "../dv/tb/test_formats.svh"
   `include "../dv/tb/test_reports.svh"
   `include "../dv/tb/test_readouts.svh"
+  `include "../dv/tb/test_monitors.svh"
 
   initial begin
     rst_n = 1'b1;
@@ -2295,6 +2296,10 @@ module tb;
       "evm": test_evm();
       "length_switch": test_length_switch();
       "report_anchor": test_report_anchor();
+      "tap_snapshot": test_tap_snapshot();
+      "capture_eq": test_capture_eq();
+      "interrupts": test_interrupts();
+      "offset_drift": test_offset_drift();
       default: check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
     finish_test();
