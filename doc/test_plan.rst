@@ -419,6 +419,50 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
        symbol of that mean from a symbol index of at most 16,384 on, no
        slip, model match
      - accept-timing
+   * - tap_snapshot
+     - bring-up in the format of ``+format`` (PM-16-QAM at 20 dB, PS-QPSK on
+       a D = 16 link, PPM on a D = 9 link), with TAP_CTRL.SNAPSHOT written
+       again as soon as the last snapshot's 36 words have been read, from
+       the soft restart to four frames after link-up
+     - TAP_STATUS reads DONE, and every word equals the filter tap that the
+       model's eq shows for the block boundary where it served the same
+       request. The model notes the rules of the rows behind each step, and
+       the compared steps must cover every rule of the format (CMA, RDE and
+       DD, CMA and PSCMA, PAIR and POWER). Model match
+     - CI (readouts), test-long at N = 64
+   * - capture_eq
+     - PM-QPSK at 16 dB, three captures at SYM_COUNT plus 2,000 to 6,000
+       symbols on a random lane other than 0 with a random SHIFT of 0 to 3,
+       the first and third of the eq output and the second of the cpe output
+     - all 4,096 words equal the model's symbols of the same index at the
+       same tap, shifted and clipped as mon stores them, frames, model match
+     - CI (readouts), test-long at N = 64 (two captures)
+   * - interrupts
+     - PM-QPSK at 14 dB. Each cause is raised by its own trigger (a load-now
+       while up, an arm of a passed frame, a load-now after a soft restart,
+       reports with wrong numbers while an arm is pending far ahead,
+       same-format commits, a loss of signal, a search timeout of 24 clocks,
+       drops beyond the synthesizer range) while W1C writes of its bit run
+       back to back. Each new attempt moves the clear clocks by one clock
+     - irq_o equals the register mirror in every clock. The mirror sets a
+       bit in the clock after the model's ``ctl_status`` event, clears it
+       at the edge that ends the W1C's first access clock and keeps it set
+       when the two meet, and irq_o is the OR of the bits that IRQ_ENABLE
+       enables. IRQ_STATUS reads equal the mirror. Every cause is set and
+       cleared, and every cause but ARM_REFUSED, ARM_LATE and LOAD_DONE is
+       raised by an event in the clock of a clear. Those three are judged
+       in the clock that a CTRL write reaches ctl, so the earliest clear on
+       the same bus acts one clock after the event. Model match
+     - CI (readouts)
+   * - offset_drift
+     - as offset_edge, with FREQ read every few clocks from the start of the
+       drift to its end. ``+foe_block_log2`` loads a shorter foe block at
+       bring-up and ``+carrier_slew`` sets another drift rate
+     - every FREQ read lies within 8,192 units (half the Rs/4 alias
+       spacing) of the channel's offset at the read, FREQ within 10% of
+       0.139 * 65536 at the end, BER, frames, model match
+     - CI at N = 8, test-long at N = 64 with the default block and with
+       FOE_BLOCK_LOG2 = 5
 
 Two slips closer than D cannot be made at the top level. tr's wrap
 hysteresis needs more than a sample of travel between slips, at least five
@@ -500,9 +544,9 @@ are:
    * - report match, mismatch, and a slip between a start and its report
      - traffic (match), late_report, wrong_report (mismatches)
    * - each interrupt cause set, cleared and raised again in its clear clock
-     - registers (ARM_REFUSED), arm_rules and outage (ARM_LATE, ARM_CANCELLED,
-       COMMITTED, LOAD_DONE, LINK_DOWN, LOS); a cause raised in its clear
-       clock not yet
+     - interrupts (all twelve set and cleared, all but ARM_REFUSED, ARM_LATE
+       and LOAD_DONE raised in the clock of a clear, which the bus cannot
+       reach for those three), registers, arm_rules and outage
    * - every register read and written, with each strobe pattern
      - registers, with every RW register written with its own value before
        all are read back
@@ -560,8 +604,11 @@ listed in ``dv/tests/known_failures.txt`` with its reason.
        error over 600,000 bits after it. Seed 3 is alike, and seed 2 never
        goes singular and comes up after 17,006 clocks
    * - offset near the Rs/8 edge
-     - offset_edge
-     - passes
+     - offset_edge, offset_drift
+     - passes at N = 8, where FREQ stays within 642 units of the offset
+       through the drift. At N = 64 foe takes the Rs/4 alias at the edge
+       with the default block of 256 beats (known failure) and stays within
+       818 units with FOE_BLOCK_LOG2 = 5
    * - wrong PPM pair phase after a timing slip
      - ppm_slips
      - passes on a D = 9 link: two drops and two inserts cost 5 symbol
@@ -732,6 +779,12 @@ single runs, so each counts as one run (``model selftest`` and
      - the switch from PS-QPSK to PM-16-QAM does not commit on its frame
        (D = 8) or leaves BER 1.8e-1 in the frame after it (D = 32), seeds 3
        and 4 not run since the joint lock was added
+   * - offset_drift N=64 seed 1 (test-long)
+     - a foe block of 256 beats is 16,384 symbols at N = 64, over which the
+       drift moves the offset by about 1,070 units, more than the 256-unit
+       lock step. foe drops its lock, takes the plain estimate and lands on
+       the Rs/4 alias at the edge, while RTL and model agree. The run passes
+       with FOE_BLOCK_LOG2 = 5
    * - timing_lock N=64 seeds 1, 2 and 3 +esn0_db=9.3 (accept-timing)
      - the sampling instant settles within 0.15 symbol only from symbols
        50,496, 42,816 and 143,936 on, beyond 16,384
