@@ -897,11 +897,13 @@ A single run is started with the simulator on ``rtl/tdr_sim.f``,
 ``+link_timeout`` and ``+max_cycles``, and for single tests ``+order``,
 ``+lane_offset``, ``+lane_step``, ``+exact_lane`` and ``+slips``
 (switch), ``+slip_direction``, ``+max_slips`` and ``+all_slips``
-(slip_switch), ``+new_format`` (outage), ``+captures`` (capture),
-``+timing_symbols`` and ``+lock_bound`` (timing_lock), ``+jones_theta``
-(swap_acquire) and ``+settle_frames`` (offset_switch). The tests of the
+(slip_switch), ``+new_format`` (outage), ``+captures`` (capture and
+capture_eq), ``+timing_symbols`` and ``+lock_bound`` (timing_lock),
+``+jones_theta`` (swap_acquire), ``+settle_frames`` (offset_switch), and
+``+foe_block_log2`` and ``+carrier_slew`` (offset_drift). The tests of the
 power-efficient formats and 128-SP-QAM sit in ``dv/tb/test_formats.svh``,
-which ``tb_top.sv`` includes.
+and the tap snapshot, capture, interrupt and foe drift tests in
+``dv/tb/test_monitors.svh``, both of which ``tb_top.sv`` includes.
 
 ``make -f dv/dv.mk test`` runs its groups (``test-mutants``, ``test-top``,
 ``test-control``, ``test-smoke``, ``test-qam16``, ``test-formats``,
