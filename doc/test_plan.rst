@@ -429,7 +429,7 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
        request. The model notes the rules of the rows behind each step, and
        the compared steps must cover every rule of the format (CMA, RDE and
        DD, CMA and PSCMA, PAIR and POWER). Model match
-     - CI (readouts), test-long at N = 64
+     - CI (readouts) at N = 8 and 64
    * - capture_eq
      - PM-QPSK at 16 dB, three captures at SYM_COUNT plus 2,000 to 6,000
        symbols on a random lane other than 0 with a random SHIFT of 0 to 3,
@@ -461,7 +461,7 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
      - every FREQ read lies within 8,192 units (half the Rs/4 alias
        spacing) of the channel's offset at the read, FREQ within 10% of
        0.139 * 65536 at the end, BER, frames, model match
-     - CI at N = 8, test-long at N = 64 with the default block and with
+     - CI (readouts) at N = 8 and 64, test-long at N = 64 with
        FOE_BLOCK_LOG2 = 5
 
 Two slips closer than D cannot be made at the top level. tr's wrap
@@ -779,7 +779,7 @@ single runs, so each counts as one run (``model selftest`` and
      - the switch from PS-QPSK to PM-16-QAM does not commit on its frame
        (D = 8) or leaves BER 1.8e-1 in the frame after it (D = 32), seeds 3
        and 4 not run since the joint lock was added
-   * - offset_drift N=64 seed 1 (test-long)
+   * - offset_drift N=64 seed 1
      - a foe block of 256 beats is 16,384 symbols at N = 64, over which the
        drift moves the offset by about 1,070 units, more than the 256-unit
        lock step. foe drops its lock, takes the plain estimate and lands on
