@@ -456,13 +456,12 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
      - CI (readouts)
    * - offset_drift
      - as offset_edge, with FREQ read every few clocks from the start of the
-       drift to its end. ``+foe_block_log2`` loads a shorter foe block at
+       drift to its end. ``+foe_block_log2`` loads another foe block length at
        bring-up and ``+carrier_slew`` sets another drift rate
      - every FREQ read lies within 8,192 units (half the Rs/4 alias
        spacing) of the channel's offset at the read, FREQ within 10% of
        0.139 * 65536 at the end, BER, frames, model match
-     - CI (readouts) at N = 8 and 64, test-long at N = 64 with
-       FOE_BLOCK_LOG2 = 5
+     - CI (readouts) at N = 8 and 64
 
 Two slips closer than D cannot be made at the top level. tr's wrap
 hysteresis needs more than a sample of travel between slips, at least five
@@ -606,9 +605,10 @@ listed in ``dv/tests/known_failures.txt`` with its reason.
    * - offset near the Rs/8 edge
      - offset_edge, offset_drift
      - passes at N = 8, where FREQ stays within 642 units of the offset
-       through the drift. At N = 64 foe takes the Rs/4 alias at the edge
-       with the default block of 256 beats (known failure) and stays within
-       818 units with FOE_BLOCK_LOG2 = 5
+       through the drift. At N = 64 it stays within 818 units with a block
+       of 32 beats, the reset value there. With the earlier reset of 256
+       beats (16,384 symbols) the drift outran foe's lock step and the
+       estimate took the Rs/4 alias at the edge
    * - wrong PPM pair phase after a timing slip
      - ppm_slips
      - passes on a D = 9 link: two drops and two inserts cost 5 symbol
@@ -779,12 +779,6 @@ single runs, so each counts as one run (``model selftest`` and
      - the switch from PS-QPSK to PM-16-QAM does not commit on its frame
        (D = 8) or leaves BER 1.8e-1 in the frame after it (D = 32), seeds 3
        and 4 not run since the joint lock was added
-   * - offset_drift N=64 seed 1
-     - a foe block of 256 beats is 16,384 symbols at N = 64, over which the
-       drift moves the offset by about 1,070 units, more than the 256-unit
-       lock step. foe drops its lock, takes the plain estimate and lands on
-       the Rs/4 alias at the edge, while RTL and model agree. The run passes
-       with FOE_BLOCK_LOG2 = 5
    * - timing_lock N=64 seeds 1, 2 and 3 +esn0_db=9.3 (accept-timing)
      - the sampling instant settles within 0.15 symbol only from symbols
        50,496, 42,816 and 143,936 on, beyond 16,384

@@ -97,7 +97,7 @@ MONITOR_RUNS ?= tap_snapshot:$(TOP_SIZE):1:+format=1,+esn0_db=20 \
   capture_eq:$(TOP_SIZE):1: interrupts:$(TOP_SIZE):1: offset_drift:$(TOP_SIZE):1: \
   tap_snapshot:64:1:+format=1,+esn0_db=20 tap_snapshot:64:1:+format=2,+pol_delay=16 \
   tap_snapshot:64:1:+format=4,+pol_delay=9 offset_drift:64:1:
-MONITOR_LONG_RUNS := capture_eq:64:1:+captures=2 offset_drift:64:1:+foe_block_log2=5
+MONITOR_LONG_RUNS := capture_eq:64:1:+captures=2
 
 # Longer runs outside CI: decision-directed tracking at 2 GHz on a D = 32
 # link, the other formats at N = 64, 36 to 40 switches each armed across a

@@ -26,7 +26,7 @@ void tdr_gen_cfg_reset(tdr_gen_cfg_t *cfg, int sym_per_clk)
   cfg->eq.radius = 32768;
   cfg->eq.converge_threshold = 14336;
   cfg->pal.ppm_hold = 256;
-  cfg->foe.block_log2 = 8;
+  cfg->foe.block_log2 = 11 - log2n;
   cfg->foe.lo_enable = 0;
   cfg->foe.lo_shift = 8;
   cfg->cpe.window = 32;

@@ -9,7 +9,7 @@
 enum { ACCESS_RO, ACCESS_RW, ACCESS_W1C, ACCESS_W1P };
 
 /* How a reset value is found */
-enum { RESET_FIXED, RESET_SYM_PER_CLK, RESET_LATENCY, RESET_PLUS_LOG2_N, RESET_VOLATILE };
+enum { RESET_FIXED, RESET_SYM_PER_CLK, RESET_LATENCY, RESET_PLUS_LOG2_N, RESET_MINUS_LOG2_N, RESET_VOLATILE };
 
 typedef struct {
   const char *name;
@@ -53,7 +53,7 @@ static const tb_reg_t regs[] = {
     {"EQ_RADIUS", 0x1c8, ACCESS_RW, RESET_FIXED, 32768, 0xffffu},
     {"EQ_CONVERGE_THRESHOLD", 0x1cc, ACCESS_RW, RESET_FIXED, 14336, 0xffffu},
     {"PAL_PPM_HOLD", 0x200, ACCESS_RW, RESET_FIXED, 256, 0xffffu},
-    {"FOE_BLOCK_LOG2", 0x240, ACCESS_RW, RESET_FIXED, 8, 0xfu},
+    {"FOE_BLOCK_LOG2", 0x240, ACCESS_RW, RESET_MINUS_LOG2_N, 11, 0xfu},
     {"FOE_LO_ENABLE", 0x244, ACCESS_RW, RESET_FIXED, 0, 0x1u},
     {"FOE_LO_SHIFT", 0x248, ACCESS_RW, RESET_FIXED, 8, 0xfu},
     {"CPE_WINDOW", 0x280, ACCESS_RW, RESET_FIXED, 32, 0x1ffu},
@@ -144,6 +144,7 @@ static uint32_t reset_of(int row) {
     case RESET_SYM_PER_CLK: return (uint32_t)sym_per_clk;
     case RESET_LATENCY: return (uint32_t)tdr_total_latency(sym_per_clk);
     case RESET_PLUS_LOG2_N: return regs[row].reset + (uint32_t)__builtin_ctz((unsigned)sym_per_clk);
+    case RESET_MINUS_LOG2_N: return regs[row].reset - (uint32_t)__builtin_ctz((unsigned)sym_per_clk);
     default: return regs[row].reset;
   }
 }

@@ -979,7 +979,8 @@ module tb;
       check(header_addr == addr && header_access == access && header_mask == mask, $sformatf(
             "header entry of %s matches the map", header_name));
       // The header gives the N = 8 value of the build-dependent resets
-      if (header_name == "TR_KI_SHIFT" || header_name == "TR_KC_SHIFT") begin
+      if (header_name == "TR_KI_SHIFT" || header_name == "TR_KC_SHIFT" ||
+          header_name == "FOE_BLOCK_LOG2") begin
         if (N == 8) check(header_reset == reset, $sformatf("header reset of %s", header_name));
       end else if (header_name != "PARAM" && header_name != "LATENCY") begin
         check(header_reset == reset, $sformatf(
