@@ -442,8 +442,9 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
        while up, an arm of a passed frame, a load-now after a soft restart,
        reports with wrong numbers while an arm is pending far ahead,
        same-format commits, a loss of signal, a search timeout of 24 clocks,
-       drops beyond the synthesizer range) while W1C writes of its bit run
-       back to back. Each new attempt moves the clear clocks by one clock
+       drops beyond the synthesizer range) while W1C writes of its bit
+       follow one another every four clocks. Each new attempt moves the
+       clear clocks by one clock
      - irq_o equals the register mirror in every clock. The mirror sets a
        bit in the clock after the model's ``ctl_status`` event, clears it
        at the edge that ends the W1C's first access clock and keeps it set

@@ -257,24 +257,14 @@
     join_none
   endtask
 
-  // W1C write of IRQ_STATUS starting in this clock, with the mirror taking it
-  // in the first access clock, where the clear acts
+  // W1C write of IRQ_STATUS with its setup in the next clock. The mirror
+  // takes it in the first access clock, where the clear acts.
   task automatic irq_clear(input int mask);
-    int addr;
+    // apb_write_mirrored checks PSLVERR against the map itself
     /* verilator lint_off UNUSEDSIGNAL */
-    int rdata;
-    /* verilator lint_on UNUSEDSIGNAL */
     bit error;
-    bit expected;
-    addr = tb_reg_addr("IRQ_STATUS");
-    fork
-      apb_transfer(1'b1, addr, mask, 4'hf, rdata, error);
-      begin
-        @(clock_done);
-        expected = bit'(tb_reg_write(addr, mask, 15));
-      end
-    join
-    check(error == expected, "W1C of IRQ_STATUS ends without PSLVERR");
+    /* verilator lint_on UNUSEDSIGNAL */
+    apb_write_mirrored(tb_reg_addr("IRQ_STATUS"), mask, 4'hf, error);
   endtask
 
   // IRQ_STATUS against the mirror's value in the first access clock
@@ -283,6 +273,7 @@
     bit error;
     longint first_access;
     longint expected;
+    @(clock_done);
     first_access = cycle + 1;
     apb_transfer(1'b0, tb_reg_addr("IRQ_STATUS"), 0, '0, data, error);
     expected = tb_irq_status_at(first_access);
