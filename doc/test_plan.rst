@@ -474,6 +474,50 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
        symbol of that mean from a symbol index of at most 16,384 on, no
        slip, model match
      - accept-timing
+   * - tap_snapshot
+     - bring-up in the format of ``+format`` (PM-16-QAM at 20 dB, PS-QPSK on
+       a D = 16 link, PPM on a D = 9 link), with TAP_CTRL.SNAPSHOT written
+       again as soon as the last snapshot's 36 words have been read, from
+       the soft restart to four frames after link-up
+     - TAP_STATUS reads DONE, and every word equals the filter tap that the
+       model's eq shows for the block boundary where it served the same
+       request. The model notes the rules of the rows behind each step, and
+       the compared steps must cover every rule of the format (CMA, RDE and
+       DD, CMA and PSCMA, PAIR and POWER). Model match
+     - CI (readouts) at N = 8 and 64
+   * - capture_eq
+     - PM-QPSK at 16 dB, three captures at SYM_COUNT plus 2,000 to 6,000
+       symbols on a random lane other than 0 with a random SHIFT of 0 to 3,
+       the first and third of the eq output and the second of the cpe output
+     - all 4,096 words equal the model's symbols of the same index at the
+       same tap, shifted and clipped as mon stores them, frames, model match
+     - CI (readouts), test-long at N = 64 (two captures)
+   * - interrupts
+     - PM-QPSK at 14 dB. Each cause is raised by its own trigger (a load-now
+       while up, an arm of a passed frame, a load-now after a soft restart,
+       reports with wrong numbers while an arm is pending far ahead,
+       same-format commits, a loss of signal, a search timeout of 24 clocks,
+       drops beyond the synthesizer range) while W1C writes of its bit
+       follow one another every four clocks. Each new attempt moves the
+       clear clocks by one clock
+     - irq_o equals the register mirror in every clock. The mirror sets a
+       bit in the clock after the model's ``ctl_status`` event, clears it
+       at the edge that ends the W1C's first access clock and keeps it set
+       when the two meet, and irq_o is the OR of the bits that IRQ_ENABLE
+       enables. IRQ_STATUS reads equal the mirror. Every cause is set and
+       cleared, and every cause but ARM_REFUSED, ARM_LATE and LOAD_DONE is
+       raised by an event in the clock of a clear. Those three are judged
+       in the clock that a CTRL write reaches ctl, so the earliest clear on
+       the same bus acts one clock after the event. Model match
+     - CI (readouts)
+   * - offset_drift
+     - as offset_edge, with FREQ read every few clocks from the start of the
+       drift to its end. ``+foe_block_log2`` loads another foe block length at
+       bring-up and ``+carrier_slew`` sets another drift rate
+     - every FREQ read lies within 8,192 units (half the Rs/4 alias
+       spacing) of the channel's offset at the read, FREQ within 10% of
+       0.139 * 65536 at the end, BER, frames, model match
+     - CI (readouts) at N = 8 and 64
 
 The slip accounting of the track tests follows every output beat. It takes
 the symbols that the channel sent before sample 0 of the ADC beat that the
@@ -568,9 +612,9 @@ are:
    * - report match, mismatch, and a slip between a start and its report
      - traffic (match), late_report, wrong_report (mismatches)
    * - each interrupt cause set, cleared and raised again in its clear clock
-     - registers (ARM_REFUSED), arm_rules and outage (ARM_LATE, ARM_CANCELLED,
-       COMMITTED, LOAD_DONE, LINK_DOWN, LOS); a cause raised in its clear
-       clock not yet
+     - interrupts (all twelve set and cleared, all but ARM_REFUSED, ARM_LATE
+       and LOAD_DONE raised in the clock of a clear, which the bus cannot
+       reach for those three), registers, arm_rules and outage
    * - every register read and written, with each strobe pattern
      - registers, with every RW register written with its own value before
        all are read back
@@ -624,8 +668,12 @@ results table.
      - passes: one rebuild, link up after about 49,000 clocks, no bit error
        after it
    * - offset near the Rs/8 edge
-     - offset_edge
-     - passes at N = 8
+     - offset_edge, offset_drift
+     - passes at N = 8, where FREQ stays within 642 units of the offset
+       through the drift. At N = 64 it stays within 818 units with a block
+       of 32 beats, the reset value there. With the earlier reset of 256
+       beats (16,384 symbols) the drift outran foe's lock step and the
+       estimate took the Rs/4 alias at the edge
    * - wrong PPM pair phase after a timing slip
      - ppm_slips
      - passes on a D = 9 link with the pair phase right and no correction
@@ -717,11 +765,13 @@ A single run is started with the simulator on ``rtl/tdr_sim.f``,
 ``+link_timeout`` and ``+max_cycles``, and for single tests ``+order``,
 ``+lane_offset``, ``+lane_step``, ``+exact_lane`` and ``+slips``
 (switch), ``+slip_direction``, ``+max_slips`` and ``+all_slips``
-(slip_switch), ``+new_format`` (outage), ``+captures`` (capture),
-``+timing_symbols`` and ``+lock_bound`` (timing_lock), ``+jones_theta``
-(swap_acquire) and ``+settle_frames`` (offset_switch). The tests of the
+(slip_switch), ``+new_format`` (outage), ``+captures`` (capture and
+capture_eq), ``+timing_symbols`` and ``+lock_bound`` (timing_lock),
+``+jones_theta`` (swap_acquire), ``+settle_frames`` (offset_switch), and
+``+foe_block_log2`` and ``+carrier_slew`` (offset_drift). The tests of the
 power-efficient formats and 128-SP-QAM sit in ``dv/tb/test_formats.svh``,
-which ``tb_top.sv`` includes.
+and the tap snapshot, capture, interrupt and foe drift tests in
+``dv/tb/test_monitors.svh``, both of which ``tb_top.sv`` includes.
 
 ``make -f dv/dv.mk test`` runs its groups (``test-top``, ``test-control``,
 ``test-smoke``, ``test-qam16``, ``test-formats``, ``test-cases``,

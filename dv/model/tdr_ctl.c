@@ -234,6 +234,8 @@ void tdr_ctl_step(tdr_ctl_t *ctl, const tdr_ctl_in_t *in)
   if (ctl->flight_ending >= 0) {
     ctl->flight_ending--;
   }
+  /* commit_done shows in the clock in which the flight ends */
+  next.commit_done = ctl->flight_ending == 0;
 
   /* Report compare stage: the report of clock t-4 against the prediction */
   int reanchor = 0;
@@ -285,7 +287,9 @@ void tdr_ctl_step(tdr_ctl_t *ctl, const tdr_ctl_in_t *in)
     int agrees_x = ctl_agrees(&ctl->x, report_countdown, report_number, ambiguous);
     int agrees_candidate =
         ctl_candidate_agrees(&ctl->candidate, report_countdown, report_number, ambiguous, &confirmed);
+    next.report = 1;
     if (state == TDR_ACQ_UP) {
+      next.report_mismatch = !agrees_x;
       if (agrees_x) {
         drop_candidate = 1;
       } else if (agrees_candidate) {
@@ -576,6 +580,8 @@ void tdr_ctl_step(tdr_ctl_t *ctl, const tdr_ctl_in_t *in)
     ctl->foe_unlocked = 1;
   }
 
+  next.los = in->fe_los;
+  next.overrun = in->dif_overrun;
   next.side = side;
   next.sym_count = index;
   next.track_lost = in->tr_track_lost;

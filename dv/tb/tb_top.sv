@@ -979,7 +979,8 @@ module tb;
       check(header_addr == addr && header_access == access && header_mask == mask, $sformatf(
             "header entry of %s matches the map", header_name));
       // The header gives the N = 8 value of the build-dependent resets
-      if (header_name == "TR_KI_SHIFT" || header_name == "TR_KC_SHIFT") begin
+      if (header_name == "TR_KI_SHIFT" || header_name == "TR_KC_SHIFT" ||
+          header_name == "FOE_BLOCK_LOG2") begin
         if (N == 8) check(header_reset == reset, $sformatf("header reset of %s", header_name));
       end else if (header_name != "PARAM" && header_name != "LATENCY") begin
         check(header_reset == reset, $sformatf(
@@ -2233,6 +2234,7 @@ module tb;
   `include "../dv/tb/test_link.svh"
   `include "../dv/tb/test_reports.svh"
   `include "../dv/tb/test_readouts.svh"
+  `include "../dv/tb/test_monitors.svh"
 
   initial begin
     rst_n = 1'b1;
@@ -2299,6 +2301,10 @@ module tb;
       "evm": test_evm();
       "length_switch": test_length_switch();
       "report_anchor": test_report_anchor();
+      "tap_snapshot": test_tap_snapshot();
+      "capture_eq": test_capture_eq();
+      "interrupts": test_interrupts();
+      "offset_drift": test_offset_drift();
       default: check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
     finish_test();
