@@ -88,11 +88,11 @@ module tdr_ctl
   logic report_valid;
   logic signed [TRACK_W-1:0] report_count_x;
   logic signed [1:0] report_delta;
+  logic anchor_load;
   logic signed [TRACK_W-1:0] anchor_count_x;
   logic signed [TRACK_W-1:0] anchor_count_y;
   logic signed [TRACK_W-1:0] anchor_next_x;
   logic signed [TRACK_W-1:0] anchor_next_y;
-  logic signed [1:0] anchor_delta;
   logic [FRAME_NUM_W-1:0] anchor_number;
   logic [FRAME_NUM_W-1:0] report_number;
   logic report_ambiguous;
@@ -119,11 +119,11 @@ module tdr_ctl
       .delta_o        (report_delta),
       .number_o       (report_number),
       .ambiguous_o    (report_ambiguous),
+      .anchor_load_o  (anchor_load),
       .anchor_x_o     (anchor_count_x),
       .anchor_y_o     (anchor_count_y),
       .anchor_next_x_o(anchor_next_x),
       .anchor_next_y_o(anchor_next_y),
-      .anchor_delta_o (anchor_delta),
       .anchor_number_o(anchor_number)
   );
 
@@ -617,9 +617,9 @@ module tdr_ctl
       .enable_i       (link_up),
       .take_i         (take),
       .take_early_i   (anchor_early),
+      .anchor_load_i  (anchor_load),
       .anchor_count_i (anchor_count_x),
       .anchor_next_i  (anchor_next_x),
-      .anchor_delta_i (anchor_delta),
       .anchor_number_i(anchor_number),
       .length_i       (x_length),
       .mark_o         (x_mark),
@@ -641,9 +641,9 @@ module tdr_ctl
       .enable_i       (link_up),
       .take_i         (take),
       .take_early_i   (anchor_early),
+      .anchor_load_i  (anchor_load),
       .anchor_count_i (anchor_count_y),
       .anchor_next_i  (anchor_next_y),
-      .anchor_delta_i (anchor_delta),
       .anchor_number_i(anchor_number),
       .length_i       (y_length),
       .mark_o         (y_mark),
@@ -665,10 +665,10 @@ module tdr_ctl
       .enable_i       (1'b0),
       .take_i         (candidate_take),
       .take_early_i   (1'b0),
+      .anchor_load_i  (anchor_load),
       .anchor_count_i (anchor_count_x),
       .anchor_next_i  (anchor_next_x),
-      .anchor_delta_i (anchor_delta),
-      .anchor_number_i(anchor_number),
+      .anchor_number_i(report_number),
       .length_i       (TRACK_W'(x_len_q)),
       .mark_o         (unused_candidate_mark),
       .start_number_o (unused_candidate_start),

@@ -31,11 +31,11 @@ module tdr_ctl_report
     output logic signed [            1:0] delta_o,
     output logic        [FRAME_NUM_W-1:0] number_o,
     output logic                          ambiguous_o,
+    output logic                          anchor_load_o,
     output logic signed [    TRACK_W-1:0] anchor_x_o,
     output logic signed [    TRACK_W-1:0] anchor_y_o,
     output logic signed [    TRACK_W-1:0] anchor_next_x_o,
     output logic signed [    TRACK_W-1:0] anchor_next_y_o,
-    output logic signed [            1:0] anchor_delta_o,
     output logic        [FRAME_NUM_W-1:0] anchor_number_o
 );
 
@@ -257,6 +257,10 @@ module tdr_ctl_report
   logic d_valid_q;
   logic d_ambiguous_q;
   logic [FRAME_NUM_W-1:0] d_number_q;
+  // The trackers get their own copy of the number, loaded in every clock, so
+  // that the compare's copy does not carry their load. Only its value in the
+  // compare clock is ever used.
+  logic [FRAME_NUM_W-1:0] d_anchor_number_q;
   logic signed [TRACK_W-1:0] d_count_x_q;
   logic signed [TRACK_W-1:0] d_count_y_q;
   logic signed [1:0] d_delta_q;
@@ -283,6 +287,14 @@ module tdr_ctl_report
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d_anchor_number_q <= '0;
+    end else begin
+      d_anchor_number_q <= c_number_q;
+    end
+  end
+
   assign valid_o = d_valid_q;
   assign count_x_o = d_count_x_q;
   assign delta_o = d_delta_q;
@@ -290,40 +302,35 @@ module tdr_ctl_report
   assign ambiguous_o = d_ambiguous_q;
 
   // Stage E: the candidate moved on by the beat of the compare clock, for the
-  // trackers to take in the next clock if the compare asks for it. The count
-  // after the anchored beat is formed here too, so that the trackers' own
-  // adder never waits for the anchor select.
-  logic signed [TRACK_W-1:0] e_count_x_q;
-  logic signed [TRACK_W-1:0] e_count_y_q;
-  logic signed [TRACK_W-1:0] e_next_x_q;
-  logic signed [TRACK_W-1:0] e_next_y_q;
-  logic signed [1:0] e_delta_q;
-  logic [FRAME_NUM_W-1:0] e_number_q;
+  // trackers to take in the next clock if the compare asks for it. Each
+  // tracker registers its own copy, to keep the fan-out inside it. The count
+  // after the anchored beat is formed here too, once for each value of the
+  // late slip of the compare beat, so that the trackers' own adder never
+  // waits for the anchor select.
+  logic signed [TRACK_W-1:0] e_base_x;
+  logic signed [TRACK_W-1:0] e_base_y;
+  logic signed [TRACK_W-1:0] e_next_x[3];
+  logic signed [TRACK_W-1:0] e_next_y[3];
+  logic [1:0] e_pick;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      e_count_x_q <= '0;
-      e_count_y_q <= '0;
-      e_next_x_q  <= '0;
-      e_next_y_q  <= '0;
-      e_delta_q   <= '0;
-      e_number_q  <= '0;
-    end else if (d_valid_q) begin
-      e_count_x_q <= d_count_x_q + TRACK_W'(d_delta_q) - BEAT;
-      e_count_y_q <= d_count_y_q + TRACK_W'(d_delta_q) - BEAT;
-      e_next_x_q  <= d_count_x_q + TRACK_W'(d_delta_q) + TRACK_W'(slip_delta) - BEAT - BEAT;
-      e_next_y_q  <= d_count_y_q + TRACK_W'(d_delta_q) + TRACK_W'(slip_delta) - BEAT - BEAT;
-      e_delta_q   <= slip_delta;
-      e_number_q  <= d_number_q;
+  assign e_base_x = d_count_x_q + TRACK_W'(d_delta_q) - BEAT;
+  assign e_base_y = d_count_y_q + TRACK_W'(d_delta_q) - BEAT;
+
+  always_comb begin
+    for (int k = 0; k < 3; k++) begin
+      e_next_x[k] = e_base_x - BEAT + TRACK_W'(k - 1);
+      e_next_y[k] = e_base_y - BEAT + TRACK_W'(k - 1);
     end
   end
 
-  assign anchor_x_o = e_count_x_q;
-  assign anchor_y_o = e_count_y_q;
-  assign anchor_next_x_o = e_next_x_q;
-  assign anchor_next_y_o = e_next_y_q;
-  assign anchor_delta_o = e_delta_q;
-  assign anchor_number_o = e_number_q;
+  assign e_pick = 2'(slip_delta + 2'sd1);
+
+  assign anchor_load_o = d_valid_q;
+  assign anchor_x_o = e_base_x;
+  assign anchor_y_o = e_base_y;
+  assign anchor_next_x_o = e_next_x[e_pick];
+  assign anchor_next_y_o = e_next_y[e_pick];
+  assign anchor_number_o = d_anchor_number_q;
 
   `TDR_ASSERT_KNOWN(report_known, frame_valid_i, clk_i, rst_ni)
   if (N < (1 << LANE_W)) begin : g_lane_check

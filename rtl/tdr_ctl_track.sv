@@ -23,9 +23,9 @@ module tdr_ctl_track
     input  logic                          enable_i,
     input  logic                          take_i,
     input  logic                          take_early_i,
+    input  logic                          anchor_load_i,
     input  logic signed [    TRACK_W-1:0] anchor_count_i,
     input  logic signed [    TRACK_W-1:0] anchor_next_i,
-    input  logic signed [            1:0] anchor_delta_i,
     input  logic        [FRAME_NUM_W-1:0] anchor_number_i,
     input  logic signed [    TRACK_W-1:0] length_i,
     output mark_t                         mark_o,
@@ -42,18 +42,37 @@ module tdr_ctl_track
   localparam int LANE_BITS = $clog2(SYM_PER_CLK);
   localparam logic signed [TRACK_W-1:0] BACK = -TRACK_W'(N);
 
-  // Each tracker holds its own copy of the anchor strobe, one clock after
-  // the compare asks for it, to keep the strobe's fan-out local
+  // The slip of the beat in this clock as a step
+  logic signed [1:0] beat_slip;
+
+  assign beat_slip = !(beat_valid_i && slip_i.valid) ? 2'sd0 : (slip_i.drop ? -2'sd1 : 2'sd1);
+
+  // Each tracker holds its own copy of the anchor and its strobe, one clock
+  // after the compare asks for it, to keep their fan-out local
   logic anchor_q;
   logic early_q;
+  logic signed [TRACK_W-1:0] stage_count_q;
+  logic signed [TRACK_W-1:0] stage_next_q;
+  logic signed [1:0] stage_delta_q;
+  logic [FRAME_NUM_W-1:0] stage_number_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       anchor_q <= 1'b0;
-      early_q  <= 1'b0;
+      early_q <= 1'b0;
+      stage_count_q <= '0;
+      stage_next_q <= '0;
+      stage_delta_q <= '0;
+      stage_number_q <= '0;
     end else begin
       anchor_q <= take_i;
       early_q  <= take_i && take_early_i;
+      if (anchor_load_i) begin
+        stage_count_q  <= anchor_count_i;
+        stage_next_q   <= anchor_next_i;
+        stage_delta_q  <= beat_slip;
+        stage_number_q <= anchor_number_i;
+      end
     end
   end
 
@@ -159,9 +178,9 @@ module tdr_ctl_track
   logic [LANE_BITS-1:0] base_lane;
 
   assign held_place = locate(count_q, delta_q, after_start_q);
-  assign anchor_place = locate(anchor_count_i, anchor_delta_i, 1'b0);
+  assign anchor_place = locate(stage_count_q, stage_delta_q, 1'b0);
   assign place = anchor_q ? anchor_place : held_place;
-  assign base_number = anchor_q ? anchor_number_i : number_q;
+  assign base_number = anchor_q ? stage_number_q : number_q;
 
   // The following number is formed ahead, so that a start only picks it
   logic [FRAME_NUM_W-1:0] following_number;
@@ -219,7 +238,7 @@ module tdr_ctl_track
 
   assign added_length = after_start_q ? length_q : '0;
   assign held_sum = count_q + added_length + BACK + TRACK_W'(delta_q);
-  assign sum = anchor_q ? anchor_next_i : held_sum;
+  assign sum = anchor_q ? stage_next_q : held_sum;
 
   // An early anchor lies one symbol before the anchor count. We take the step
   // through the pending slip, which may then hold -2, because a fresh anchor
@@ -242,9 +261,9 @@ module tdr_ctl_track
       after_start_d = due;
       length_d = length_i;
     end else if (anchor_q) begin
-      count_d = anchor_count_i;
-      delta_d = anchor_delta_i + early_step;
-      number_d = anchor_number_i;
+      count_d = stage_count_q;
+      delta_d = stage_delta_q + early_step;
+      number_d = stage_number_q;
       after_start_d = 1'b0;
     end
   end
