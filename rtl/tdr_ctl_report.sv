@@ -309,9 +309,10 @@ module tdr_ctl_report
   // waits for the anchor select.
   logic signed [TRACK_W-1:0] e_base_x;
   logic signed [TRACK_W-1:0] e_base_y;
-  logic signed [TRACK_W-1:0] e_next_x[3];
-  logic signed [TRACK_W-1:0] e_next_y[3];
-  logic [1:0] e_pick;
+  logic signed [TRACK_W-1:0] e_next_x [3];
+  logic signed [TRACK_W-1:0] e_next_y [3];
+  logic signed [TRACK_W-1:0] e_pick_x;
+  logic signed [TRACK_W-1:0] e_pick_y;
 
   assign e_base_x = d_count_x_q + TRACK_W'(d_delta_q) - BEAT;
   assign e_base_y = d_count_y_q + TRACK_W'(d_delta_q) - BEAT;
@@ -323,13 +324,28 @@ module tdr_ctl_report
     end
   end
 
-  assign e_pick = 2'(slip_delta + 2'sd1);
+  always_comb begin
+    unique case (slip_delta)
+      -2'sd1: begin
+        e_pick_x = e_next_x[0];
+        e_pick_y = e_next_y[0];
+      end
+      2'sd1: begin
+        e_pick_x = e_next_x[2];
+        e_pick_y = e_next_y[2];
+      end
+      default: begin
+        e_pick_x = e_next_x[1];
+        e_pick_y = e_next_y[1];
+      end
+    endcase
+  end
 
   assign anchor_load_o = d_valid_q;
   assign anchor_x_o = e_base_x;
   assign anchor_y_o = e_base_y;
-  assign anchor_next_x_o = e_next_x[e_pick];
-  assign anchor_next_y_o = e_next_y[e_pick];
+  assign anchor_next_x_o = e_pick_x;
+  assign anchor_next_y_o = e_pick_y;
   assign anchor_number_o = d_anchor_number_q;
 
   `TDR_ASSERT_KNOWN(report_known, frame_valid_i, clk_i, rst_ni)
