@@ -242,3 +242,7 @@ Design and verification issues:
   is never counted after a report's start. No simulation reaches that age, so
   the rule rests on its assertion (every held entry younger than 2^47
   symbols) and was not run.
+- ctl's candidate rows in which the report is ambiguous (among them the one
+  that anchors one symbol before the report's implied start) are checked in
+  the model's self-test but not yet against the RTL at the top level. The
+  rows with a plain report run in `report_ambiguous` and `report_anchor`.
