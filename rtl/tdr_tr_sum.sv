@@ -1,8 +1,7 @@
 // Pipelined adder tree of timing recovery, four clocks, widths grown by level
 //
-// Each adder is only as wide as its level needs, so the carry chains of the
-// first stages are short. Two adder levels sit between registers, so up to
-// 256 inputs fit the four stages.
+// Each adder is only as wide as its level needs. Two adder levels sit
+// between registers, so up to 256 inputs fit the four stages.
 module tdr_tr_sum #(
     parameter int COUNT = 16,
     parameter int IN_W  = 8,
@@ -19,10 +18,13 @@ module tdr_tr_sum #(
 
   localparam int STAGES = 4;
   localparam int LEVELS = $clog2(COUNT);
-  localparam int LAST = 2 * STAGES;
+  localparam int FIRST = (LEVELS < 2 * STAGES) ? 1 : 2;
+  localparam int LAST = FIRST + 2 * (STAGES - 1);
 
-  // Level l holds COUNT >> l values of IN_W + l bits. Even levels after the
-  // first are registered, odd levels are the adder between two registers.
+  // Level l holds COUNT >> l values of IN_W + l bits. A register follows
+  // level FIRST and every second level after it. Up to 128 inputs the first
+  // stage holds a single adder level, which leaves the register that feeds
+  // the tree most of the clock.
   for (genvar l = 0; l <= LAST; l++) begin : g_level
     localparam int NODES = (l >= LEVELS) ? 1 : (COUNT >> l);
     localparam int WIDTH = IN_W + ((l >= LEVELS) ? LEVELS : l);
@@ -37,8 +39,7 @@ module tdr_tr_sum #(
 
       logic signed [BELOW-1:0][BELOW_W-1:0] below;
 
-      // The level below is registered when it is even
-      if ((l - 1) % 2 == 0 && l - 1 > 0) begin : g_from_register
+      if (l - 1 >= FIRST && (l - 1 - FIRST) % 2 == 0) begin : g_from_register
         assign below = g_level[l-1].g_register.node_q;
       end else begin : g_from_adder
         assign below = g_level[l-1].node;
@@ -53,7 +54,7 @@ module tdr_tr_sum #(
       end
     end
 
-    if (l % 2 == 0 && l > 0) begin : g_register
+    if (l >= FIRST && (l - FIRST) % 2 == 0) begin : g_register
       logic signed [NODES-1:0][WIDTH-1:0] node_q;
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
