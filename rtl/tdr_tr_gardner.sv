@@ -21,14 +21,16 @@ module tdr_tr_gardner
 
   localparam int N = SYM_PER_CLK;
   localparam int SAMPLES = 2 * N;
-  localparam int TERMS = PARTS * N;
+  localparam int PAIRS = PARTS / 2;
+  localparam int TERMS = PAIRS * N;
   localparam int DIFF_W = SMP_W + 1;
   localparam int PRODUCT_W = DIFF_W + SMP_W;
-  localparam int SUM_W = PRODUCT_W + $clog2(TERMS);
+  localparam int TERM_W = PRODUCT_W + 1;
+  localparam int SUM_W = TERM_W + $clog2(TERMS);
 
   typedef logic signed [SMP_W-1:0] sample_t;
   typedef logic signed [DIFF_W-1:0] diff_t;
-  typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [TERM_W-1:0] term_t;
 
   sample_t [PARTS-1:0][SAMPLES-1:0] block;
   assign block = block_i;
@@ -37,7 +39,7 @@ module tdr_tr_gardner
   sample_t [PARTS-1:0][1:0] tail_q;
   diff_t [PARTS-1:0][N-1:0] diff_q;
   sample_t [PARTS-1:0][N-1:0] mid_q;
-  product_t [TERMS-1:0] product_q;
+  term_t [TERMS-1:0] product_q;
   logic signed [SUM_W-1:0] sum;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -62,13 +64,16 @@ module tdr_tr_gardner
         end
       end
 
-      // Lane 0 spans a slip, so it is left out of that beat's sum
-      for (int c = 0; c < PARTS; c++) begin
+      // Lane 0 spans a slip, so it is left out of that beat's sum. The re
+      // and im products of a polarization are summed here, which halves the
+      // tree's inputs and gives its first stage a single adder level.
+      for (int p = 0; p < PAIRS; p++) begin
         for (int k = 0; k < N; k++) begin
           if (k == 0 && mask_first_i) begin
-            product_q[c*N+k] <= '0;
+            product_q[p*N+k] <= '0;
           end else begin
-            product_q[c*N+k] <= PRODUCT_W'(diff_q[c][k]) * PRODUCT_W'(mid_q[c][k]);
+            product_q[p*N+k] <= TERM_W'(diff_q[2*p][k]) * TERM_W'(mid_q[2*p][k])
+                + TERM_W'(diff_q[2*p+1][k]) * TERM_W'(mid_q[2*p+1][k]);
           end
         end
       end
@@ -77,7 +82,7 @@ module tdr_tr_gardner
 
   tdr_tr_sum #(
       .COUNT(TERMS),
-      .IN_W (PRODUCT_W)
+      .IN_W (TERM_W)
   ) u_sum (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
