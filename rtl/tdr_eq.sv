@@ -477,8 +477,7 @@ module tdr_eq
   logic [UPDATE_LANES-1:0][LANE_COST_W-1:0] lane_cost_followed;
   logic [UPDATE_LANES-1:0][LANE_COST_W-1:0] lane_cost_other;
   logic [UPDATE_LANES-1:0] lane_count;
-  beat_grad_set_t beat_grad_q;
-  logic accept;
+  beat_grad_set_t beat_grad;
   logic [DISTANCE_W-1:0] sample_q;
   logic sample_valid_q;
   // Relative phase of the aligned pair, returned for PS-QPSK rows
@@ -569,21 +568,21 @@ module tdr_eq
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  // Beat gradient, registered in the adaptation
+  always_comb begin
     for (int f = 0; f < FILTERS; f++) begin
       for (int j = 0; j < TAPS; j++) begin
-        logic signed [BEAT_GRAD_W-1:0] sum_re;
-        logic signed [BEAT_GRAD_W-1:0] sum_im;
-        sum_re = '0;
-        sum_im = '0;
+        beat_grad[f][j].re = '0;
+        beat_grad[f][j].im = '0;
         for (int u = 0; u < UPDATE_LANES; u++) begin
-          sum_re = sum_re + BEAT_GRAD_W'(lane_grad[u][f][j].re);
-          sum_im = sum_im + BEAT_GRAD_W'(lane_grad[u][f][j].im);
+          beat_grad[f][j].re = beat_grad[f][j].re + BEAT_GRAD_W'(lane_grad[u][f][j].re);
+          beat_grad[f][j].im = beat_grad[f][j].im + BEAT_GRAD_W'(lane_grad[u][f][j].im);
         end
-        beat_grad_q[f][j].re <= accept ? sum_re : '0;
-        beat_grad_q[f][j].im <= accept ? sum_im : '0;
       end
     end
+  end
+
+  always_ff @(posedge clk_i) begin
     sample_q <= lane_sample[0];
   end
 
@@ -607,26 +606,33 @@ module tdr_eq
   };
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Adaptation
+  // Adaptation. The block setting also comes straight from both generations
+  // of output 0 with the commit select, for the block end.
+  logic block_pend;
+
+  assign block_pend = cfg_force_i || commit_0.valid;
+
   tdr_eq_adapt #(
       .GRAD_DELAY(GRAD_DELAY)
   ) u_adapt (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .hold_i         (hold_q),
-      .grad_i         (beat_grad_q),
-      .sample_i       (sample_q),
-      .sample_valid_i (sample_valid_q),
-      .block_log2_i   (new_0.cfg.block_log2),
-      .mu_shift_i     (new_0.cfg.mu_shift),
-      .threshold_i    (new_0.cfg.converge_threshold),
-      .snapshot_i     (snapshot_i),
-      .accept_o       (accept),
-      .master_o       (master),
-      .taps_o         (taps_o),
-      .converged_o    (stat_o.converged),
-      .singular_o     (stat_o.singular),
-      .snapshot_done_o(stat_o.snapshot_done)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .hold_i             (hold_q),
+      .grad_i             (beat_grad),
+      .sample_i           (sample_q),
+      .sample_valid_i     (sample_valid_q),
+      .block_log2_i       (new_0.cfg.block_log2),
+      .block_log2_active_i(old_0.cfg.block_log2),
+      .block_log2_pend_i  (cfg_pend_i.block_log2),
+      .block_pend_i       (block_pend),
+      .mu_shift_i         (new_0.cfg.mu_shift),
+      .threshold_i        (new_0.cfg.converge_threshold),
+      .snapshot_i         (snapshot_i),
+      .master_o           (master),
+      .taps_o             (taps_o),
+      .converged_o        (stat_o.converged),
+      .singular_o         (stat_o.singular),
+      .snapshot_done_o    (stat_o.snapshot_done)
   );
 
   // The pair phase moves only at a commit, a slip, a force, a clear or a run

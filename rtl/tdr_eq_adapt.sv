@@ -1,11 +1,11 @@
 // Block accumulation, tap step, singularity guard, snapshot and convergence
 //
-// Beat gradients are summed over a block of 2^block_log2 cycles, scaled by
-// 2^-(mu_shift + block_log2) with rounding and added to the 24-bit master
-// taps three clocks after the block ends. After every step the determinant of
-// the centre taps is tested, and a run of small values rebuilds the y filters
-// from the x filters. A hold reloads the centre spike and drops every gradient
-// still in flight.
+// Beat gradients are registered, summed over a block of 2^block_log2 cycles,
+// scaled by 2^-(mu_shift + block_log2) with rounding and added to the 24-bit
+// master taps three clocks after the block ends. After every step the
+// determinant of the centre taps is tested, and a run of small values rebuilds
+// the y filters from the x filters. A hold reloads the centre spike and drops
+// every gradient still in flight.
 module tdr_eq_adapt
   import tdr_pkg::*;
   import tdr_eq_pkg::*;
@@ -19,10 +19,12 @@ module tdr_eq_adapt
     input  logic           [ DISTANCE_W-1:0] sample_i,
     input  logic                             sample_valid_i,
     input  logic           [CFG_SHIFT_W-1:0] block_log2_i,
+    input  logic           [CFG_SHIFT_W-1:0] block_log2_active_i,
+    input  logic           [CFG_SHIFT_W-1:0] block_log2_pend_i,
+    input  logic                             block_pend_i,
     input  logic           [CFG_SHIFT_W-1:0] mu_shift_i,
     input  logic           [ FILTERED_W-1:0] threshold_i,
     input  logic                             snapshot_i,
-    output logic                             accept_o,
     output master_set_t                      master_o,
     output tap_set_t                         taps_o,
     output logic                             converged_o,
@@ -65,12 +67,25 @@ module tdr_eq_adapt
     logic signed [DET_PRODUCT_W-1:0] ir;
   } det_product_t;
 
-  function automatic logic signed [ACC_W-1:0] round_half(logic signed [ACC_W-1:0] value,
-                                                         logic [SHIFT_W-1:0] shift);
-    if (shift == '0) begin
-      return value;
+  // Trailing ones of the block counter, at most BLOCK_W
+  function automatic logic [CFG_SHIFT_W-1:0] trailing_ones(logic [BLOCK_W-1:0] count);
+    logic [CFG_SHIFT_W-1:0] ones;
+    logic run;
+    ones = '0;
+    run  = 1'b1;
+    for (int i = 0; i < BLOCK_W; i++) begin
+      run  = run && count[i];
+      ones = ones + CFG_SHIFT_W'(run);
     end
-    return value + (ACC_W'(1) << (shift - 1'b1));
+    return ones;
+  endfunction
+
+  // Rounding half of a shift, zero for no shift
+  function automatic logic [ACC_W-1:0] round_half(logic [SHIFT_W-1:0] shift);
+    if (shift == '0) begin
+      return '0;
+    end
+    return ACC_W'(1) << (shift - 1'b1);
   endfunction
 
   function automatic logic signed [DELTA_W-1:0] shift_clamp(logic signed [ACC_W-1:0] value,
@@ -126,10 +141,12 @@ module tdr_eq_adapt
   endfunction
 
   logic restart;
+  logic accept;
   logic rebuild;
   logic gate;
   logic gate_q;
   logic block_end;
+  logic [BLOCK_W-1:0] count_d;
   logic write_step;
   logic snapshot_pending;
   logic [BLOCK_W-1:0] block_mask;
@@ -140,10 +157,13 @@ module tdr_eq_adapt
 
   logic [SETTLE_W-1:0] settle_q;
   logic [BLOCK_W-1:0] count_q;
+  logic [CFG_SHIFT_W-1:0] ones_q;
+  beat_grad_set_t grad_q;
   acc_set_t acc_q;
   logic step_valid_q;
   acc_set_t step_q;
   logic [SHIFT_W-1:0] shift_q;
+  logic [ACC_W-1:0] half_q;
   logic round_valid_q;
   acc_set_t round_q;
   logic [SHIFT_W-1:0] round_shift_q;
@@ -168,20 +188,20 @@ module tdr_eq_adapt
   logic [FILTERED_W-1:0] filtered_q;
   logic converged_q;
 
-  // Restart and gate. The caller zeroes grad_i when accept_o was low in the
-  // cycle before, so the accumulator needs no gate of its own.
+  // Restart and gate. A beat gradient that arrives while accept is low is
+  // registered as zero, so the accumulator needs no gate of its own.
   assign rebuild = !hold_i && check_q[CHECK_DEPTH-1] && small_q
       && (run_q == RUN_W'(SINGULAR_RUN - 1));
   assign restart = hold_i || rebuild;
   assign gate = gate_q;
-  assign accept_o = !restart && (gate_q || (settle_q == SETTLE_W'(1)));
+  assign accept = !restart && (gate_q || (settle_q == SETTLE_W'(1)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       settle_q <= SETTLE_W'(GRAD_DELAY);
       gate_q   <= 1'b0;
     end else begin
-      gate_q <= accept_o;
+      gate_q <= accept;
       if (restart) begin
         settle_q <= SETTLE_W'(GRAD_DELAY);
       end else if (!gate_q) begin
@@ -190,16 +210,25 @@ module tdr_eq_adapt
     end
   end
 
-  // Block accumulation
+  // Beat gradient
+  always_ff @(posedge clk_i) begin
+    grad_q <= accept ? grad_i : '0;
+  end
+
+  // Block accumulation. The block end compares the trailing ones of the
+  // counter, kept in a register of their own, with the block setting of both
+  // generations, and the commit only picks the result. This keeps the commit
+  // mark and the tracker off the compare in front of the accumulator select.
   assign block_mask = ~({BLOCK_W{1'b1}} << block_log2_i);
-  assign block_end = ((count_q & block_mask) == block_mask);
+  assign block_end = block_pend_i ? (ones_q >= block_log2_pend_i) : (ones_q >= block_log2_active_i);
   assign shift = SHIFT_W'(mu_shift_i) + SHIFT_W'(block_log2_i);
+  assign count_d = restart ? '0 : count_q + 1'b1;
 
   always_comb begin
     for (int f = 0; f < FILTERS; f++) begin
       for (int j = 0; j < TAPS; j++) begin
-        acc_sum[f][j].re = acc_q[f][j].re + ACC_W'(grad_i[f][j].re);
-        acc_sum[f][j].im = acc_q[f][j].im + ACC_W'(grad_i[f][j].im);
+        acc_sum[f][j].re = acc_q[f][j].re + ACC_W'(grad_q[f][j].re);
+        acc_sum[f][j].im = acc_q[f][j].im + ACC_W'(grad_q[f][j].im);
       end
     end
   end
@@ -207,14 +236,21 @@ module tdr_eq_adapt
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
+      ones_q  <= '0;
+    end else begin
+      count_q <= count_d;
+      ones_q  <= trailing_ones(count_d);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       acc_q <= '0;
       step_valid_q <= 1'b0;
     end else if (restart) begin
-      count_q <= '0;
       acc_q <= '0;
       step_valid_q <= 1'b0;
     end else begin
-      count_q <= count_q + 1'b1;
       acc_q <= block_end ? '0 : acc_sum;
       step_valid_q <= block_end;
     end
@@ -224,6 +260,7 @@ module tdr_eq_adapt
     if (block_end) begin
       step_q  <= acc_sum;
       shift_q <= shift;
+      half_q  <= round_half(shift);
     end
   end
 
@@ -241,8 +278,8 @@ module tdr_eq_adapt
   always_ff @(posedge clk_i) begin
     for (int f = 0; f < FILTERS; f++) begin
       for (int j = 0; j < TAPS; j++) begin
-        round_q[f][j].re <= round_half(step_q[f][j].re, shift_q);
-        round_q[f][j].im <= round_half(step_q[f][j].im, shift_q);
+        round_q[f][j].re <= step_q[f][j].re + $signed(half_q);
+        round_q[f][j].im <= step_q[f][j].im + $signed(half_q);
         delta_q[f][j].re <= shift_clamp(round_q[f][j].re, round_shift_q);
         delta_q[f][j].im <= shift_clamp(round_q[f][j].im, round_shift_q);
       end
@@ -367,7 +404,12 @@ module tdr_eq_adapt
   `TDR_ASSERT(GateMatchesSettle_A, gate == (settle_q == '0), clk_i, rst_ni)
   `TDR_ASSERT(StepOnlyAfterBlock_A, delta_valid_q |-> $past(round_valid_q), clk_i, rst_ni)
   `TDR_ASSERT_KNOWN(MasterKnown_A, master_q, clk_i, rst_ni)
-  `TDR_ASSERT_KNOWN(GradientKnown_A, gate ? {grad_i, sample_valid_i} : '0, clk_i, rst_ni)
-  `TDR_ASSERT(GradientZeroWhileSettling_A, !gate |-> grad_i == '0, clk_i, rst_ni)
+  `TDR_ASSERT_KNOWN(GradientKnown_A, gate ? {grad_q, sample_valid_i} : '0, clk_i, rst_ni)
+  `TDR_ASSERT(GradientZeroWhileSettling_A, !gate |-> grad_q == '0, clk_i, rst_ni)
+  `TDR_ASSERT(BlockEndMatchesMask_A, block_end == ((count_q & block_mask) == block_mask), clk_i,
+              rst_ni)
+  `TDR_ASSERT(BlockSettingPicked_A,
+              block_log2_i == (block_pend_i ? block_log2_pend_i : block_log2_active_i), clk_i,
+              rst_ni)
 
 endmodule

@@ -11,6 +11,7 @@
 module tdr_eq_error
   import tdr_pkg::*;
   import tdr_eq_pkg::*;
+  import tdr_rotate_pkg::*;
 (
     input  logic                           clk_i,
     input  logic                           rst_ni,
@@ -315,7 +316,9 @@ module tdr_eq_error
   localparam int PS_STAGES = 6;
   localparam int BASIS_STAGES = 3;
   localparam int TURNS = 2;
-  phase_t psi_q;
+  rotate_index_t psi_index_d;
+  rotate_index_t psi_index_q;
+  rotate_value_t psi_value;
   logic signed [PS_COEF_W-1:0] cos_d;
   logic signed [PS_COEF_W-1:0] sin_d;
   logic signed [PS_COEF_W-1:0] cos_q;
@@ -352,6 +355,7 @@ module tdr_eq_error
   phase_t [OUTPUTS-1:0] back_phase;
   phase_t [OUTPUTS-1:0] back_phase_late;
   sym_t [OUTPUTS-1:0] sent_q;
+  sym_t [OUTPUTS-1:0] sent_late_q;
   sym_t [OUTPUTS-1:0] carrier;
   sym_t [OUTPUTS-1:0] sent_error;
   logic swap_late;
@@ -542,15 +546,25 @@ module tdr_eq_error
         + (DISTANCE_W + 1)'(final_weight_q[1])) >> 1);
   end
 
-  // psi of the row two clocks earlier: registered, then looked up
-  tdr_rotate_coef u_coef (
-      .phase_i(psi_q),
+  // psi of the row two clocks earlier: folded, then read from the table
+  tdr_rotate_index u_psi_index (
+      .phase_i(psi_i),
+      .index_o(psi_index_d)
+  );
+
+  tdr_rotate_read u_psi_read (
+      .index_i(psi_index_q),
+      .value_o(psi_value)
+  );
+
+  tdr_rotate_sign u_psi_sign (
+      .value_i(psi_value),
       .cos_o  (cos_d),
       .sin_o  (sin_d)
   );
 
   always_ff @(posedge clk_i) begin
-    psi_q <= psi_i;
+    psi_index_q <= psi_index_d;
     cos_q <= cos_d;
     sin_q <= sin_d;
   end
@@ -638,17 +652,24 @@ module tdr_eq_error
     end
   end
 
-  // Hypothesis choice, with the distances of both formed beside it
+  // Hypothesis choice. The distances of both hypotheses are formed while the
+  // choice is made, so that the choice only drives the final select.
   always_ff @(posedge clk_i) begin
     logic [TURNS-1:0][BASIS_MODULUS_W-1:0] weaker;
+    logic signed [TURNS-1:0][DISTANCE_W-1:0] turn_distance_u;
+    logic signed [TURNS-1:0][DISTANCE_W-1:0] turn_distance_v;
+    logic [TURNS-1:0] turn_stronger_u;
     logic turn;
     for (int t = 0; t < TURNS; t++) begin
-      weaker[t] = (modulus_u_q[t] < modulus_v_q[t]) ? modulus_u_q[t] : modulus_v_q[t];
+      turn_distance_u[t] = basis_distance(modulus_u_q[t], modulus_v_q[t]);
+      turn_distance_v[t] = basis_distance(modulus_v_q[t], modulus_u_q[t]);
+      turn_stronger_u[t] = modulus_u_q[t] >= modulus_v_q[t];
+      weaker[t] = turn_stronger_u[t] ? modulus_v_q[t] : modulus_u_q[t];
     end
     turn = weaker[1] < weaker[0];
-    distance_u_q <= basis_distance(modulus_u_q[turn], modulus_v_q[turn]);
-    distance_v_q <= basis_distance(modulus_v_q[turn], modulus_u_q[turn]);
-    stronger_u_q <= modulus_u_q[turn] >= modulus_v_q[turn];
+    distance_u_q <= turn_distance_u[turn];
+    distance_v_q <= turn_distance_v[turn];
+    stronger_u_q <= turn_stronger_u[turn];
     chosen_u_q <= u_q[turn][BASIS_STAGES-1];
     chosen_v_q <= v_q[turn][BASIS_STAGES-1];
     chosen_lag_u_q <= lag_u_q[turn][BASIS_STAGES-1];
@@ -677,14 +698,16 @@ module tdr_eq_error
   end
 
   // Decision-directed error: derotate, decide, rotate the difference back.
-  // The phases enter in transmitted order and are registered straight from
-  // the port, and the symbols are swapped to meet them, so neither the
-  // assignment nor the port delay reaches the table lookup. The back rotation
-  // looks its phase up a clock ahead and wins that clock back.
+  // The phases enter in transmitted order, and the symbols are swapped to
+  // meet them, so the assignment never reaches the table lookup. Both
+  // rotations take their phase two clocks ahead of the data, fold it in the
+  // first clock and read the table in the second. The forward one folds the
+  // phase straight from the port, and the back one wins a clock back.
   always_ff @(posedge clk_i) begin
-    phase_q   <= phase_i;
+    phase_q <= phase_i;
     sent_q[0] <= swap_i ? row_i.out_y : row_i.out_x;
     sent_q[1] <= swap_i ? row_i.out_x : row_i.out_y;
+    sent_late_q <= sent_q;
   end
 
   always_comb begin
@@ -693,13 +716,13 @@ module tdr_eq_error
     end
   end
 
-  tdr_rotate #(
+  tdr_eq_turn #(
       .LANES(OUTPUTS)
   ) u_derotate (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .data_i (sent_q),
-      .phase_i(phase_q),
+      .phase_i(phase_i),
+      .data_i (sent_late_q),
       .data_o (carrier)
   );
 
@@ -712,7 +735,7 @@ module tdr_eq_error
 
   tdr_delay #(
       .WIDTH(OUTPUTS * PHASE_W),
-      .DEPTH(ROTATE_LATENCY),
+      .DEPTH(ROTATE_LATENCY - 1),
       .RESET(1'b0)
   ) u_back_phase_delay (
       .clk_i (clk_i),

@@ -1,10 +1,12 @@
-// Rotation by exp(-j * phase) with the phase given a clock ahead of the data
+// Rotation by exp(-j * phase) with the phase given two clocks ahead of the data
 //
-// The arithmetic is that of tdr_rotate, through the same tdr_rotate_mult. Because the phase comes a
-// clock early, its table lookup is registered before the data arrives, and
-// the data then needs only the products and the rounded sums, two clocks.
+// The arithmetic is that of tdr_rotate, through the same tdr_rotate_mult.
+// Because the phase comes early, its quadrant fold and its table read are
+// registered one after the other before the data arrives, and the data then
+// needs only the products and the rounded sums, two clocks.
 module tdr_eq_turn
   import tdr_pkg::*;
+  import tdr_rotate_pkg::*;
 #(
     parameter int LANES = 2
 ) (
@@ -25,22 +27,36 @@ module tdr_eq_turn
     logic signed [COEF_W-1:0] sin;
   } coef_t;
 
+  rotate_index_t [LANES-1:0] index_d;
+  rotate_index_t [LANES-1:0] index_q;
+  rotate_value_t [LANES-1:0] value;
   coef_t [LANES-1:0] coef_d;
   coef_t [LANES-1:0] coef_q;
   logic [LANES-1:0][COEF_W-1:0] cos_q;
   logic [LANES-1:0][COEF_W-1:0] sin_q;
 
-  // Lookup, a clock ahead of the data
+  // Fold two clocks ahead of the data, then the table read
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lookup
-    tdr_rotate_coef u_coef (
+    tdr_rotate_index u_index (
         .phase_i(phase_i[lane]),
+        .index_o(index_d[lane])
+    );
+
+    tdr_rotate_read u_read (
+        .index_i(index_q[lane]),
+        .value_o(value[lane])
+    );
+
+    tdr_rotate_sign u_sign (
+        .value_i(value[lane]),
         .cos_o  (coef_d[lane].cos),
         .sin_o  (coef_d[lane].sin)
     );
   end
 
   always_ff @(posedge clk_i) begin
-    coef_q <= coef_d;
+    index_q <= index_d;
+    coef_q  <= coef_d;
   end
 
   // Products, then rounded sums
@@ -70,7 +86,7 @@ module tdr_eq_turn
         RADIUS_W'(coef_d[lane].sin) * RADIUS_W'(coef_d[lane].sin);
 
     `TDR_ASSERT(
-        a_unit_circle, $isunknown(phase_i[lane]
+        a_unit_circle, $isunknown(index_q[lane]
         ) || (radius_sq > RADIUS_ONE - RADIUS_SLACK && radius_sq < RADIUS_ONE + RADIUS_SLACK),
         clk_i, rst_ni)
   end
