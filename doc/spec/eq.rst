@@ -802,8 +802,12 @@ Storage
 A history row holds, per update lane, 18 samples (360 bits), two symbols and
 their four neighbours (144 bits), two rules (6 bits), two radii (32 bits), two
 16-QAM bits, two pair bits, the count bit, the flag and the lead fields (18
-samples, a symbol and the lead bit, 385 bits), 933 bits in all. The history is
-two one-port RAMs of RB/2 rows each, through the RAM wrapper.
+samples, a symbol and the lead bit, 385 bits), 933 bits in all. A row is
+registered on its way into the history and again on its way out, and two
+one-port RAMs of (RB - 2)/2 rows each hold it in between, through the RAM
+wrapper. The two row registers keep the filter outputs and the lead fields
+away from the setup time of the macros and the bank select away from the
+error stages.
 
 .. list-table::
    :header-rows: 1
@@ -812,40 +816,40 @@ two one-port RAMs of RB/2 rows each, through the RAM wrapper.
      - U
      - RB
      - row bits
-     - history bits
+     - RAM bits
    * - 4
      - 2
      - 152
      - 1,866
-     - 283,632
+     - 279,900
    * - 8
      - 2
      - 114
      - 1,866
-     - 212,724
+     - 208,992
    * - 16
      - 4
      - 94
      - 3,732
-     - 350,808
+     - 343,344
    * - 32
      - 4
      - 86
      - 3,732
-     - 320,952
+     - 313,488
    * - 64
      - 4
      - 82
      - 3,732
-     - 306,024
+     - 298,560
 
 The values follow the latencies of pal, foe and cpe in the package as they
-stand now, and change with them. Flops hold the master taps (1,728 bits), the
-accumulators (72 x 44 bits), N/4 registered tap copies (1,152 bits each), the
-lead delay lines and the pipeline. The lead regressors wait in one delay line
-per update lane and input polarization, ceil(32/N) + 5 entries of 180 bits
-(2,340 bits at N = 4), and the lead symbols in ceil(32/N) entries of 48 bits
-per update lane.
+stand now, and change with them. Flops hold the two row registers, the master
+taps (1,728 bits), the accumulators (72 x 44 bits), N/4 registered tap copies
+(1,152 bits each), the lead delay lines and the pipeline. The lead regressors
+wait in one delay line per update lane and input polarization, ceil(32/N) + 5
+entries of 180 bits (2,340 bits at N = 4), and the lead symbols in ceil(32/N)
+entries of 48 bits per update lane.
 
 Rules not yet complete
 ----------------------
