@@ -372,6 +372,7 @@ module tdr_eq
   regressor_t [UPDATE_LANES-1:0][1:0] update_regressor;
   regressor_t [UPDATE_LANES-1:0][1:0] update_regressor_out;
   eq_lane_row_t [UPDATE_LANES-1:0] row_in;
+  eq_lane_row_t [UPDATE_LANES-1:0] row_in_q;
   eq_lane_row_t [UPDATE_LANES-1:0] row_out;
 
   always_comb begin
@@ -459,14 +460,22 @@ module tdr_eq
     end
   end
 
+  // Rows are registered before the history and again at the start of each
+  // error lane, which keeps the filter outputs and the lead picks off the
+  // macro setup and the bank select off the error stages. The history holds
+  // a row for the other RB - 2 clocks.
+  always_ff @(posedge clk_i) begin
+    row_in_q <= row_in;
+  end
+
   tdr_eq_hist #(
       .WIDTH(UPDATE_LANES * $bits(eq_lane_row_t)),
-      .DELAY(RETURN_DELAY)
+      .DELAY(RETURN_DELAY - 2)
   ) u_hist (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(clear_i),
-      .row_i  (row_in),
+      .row_i  (row_in_q),
       .row_o  (row_out)
   );
 

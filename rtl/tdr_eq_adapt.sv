@@ -38,6 +38,8 @@ module tdr_eq_adapt
   localparam int CHECK_DEPTH = 5;
   localparam int RUN_W = $clog2(SINGULAR_RUN);
   localparam int SUM_W = MASTER_W + 2;
+  localparam int ACC_LOW_W = BEAT_GRAD_W;
+  localparam int ACC_HIGH_W = ACC_W - ACC_LOW_W;
   localparam int DET_PRODUCT_W = 2 * TAP_W;
   localparam int DET_SHIFTED_W = DET_W - DET_SHIFT;
   localparam logic [FILTERED_W-1:0] FILTERED_RESET = '1;
@@ -52,6 +54,21 @@ module tdr_eq_adapt
   } acc_t;
 
   typedef acc_t [FILTERS-1:0][TAPS-1:0] acc_set_t;
+
+  // Accumulator with the carry out of its low part kept apart, worth
+  // {high, low} + carry * 2^ACC_LOW_W
+  typedef struct packed {
+    logic [ACC_HIGH_W-1:0] high;
+    logic carry;
+    logic [ACC_LOW_W-1:0] low;
+  } split_t;
+
+  typedef struct packed {
+    split_t re;
+    split_t im;
+  } split_acc_t;
+
+  typedef split_acc_t [FILTERS-1:0][TAPS-1:0] split_set_t;
 
   typedef struct packed {
     logic signed [DELTA_W-1:0] re;
@@ -78,6 +95,22 @@ module tdr_eq_adapt
       ones = ones + CFG_SHIFT_W'(run);
     end
     return ones;
+  endfunction
+
+  // The low part takes the gradient's bits as they are, and the high part the
+  // held carry and the gradient's sign
+  function automatic split_t accumulate(split_t acc, logic signed [BEAT_GRAD_W-1:0] grad);
+    split_t result;
+    logic [ACC_LOW_W:0] low_sum;
+    low_sum = {1'b0, acc.low} + {1'b0, grad};
+    result.low = low_sum[ACC_LOW_W-1:0];
+    result.carry = low_sum[ACC_LOW_W];
+    result.high = acc.high + ACC_HIGH_W'(acc.carry) - ACC_HIGH_W'(grad[BEAT_GRAD_W-1]);
+    return result;
+  endfunction
+
+  function automatic logic signed [ACC_W-1:0] resolve(split_t part);
+    return {part.high + ACC_HIGH_W'(part.carry), part.low};
   endfunction
 
   // Rounding half of a shift, zero for no shift
@@ -151,7 +184,7 @@ module tdr_eq_adapt
   logic snapshot_pending;
   logic [BLOCK_W-1:0] block_mask;
   logic [SHIFT_W-1:0] shift;
-  acc_set_t acc_sum;
+  split_set_t acc_sum;
   master_set_t master_d;
   tap_set_t centre_taps;
 
@@ -159,9 +192,9 @@ module tdr_eq_adapt
   logic [BLOCK_W-1:0] count_q;
   logic [CFG_SHIFT_W-1:0] ones_q;
   beat_grad_set_t grad_q;
-  acc_set_t acc_q;
+  split_set_t acc_q;
   logic step_valid_q;
-  acc_set_t step_q;
+  split_set_t step_q;
   logic [SHIFT_W-1:0] shift_q;
   logic [ACC_W-1:0] half_q;
   logic round_valid_q;
@@ -215,10 +248,14 @@ module tdr_eq_adapt
     grad_q <= accept ? grad_i : '0;
   end
 
-  // Block accumulation. The block end compares the trailing ones of the
-  // counter, kept in a register of their own, with the block setting of both
-  // generations, and the commit only picks the result. This keeps the commit
-  // mark and the tracker off the compare in front of the accumulator select.
+  // Block accumulation. The carry out of the low part is added into the high
+  // part a clock later, so no add runs the full width of the accumulator, and
+  // the last carry of a block is taken up in the rounding.
+  //
+  // The block end compares the trailing ones of the counter, kept in a
+  // register of their own, with the block setting of both generations, and the
+  // commit only picks the result. This keeps the commit mark and the tracker
+  // off the compare in front of the accumulator select.
   assign block_mask = ~({BLOCK_W{1'b1}} << block_log2_i);
   assign block_end = block_pend_i ? (ones_q >= block_log2_pend_i) : (ones_q >= block_log2_active_i);
   assign shift = SHIFT_W'(mu_shift_i) + SHIFT_W'(block_log2_i);
@@ -227,8 +264,8 @@ module tdr_eq_adapt
   always_comb begin
     for (int f = 0; f < FILTERS; f++) begin
       for (int j = 0; j < TAPS; j++) begin
-        acc_sum[f][j].re = acc_q[f][j].re + ACC_W'(grad_q[f][j].re);
-        acc_sum[f][j].im = acc_q[f][j].im + ACC_W'(grad_q[f][j].im);
+        acc_sum[f][j].re = accumulate(acc_q[f][j].re, grad_q[f][j].re);
+        acc_sum[f][j].im = accumulate(acc_q[f][j].im, grad_q[f][j].im);
       end
     end
   end
@@ -278,8 +315,8 @@ module tdr_eq_adapt
   always_ff @(posedge clk_i) begin
     for (int f = 0; f < FILTERS; f++) begin
       for (int j = 0; j < TAPS; j++) begin
-        round_q[f][j].re <= step_q[f][j].re + $signed(half_q);
-        round_q[f][j].im <= step_q[f][j].im + $signed(half_q);
+        round_q[f][j].re <= resolve(step_q[f][j].re) + $signed(half_q);
+        round_q[f][j].im <= resolve(step_q[f][j].im) + $signed(half_q);
         delta_q[f][j].re <= shift_clamp(round_q[f][j].re, round_shift_q);
         delta_q[f][j].im <= shift_clamp(round_q[f][j].im, round_shift_q);
       end

@@ -7,11 +7,11 @@
 // decision-directed error is formed in the carrier frame given by the
 // returned phase and rotated back, and the PS-CMA error of the aligned pair
 // in its polarization-switched basis. The rule picks one, and the gradient
-// e * conj(r) of all 36 taps leaves 10 clocks after the row.
+// e * conj(r) of all 36 taps leaves 10 clocks after the phases of the row,
+// which come a clock after the row itself.
 module tdr_eq_error
   import tdr_pkg::*;
   import tdr_eq_pkg::*;
-  import tdr_rotate_pkg::*;
 (
     input  logic                           clk_i,
     input  logic                           rst_ni,
@@ -258,6 +258,7 @@ module tdr_eq_error
     return product;
   endfunction
 
+  eq_lane_row_t row_in_q;
   eq_lane_row_t row_q;
   square_t [OUTPUTS-1:0] square_q;
   square_t [OUTPUTS-1:0] prev_square_q;
@@ -316,9 +317,7 @@ module tdr_eq_error
   localparam int PS_STAGES = 6;
   localparam int BASIS_STAGES = 3;
   localparam int TURNS = 2;
-  rotate_index_t psi_index_d;
-  rotate_index_t psi_index_q;
-  rotate_value_t psi_value;
+  phase_t psi_q;
   logic signed [PS_COEF_W-1:0] cos_d;
   logic signed [PS_COEF_W-1:0] sin_d;
   logic signed [PS_COEF_W-1:0] cos_q;
@@ -353,9 +352,7 @@ module tdr_eq_error
 
   phase_t [OUTPUTS-1:0] phase_q;
   phase_t [OUTPUTS-1:0] back_phase;
-  phase_t [OUTPUTS-1:0] back_phase_late;
   sym_t [OUTPUTS-1:0] sent_q;
-  sym_t [OUTPUTS-1:0] sent_late_q;
   sym_t [OUTPUTS-1:0] carrier;
   sym_t [OUTPUTS-1:0] sent_error;
   logic swap_late;
@@ -374,21 +371,27 @@ module tdr_eq_error
   product_t [FILTERS-1:0][TAPS-1:0] product_q;
   grad_set_t grad_q;
 
+  // The row comes straight from the history a clock early and is registered
+  // before any arithmetic, like the phases that meet it
+  always_ff @(posedge clk_i) begin
+    row_in_q <= row_i;
+  end
+
   // Squares
   always_ff @(posedge clk_i) begin
-    row_q <= row_i;
-    square_q[0].re <= square(row_i.out_x.re);
-    square_q[0].im <= square(row_i.out_x.im);
-    square_q[1].re <= square(row_i.out_y.re);
-    square_q[1].im <= square(row_i.out_y.im);
-    prev_square_q[0].re <= square(row_i.prev_x.re);
-    prev_square_q[0].im <= square(row_i.prev_x.im);
-    prev_square_q[1].re <= square(row_i.prev_y.re);
-    prev_square_q[1].im <= square(row_i.prev_y.im);
-    next_square_q[0].re <= square(row_i.next_x.re);
-    next_square_q[0].im <= square(row_i.next_x.im);
-    next_square_q[1].re <= square(row_i.next_y.re);
-    next_square_q[1].im <= square(row_i.next_y.im);
+    row_q <= row_in_q;
+    square_q[0].re <= square(row_in_q.out_x.re);
+    square_q[0].im <= square(row_in_q.out_x.im);
+    square_q[1].re <= square(row_in_q.out_y.re);
+    square_q[1].im <= square(row_in_q.out_y.im);
+    prev_square_q[0].re <= square(row_in_q.prev_x.re);
+    prev_square_q[0].im <= square(row_in_q.prev_x.im);
+    prev_square_q[1].re <= square(row_in_q.prev_y.re);
+    prev_square_q[1].im <= square(row_in_q.prev_y.im);
+    next_square_q[0].re <= square(row_in_q.next_x.re);
+    next_square_q[0].im <= square(row_in_q.next_x.im);
+    next_square_q[1].re <= square(row_in_q.next_y.re);
+    next_square_q[1].im <= square(row_in_q.next_y.im);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -546,25 +549,15 @@ module tdr_eq_error
         + (DISTANCE_W + 1)'(final_weight_q[1])) >> 1);
   end
 
-  // psi of the row two clocks earlier: folded, then read from the table
-  tdr_rotate_index u_psi_index (
-      .phase_i(psi_i),
-      .index_o(psi_index_d)
-  );
-
-  tdr_rotate_read u_psi_read (
-      .index_i(psi_index_q),
-      .value_o(psi_value)
-  );
-
-  tdr_rotate_sign u_psi_sign (
-      .value_i(psi_value),
+  // psi of the row two clocks earlier: registered, then looked up
+  tdr_rotate_coef u_coef (
+      .phase_i(psi_q),
       .cos_o  (cos_d),
       .sin_o  (sin_d)
   );
 
   always_ff @(posedge clk_i) begin
-    psi_index_q <= psi_index_d;
+    psi_q <= psi_i;
     cos_q <= cos_d;
     sin_q <= sin_d;
   end
@@ -575,8 +568,8 @@ module tdr_eq_error
   always_ff @(posedge clk_i) begin
     sym_t lead_in;
     sym_t lag_in;
-    lead_in = row_i.lead_out;
-    lag_in  = row_i.meta.lead ? row_i.out_x : row_i.out_y;
+    lead_in = row_in_q.lead_out;
+    lag_in  = row_in_q.meta.lead ? row_in_q.out_x : row_in_q.out_y;
     lag_turn_q  <= turn_products(lag_in, cos_q, sin_q);
     lead_turn_q <= turn_products(lead_in, cos_q, sin_q);
   end
@@ -698,16 +691,15 @@ module tdr_eq_error
   end
 
   // Decision-directed error: derotate, decide, rotate the difference back.
-  // The phases enter in transmitted order, and the symbols are swapped to
-  // meet them, so the assignment never reaches the table lookup. Both
-  // rotations take their phase two clocks ahead of the data, fold it in the
-  // first clock and read the table in the second. The forward one folds the
-  // phase straight from the port, and the back one wins a clock back.
+  // The phases enter in transmitted order and are registered straight from
+  // the port, and the symbols are swapped to meet them, so neither the
+  // assignment nor the port delay reaches the table lookup. The back rotation
+  // takes its phase as soon as it is registered, delays it itself, and folds
+  // it and reads the table in two clocks before the data arrives.
   always_ff @(posedge clk_i) begin
-    phase_q <= phase_i;
-    sent_q[0] <= swap_i ? row_i.out_y : row_i.out_x;
-    sent_q[1] <= swap_i ? row_i.out_x : row_i.out_y;
-    sent_late_q <= sent_q;
+    phase_q   <= phase_i;
+    sent_q[0] <= swap_i ? row_in_q.out_y : row_in_q.out_x;
+    sent_q[1] <= swap_i ? row_in_q.out_x : row_in_q.out_y;
   end
 
   always_comb begin
@@ -716,13 +708,13 @@ module tdr_eq_error
     end
   end
 
-  tdr_eq_turn #(
+  tdr_rotate #(
       .LANES(OUTPUTS)
   ) u_derotate (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .phase_i(phase_i),
-      .data_i (sent_late_q),
+      .data_i (sent_q),
+      .phase_i(phase_q),
       .data_o (carrier)
   );
 
@@ -733,23 +725,13 @@ module tdr_eq_error
     end
   end
 
-  tdr_delay #(
-      .WIDTH(OUTPUTS * PHASE_W),
-      .DEPTH(ROTATE_LATENCY - 1),
-      .RESET(1'b0)
-  ) u_back_phase_delay (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .data_i(back_phase),
-      .data_o(back_phase_late)
-  );
-
   tdr_eq_turn #(
-      .LANES(OUTPUTS)
+      .LANES     (OUTPUTS),
+      .PHASE_LEAD(ROTATE_LATENCY + 1)
   ) u_rerotate (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .phase_i(back_phase_late),
+      .phase_i(back_phase),
       .data_i (carrier_error_q),
       .data_o (sent_error)
   );

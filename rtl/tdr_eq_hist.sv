@@ -1,9 +1,9 @@
 // Update-lane history: a fixed delay of DELAY rows in two one-port RAM banks
 //
-// Rows are registered on the way in and on the way out, and the banks hold
-// them for the other DELAY - 2 clocks. Even cycles write bank 0 and odd cycles
-// bank 1, and every cycle reads the other bank one row ahead of its next
-// write. A row leaves on row_o exactly DELAY clocks after it was on row_i.
+// Even cycles write bank 0 and odd cycles bank 1, and every cycle reads the
+// other bank one row ahead of its next write. With an even DELAY the row read
+// in cycle t is the one written in cycle t + 1 - DELAY, so it appears on row_o
+// exactly DELAY clocks after it was written.
 module tdr_eq_hist #(
     parameter int WIDTH = 32,
     parameter int DELAY = 32
@@ -18,8 +18,7 @@ module tdr_eq_hist #(
   `include "tdr_assert.svh"
 
   localparam int BANKS = 2;
-  localparam int RAM_DELAY = DELAY - 2;
-  localparam int SLOTS = RAM_DELAY / BANKS;
+  localparam int SLOTS = DELAY / BANKS;
   localparam int SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
   localparam logic [SLOT_W-1:0] LAST_SLOT = SLOT_W'(SLOTS - 1);
 
@@ -29,8 +28,6 @@ module tdr_eq_hist #(
   logic [BANKS-1:0][SLOT_W-1:0] addr_q;
   logic [BANKS-1:0] write;
   logic [BANKS-1:0][WIDTH-1:0] rdata;
-  logic [WIDTH-1:0] row_in_q;
-  logic [WIDTH-1:0] row_out_q;
 
   function automatic logic [SLOT_W-1:0] advance(logic [SLOT_W-1:0] slot);
     return (slot == LAST_SLOT) ? '0 : slot + 1'b1;
@@ -62,13 +59,6 @@ module tdr_eq_hist #(
   assign write[0] = !bank_q;
   assign write[1] = bank_q;
 
-  // Row registers. They keep the lane outputs and the lead picks off the
-  // macro setup, and the bank select off the error stages.
-  always_ff @(posedge clk_i) begin
-    row_in_q  <= row_i;
-    row_out_q <= rdata[bank_q];
-  end
-
   // The banks idle in reset, so no access is made before the pointers have
   // taken their reset value.
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
@@ -80,16 +70,16 @@ module tdr_eq_hist #(
         .ce_i   (rst_ni),
         .we_i   (write[bank]),
         .addr_i (addr_q[bank]),
-        .wdata_i(row_in_q),
+        .wdata_i(row_i),
         .rdata_o(rdata[bank])
     );
   end
 
   // The bank read in the last cycle is the one being written now
-  assign row_o = row_out_q;
+  assign row_o = rdata[bank_q];
 
-  if (DELAY % 2 != 0 || DELAY < 6) begin : g_bad_delay
-    $error("tdr_eq_hist needs an even DELAY of at least 6");
+  if (DELAY % 2 != 0 || DELAY < 4) begin : g_bad_delay
+    $error("tdr_eq_hist needs an even DELAY of at least 4");
   end
 
   `TDR_ASSERT(OneWriter_A, write[0] != write[1], clk_i, rst_ni)

@@ -1,14 +1,16 @@
-// Rotation by exp(-j * phase) with the phase given two clocks ahead of the data
+// Rotation by exp(-j * phase) with the phase given PHASE_LEAD clocks ahead of the data
 //
 // The arithmetic is that of tdr_rotate, through the same tdr_rotate_mult.
-// Because the phase comes early, its quadrant fold and its table read are
-// registered one after the other before the data arrives, and the data then
-// needs only the products and the rounded sums, two clocks.
+// Because the phase comes early, it is registered as it enters and waits
+// here, and its quadrant fold and its table read are registered one after
+// the other before the data arrives. The data then needs only the products
+// and the rounded sums, two clocks.
 module tdr_eq_turn
   import tdr_pkg::*;
   import tdr_rotate_pkg::*;
 #(
-    parameter int LANES = 2
+    parameter int LANES = 2,
+    parameter int PHASE_LEAD = 3
 ) (
     input  logic               clk_i,
     input  logic               rst_ni,
@@ -27,6 +29,9 @@ module tdr_eq_turn
     logic signed [COEF_W-1:0] sin;
   } coef_t;
 
+  localparam int WAIT = PHASE_LEAD - 2;
+
+  phase_t [WAIT-1:0][LANES-1:0] wait_q;
   rotate_index_t [LANES-1:0] index_d;
   rotate_index_t [LANES-1:0] index_q;
   rotate_value_t [LANES-1:0] value;
@@ -35,10 +40,17 @@ module tdr_eq_turn
   logic [LANES-1:0][COEF_W-1:0] cos_q;
   logic [LANES-1:0][COEF_W-1:0] sin_q;
 
-  // Fold two clocks ahead of the data, then the table read
+  // Wait, fold two clocks ahead of the data, then the table read
+  always_ff @(posedge clk_i) begin
+    wait_q[0] <= phase_i;
+    for (int i = 1; i < WAIT; i++) begin
+      wait_q[i] <= wait_q[i-1];
+    end
+  end
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lookup
     tdr_rotate_index u_index (
-        .phase_i(phase_i[lane]),
+        .phase_i(wait_q[WAIT-1][lane]),
         .index_o(index_d[lane])
     );
 
@@ -74,6 +86,10 @@ module tdr_eq_turn
       .sin_i (sin_q),
       .data_o(data_o)
   );
+
+  if (PHASE_LEAD < 3) begin : g_bad_lead
+    $error("tdr_eq_turn needs the phase at least 3 clocks ahead of the data");
+  end
 
   // Coefficients lie on the unit circle
   for (genvar lane = 0; lane < LANES; lane++) begin : g_check
