@@ -803,8 +803,8 @@ A history row holds, per update lane, 18 samples (360 bits), two symbols and
 their four neighbours (144 bits), two rules (6 bits), two radii (32 bits), two
 16-QAM bits, two pair bits, the count bit, the flag and the lead fields (18
 samples, a symbol and the lead bit, 385 bits), 933 bits in all. A row is
-registered on its way into the history and again on its way out, and two
-one-port RAMs of (RB - 2)/2 rows each hold it in between, through the RAM
+registered before the history and again where each error lane takes it, and
+two one-port RAMs of (RB - 2)/2 rows each hold it in between, through the RAM
 wrapper. The two row registers keep the filter outputs and the lead fields
 away from the setup time of the macros and the bank select away from the
 error stages.
