@@ -109,8 +109,16 @@ module tdr_eq_adapt
     return result;
   endfunction
 
-  function automatic logic signed [ACC_W-1:0] resolve(split_t part);
-    return {part.high + ACC_HIGH_W'(part.carry), part.low};
+  // {high, low} + carry * 2^ACC_LOW_W + half, with both high sums formed
+  // beside the low add and picked by its carry
+  function automatic logic signed [ACC_W-1:0] round_split(split_t part, logic [ACC_W-1:0] half);
+    logic [ACC_LOW_W:0] low_sum;
+    logic [ACC_HIGH_W-1:0] high_base;
+    logic [ACC_HIGH_W-1:0] high_next;
+    low_sum   = {1'b0, part.low} + {1'b0, half[ACC_LOW_W-1:0]};
+    high_base = part.high + ACC_HIGH_W'(part.carry) + half[ACC_W-1:ACC_LOW_W];
+    high_next = high_base + 1'b1;
+    return {low_sum[ACC_LOW_W] ? high_next : high_base, low_sum[ACC_LOW_W-1:0]};
   endfunction
 
   // Rounding half of a shift, zero for no shift
@@ -315,8 +323,8 @@ module tdr_eq_adapt
   always_ff @(posedge clk_i) begin
     for (int f = 0; f < FILTERS; f++) begin
       for (int j = 0; j < TAPS; j++) begin
-        round_q[f][j].re <= resolve(step_q[f][j].re) + $signed(half_q);
-        round_q[f][j].im <= resolve(step_q[f][j].im) + $signed(half_q);
+        round_q[f][j].re <= round_split(step_q[f][j].re, half_q);
+        round_q[f][j].im <= round_split(step_q[f][j].im, half_q);
         delta_q[f][j].re <= shift_clamp(round_q[f][j].re, round_shift_q);
         delta_q[f][j].im <= shift_clamp(round_q[f][j].im, round_shift_q);
       end
