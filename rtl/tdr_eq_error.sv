@@ -646,9 +646,11 @@ module tdr_eq_error
   end
 
   // Hypothesis choice. The distances of both hypotheses are formed while the
-  // choice is made, so that the choice only drives the final select.
+  // choice is made, so that the choice only drives the final select. The
+  // weaker component of the quarter turn is weaker exactly when one of its two
+  // moduli is below both moduli of psi, which takes four compares side by side
+  // in place of a compare behind a minimum.
   always_ff @(posedge clk_i) begin
-    logic [TURNS-1:0][BASIS_MODULUS_W-1:0] weaker;
     logic signed [TURNS-1:0][DISTANCE_W-1:0] turn_distance_u;
     logic signed [TURNS-1:0][DISTANCE_W-1:0] turn_distance_v;
     logic [TURNS-1:0] turn_stronger_u;
@@ -657,9 +659,9 @@ module tdr_eq_error
       turn_distance_u[t] = basis_distance(modulus_u_q[t], modulus_v_q[t]);
       turn_distance_v[t] = basis_distance(modulus_v_q[t], modulus_u_q[t]);
       turn_stronger_u[t] = modulus_u_q[t] >= modulus_v_q[t];
-      weaker[t] = turn_stronger_u[t] ? modulus_v_q[t] : modulus_u_q[t];
     end
-    turn = weaker[1] < weaker[0];
+    turn = ((modulus_u_q[1] < modulus_u_q[0]) && (modulus_u_q[1] < modulus_v_q[0]))
+        || ((modulus_v_q[1] < modulus_u_q[0]) && (modulus_v_q[1] < modulus_v_q[0]));
     distance_u_q <= turn_distance_u[turn];
     distance_v_q <= turn_distance_v[turn];
     stronger_u_q <= turn_stronger_u[turn];
