@@ -301,12 +301,14 @@ module tdr_eq_adapt
     end
   end
 
+  // The step registers load in every cycle rather than at the block end
+  // only, because the step reads them only in the cycle after a block end. An
+  // enable there would put them behind a clock gate, whose latency the
+  // rounding add cannot spare.
   always_ff @(posedge clk_i) begin
-    if (block_end) begin
-      step_q  <= acc_sum;
-      shift_q <= shift;
-      half_q  <= round_half(shift);
-    end
+    step_q  <= acc_sum;
+    shift_q <= shift;
+    half_q  <= round_half(shift);
   end
 
   // Step: round, then shift and clamp
