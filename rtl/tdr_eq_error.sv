@@ -7,7 +7,8 @@
 // decision-directed error is formed in the carrier frame given by the
 // returned phase and rotated back, and the PS-CMA error of the aligned pair
 // in its polarization-switched basis. The rule picks one, and the gradient
-// e * conj(r) of all 36 taps leaves 10 clocks after the row.
+// e * conj(r) of all 36 taps leaves 10 clocks after the phases of the row,
+// which come a clock after the row itself.
 module tdr_eq_error
   import tdr_pkg::*;
   import tdr_eq_pkg::*;
@@ -257,6 +258,7 @@ module tdr_eq_error
     return product;
   endfunction
 
+  eq_lane_row_t row_in_q;
   eq_lane_row_t row_q;
   square_t [OUTPUTS-1:0] square_q;
   square_t [OUTPUTS-1:0] prev_square_q;
@@ -350,7 +352,6 @@ module tdr_eq_error
 
   phase_t [OUTPUTS-1:0] phase_q;
   phase_t [OUTPUTS-1:0] back_phase;
-  phase_t [OUTPUTS-1:0] back_phase_late;
   sym_t [OUTPUTS-1:0] sent_q;
   sym_t [OUTPUTS-1:0] carrier;
   sym_t [OUTPUTS-1:0] sent_error;
@@ -370,21 +371,27 @@ module tdr_eq_error
   product_t [FILTERS-1:0][TAPS-1:0] product_q;
   grad_set_t grad_q;
 
+  // The row comes straight from the history a clock early and is registered
+  // before any arithmetic, like the phases that meet it
+  always_ff @(posedge clk_i) begin
+    row_in_q <= row_i;
+  end
+
   // Squares
   always_ff @(posedge clk_i) begin
-    row_q <= row_i;
-    square_q[0].re <= square(row_i.out_x.re);
-    square_q[0].im <= square(row_i.out_x.im);
-    square_q[1].re <= square(row_i.out_y.re);
-    square_q[1].im <= square(row_i.out_y.im);
-    prev_square_q[0].re <= square(row_i.prev_x.re);
-    prev_square_q[0].im <= square(row_i.prev_x.im);
-    prev_square_q[1].re <= square(row_i.prev_y.re);
-    prev_square_q[1].im <= square(row_i.prev_y.im);
-    next_square_q[0].re <= square(row_i.next_x.re);
-    next_square_q[0].im <= square(row_i.next_x.im);
-    next_square_q[1].re <= square(row_i.next_y.re);
-    next_square_q[1].im <= square(row_i.next_y.im);
+    row_q <= row_in_q;
+    square_q[0].re <= square(row_in_q.out_x.re);
+    square_q[0].im <= square(row_in_q.out_x.im);
+    square_q[1].re <= square(row_in_q.out_y.re);
+    square_q[1].im <= square(row_in_q.out_y.im);
+    prev_square_q[0].re <= square(row_in_q.prev_x.re);
+    prev_square_q[0].im <= square(row_in_q.prev_x.im);
+    prev_square_q[1].re <= square(row_in_q.prev_y.re);
+    prev_square_q[1].im <= square(row_in_q.prev_y.im);
+    next_square_q[0].re <= square(row_in_q.next_x.re);
+    next_square_q[0].im <= square(row_in_q.next_x.im);
+    next_square_q[1].re <= square(row_in_q.next_y.re);
+    next_square_q[1].im <= square(row_in_q.next_y.im);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -561,8 +568,8 @@ module tdr_eq_error
   always_ff @(posedge clk_i) begin
     sym_t lead_in;
     sym_t lag_in;
-    lead_in = row_i.lead_out;
-    lag_in  = row_i.meta.lead ? row_i.out_x : row_i.out_y;
+    lead_in = row_in_q.lead_out;
+    lag_in  = row_in_q.meta.lead ? row_in_q.out_x : row_in_q.out_y;
     lag_turn_q  <= turn_products(lag_in, cos_q, sin_q);
     lead_turn_q <= turn_products(lead_in, cos_q, sin_q);
   end
@@ -638,17 +645,26 @@ module tdr_eq_error
     end
   end
 
-  // Hypothesis choice, with the distances of both formed beside it
+  // Hypothesis choice. The distances of both hypotheses are formed while the
+  // choice is made, so that the choice only drives the final select. The
+  // weaker component of the quarter turn is weaker exactly when one of its two
+  // moduli is below both moduli of psi, which takes four compares side by side
+  // in place of a compare behind a minimum.
   always_ff @(posedge clk_i) begin
-    logic [TURNS-1:0][BASIS_MODULUS_W-1:0] weaker;
+    logic signed [TURNS-1:0][DISTANCE_W-1:0] turn_distance_u;
+    logic signed [TURNS-1:0][DISTANCE_W-1:0] turn_distance_v;
+    logic [TURNS-1:0] turn_stronger_u;
     logic turn;
     for (int t = 0; t < TURNS; t++) begin
-      weaker[t] = (modulus_u_q[t] < modulus_v_q[t]) ? modulus_u_q[t] : modulus_v_q[t];
+      turn_distance_u[t] = basis_distance(modulus_u_q[t], modulus_v_q[t]);
+      turn_distance_v[t] = basis_distance(modulus_v_q[t], modulus_u_q[t]);
+      turn_stronger_u[t] = modulus_u_q[t] >= modulus_v_q[t];
     end
-    turn = weaker[1] < weaker[0];
-    distance_u_q <= basis_distance(modulus_u_q[turn], modulus_v_q[turn]);
-    distance_v_q <= basis_distance(modulus_v_q[turn], modulus_u_q[turn]);
-    stronger_u_q <= modulus_u_q[turn] >= modulus_v_q[turn];
+    turn = ((modulus_u_q[1] < modulus_u_q[0]) && (modulus_u_q[1] < modulus_v_q[0]))
+        || ((modulus_v_q[1] < modulus_u_q[0]) && (modulus_v_q[1] < modulus_v_q[0]));
+    distance_u_q <= turn_distance_u[turn];
+    distance_v_q <= turn_distance_v[turn];
+    stronger_u_q <= turn_stronger_u[turn];
     chosen_u_q <= u_q[turn][BASIS_STAGES-1];
     chosen_v_q <= v_q[turn][BASIS_STAGES-1];
     chosen_lag_u_q <= lag_u_q[turn][BASIS_STAGES-1];
@@ -680,11 +696,12 @@ module tdr_eq_error
   // The phases enter in transmitted order and are registered straight from
   // the port, and the symbols are swapped to meet them, so neither the
   // assignment nor the port delay reaches the table lookup. The back rotation
-  // looks its phase up a clock ahead and wins that clock back.
+  // takes its phase as soon as it is registered, delays it itself, and folds
+  // it and reads the table in two clocks before the data arrives.
   always_ff @(posedge clk_i) begin
     phase_q   <= phase_i;
-    sent_q[0] <= swap_i ? row_i.out_y : row_i.out_x;
-    sent_q[1] <= swap_i ? row_i.out_x : row_i.out_y;
+    sent_q[0] <= swap_i ? row_in_q.out_y : row_in_q.out_x;
+    sent_q[1] <= swap_i ? row_in_q.out_x : row_in_q.out_y;
   end
 
   always_comb begin
@@ -710,23 +727,13 @@ module tdr_eq_error
     end
   end
 
-  tdr_delay #(
-      .WIDTH(OUTPUTS * PHASE_W),
-      .DEPTH(ROTATE_LATENCY),
-      .RESET(1'b0)
-  ) u_back_phase_delay (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .data_i(back_phase),
-      .data_o(back_phase_late)
-  );
-
   tdr_eq_turn #(
-      .LANES(OUTPUTS)
+      .LANES     (OUTPUTS),
+      .PHASE_LEAD(ROTATE_LATENCY + 1)
   ) u_rerotate (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .phase_i(back_phase_late),
+      .phase_i(back_phase),
       .data_i (carrier_error_q),
       .data_o (sent_error)
   );
