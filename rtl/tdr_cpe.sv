@@ -55,6 +55,7 @@ module tdr_cpe
   localparam int WINDOW_W = 9;
 
   // Stage offsets in clocks from the input
+  // Fourth power, and the window's input register
   localparam int FOURTH_LATENCY = 4;
   localparam int PREFIX_LATENCY = (LANE_LOG2 + 1) / 2;
   localparam int AT_GATE = 1 + FOURTH_LATENCY + PREFIX_LATENCY;
@@ -269,7 +270,7 @@ module tdr_cpe
       .data_i  (symbols),
       .format_i(lane_format),
       .keep_i  (keep),
-      .gate_i  (fresh_q[AT_GATE]),
+      .gate_i  (fresh_q[AT_GATE-1]),
       .fresh_i (fresh_q[AT_ANGLE]),
       .window_i(cfg_new.window),
       .coarse_o(coarse_q),
@@ -365,7 +366,7 @@ module tdr_cpe
       .clear_i (clear_i),
       .data_i  (derotated),
       .use_i   (partition_q[ROTATE_LATENCY-1]),
-      .gate_i  (fresh_q[AT_FINE_GATE]),
+      .gate_i  (fresh_q[AT_FINE_GATE-1]),
       .window_i(fine_cfg_new.window_fine),
       .angle_o (fine_angle),
       .valid_o (fine_valid)
@@ -537,7 +538,7 @@ module tdr_cpe
       .use_i   (joint_pipe_q[ROTATE_LATENCY-1]),
       .grid_i  (grid_pipe_q[ROTATE_LATENCY-1]),
       .format_i(format_pipe_q[ROTATE_LATENCY-1]),
-      .gate_i  (fresh_q[AT_ROTATED+JOINT_GATE]),
+      .gate_i  (fresh_q[AT_ROTATED+JOINT_GATE-1]),
       .fresh_i (fresh_q[AT_TURN]),
       .delayed_i(delayed_q),
       .turn_o  (turn),
@@ -606,7 +607,7 @@ module tdr_cpe
   // Slip pulses and lock
   tdr_cpe_status #(
       .N          (N),
-      .SLIP_STAGES(LATENCY - AT_PHASE)
+      .SLIP_STAGES(LATENCY - AT_PHASE - 1)
   ) u_status (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),

@@ -44,8 +44,10 @@ module tdr_cpe_coarse
     keep_q   <= keep_i;
   end
 
+  // The window registers the fourth powers on the way in
   tdr_cpe_fourth #(
-      .LANES(LANES)
+      .LANES          (LANES),
+      .OUTPUT_REGISTER(1'b0)
   ) u_fourth (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
@@ -83,6 +85,10 @@ module tdr_cpe_coarse
       .nonzero_o(nonzero)
   );
 
+  // Table step of the fold and a quarter wave in table entries
+  localparam int FOLD_STEP_W = 10;
+  localparam int FOLD_QUARTER = 1 << (ROTATE_INDEX_W - 1);
+
   // Coarse estimate: half a turn removes the pi of the QPSK fourth power
   logic signed [LANES-1:0][COARSE_W-1:0] coarse_d;
   logic [LANES-1:0] valid_d;
@@ -101,15 +107,43 @@ module tdr_cpe_coarse
     assign valid_d[lane] = nonzero[lane] && fresh_i;
     assign coarse_d[lane] = valid_d[lane] ? quarter : '0;
 
-    tdr_rotate_index u_index (
-        .phase_i(phase_t'($signed(coarse_d[lane]))),
-        .index_o(index_d[lane])
+    // Quadrant fold and table read of the estimate, as tdr_rotate_index and
+    // tdr_rotate_read do them. They are written out here so that the path from
+    // the window's angle to the value register crosses no border but the
+    // table's.
+    logic [FOLD_STEP_W-1:0] step;
+    logic [1:0] quadrant;
+    logic [ROTATE_INDEX_W-1:0] near_index;
+    logic [ROTATE_INDEX_W-1:0] far_index;
+
+    assign step = FOLD_STEP_W'(phase_t'($signed(coarse_d[lane])) >> (PHASE_W - FOLD_STEP_W));
+    assign quadrant = step[FOLD_STEP_W-1-:2];
+    assign near_index = {1'b0, step[ROTATE_INDEX_W-2:0]};
+    assign far_index = ROTATE_INDEX_W'(FOLD_QUARTER) - near_index;
+
+    assign index_d[lane].cos_index = quadrant[0] ? near_index : far_index;
+    assign index_d[lane].sin_index = quadrant[0] ? far_index : near_index;
+    assign index_d[lane].cos_negate = quadrant[1] ^ quadrant[0];
+    assign index_d[lane].sin_negate = quadrant[1];
+    assign index_d[lane].cos_clip = !index_d[lane].cos_negate &&
+        index_d[lane].cos_index >= ROTATE_INDEX_W'(FOLD_QUARTER - 1);
+    assign index_d[lane].sin_clip = !index_d[lane].sin_negate &&
+        index_d[lane].sin_index >= ROTATE_INDEX_W'(FOLD_QUARTER - 1);
+
+    tdr_rotate_table u_cos (
+        .index_i(index_d[lane].cos_index),
+        .value_o(value_d[lane].cos_value)
     );
 
-    tdr_rotate_read u_read (
-        .index_i(index_d[lane]),
-        .value_o(value_d[lane])
+    tdr_rotate_table u_sin (
+        .index_i(index_d[lane].sin_index),
+        .value_o(value_d[lane].sin_value)
     );
+
+    assign value_d[lane].cos_negate = index_d[lane].cos_negate;
+    assign value_d[lane].sin_negate = index_d[lane].sin_negate;
+    assign value_d[lane].cos_clip   = index_d[lane].cos_clip;
+    assign value_d[lane].sin_clip   = index_d[lane].sin_clip;
   end
 
   always_ff @(posedge clk_i) begin

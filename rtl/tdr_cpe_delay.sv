@@ -1,12 +1,11 @@
 // Fixed delay of whole beats through a ping-pong pair of one-port RAMs
 //
-// Beats alternate between the two RAMs, and each clock the RAM that is not
-// written reads the beat due two clocks later, which is then registered. This
-// needs an odd delay inside the pair, so an even DELAY adds an output register.
-// The extra register sits at the output because one at the input would merge
-// with the caller's own input register and load its timing paths.
-// A RAM small enough to be built from flops gets a power-of-two depth, so
-// that no address can read past its end.
+// Beats are registered on the way in, so that the RAMs are written from a
+// flop of this module, and then alternate between the two RAMs. Each clock the
+// RAM that is not written reads the beat due two clocks later, which is then
+// registered. This needs an odd delay inside the pair, so an odd DELAY adds an
+// output register. A RAM small enough to be built from flops gets a
+// power-of-two depth, so that no address can read past its end.
 module tdr_cpe_delay #(
     parameter int WIDTH = 64,
     parameter int DELAY = 9
@@ -19,8 +18,9 @@ module tdr_cpe_delay #(
 
   `include "tdr_assert.svh"
 
-  localparam bit EXTRA_REGISTER = (DELAY % 2) == 0;
-  localparam int PAIR_DELAY = EXTRA_REGISTER ? DELAY - 1 : DELAY;
+  localparam int RAM_DELAY = DELAY - 1;
+  localparam bit EXTRA_REGISTER = (RAM_DELAY % 2) == 0;
+  localparam int PAIR_DELAY = EXTRA_REGISTER ? RAM_DELAY - 1 : RAM_DELAY;
   localparam int DEPTH = (PAIR_DELAY - 1) / 2;
   localparam int SPAN = 2 * DEPTH;
   localparam int INDEX_W = $clog2(SPAN);
@@ -29,7 +29,7 @@ module tdr_cpe_delay #(
   localparam int RAM_DEPTH = (WIDTH * DEPTH <= FLOP_LIMIT) ? (1 << ADDR_W) : DEPTH;
 
   if (PAIR_DELAY < 3) begin : g_too_short
-    $error("tdr_cpe_delay needs DELAY of at least 3");
+    $error("tdr_cpe_delay needs DELAY of at least 4");
   end
 
   logic [WIDTH-1:0] write_data;
@@ -39,7 +39,9 @@ module tdr_cpe_delay #(
   logic [1:0][WIDTH-1:0] rdata;
   logic [WIDTH-1:0] data_q;
 
-  assign write_data = data_i;
+  always_ff @(posedge clk_i) begin
+    write_data <= data_i;
+  end
 
   // The beat read in clock c leaves in clock c + 2
   always_comb begin

@@ -70,48 +70,56 @@ module tdr_cpe_fine
     return outer ? PARTIAL_W'(value) + (PARTIAL_W'(value) << 1) : PARTIAL_W'(value);
   endfunction
 
-  // Decision: sign from the component, level from its magnitude. A component
-  // of -2048 has magnitude 2048, which needs the top bit unsigned.
-  decided_t [LANES-1:0] decided_q;
-  partial_t [LANES-1:0] partial_q;
-  product_t [LANES-1:0] product_q;
+  // Input register, so the decisions start from a flop of this module
+  sym_t [LANES-1:0] data_q;
   logic [1:0][N-1:0] use_q;
 
   always_ff @(posedge clk_i) begin
+    data_q <= data_i;
+    use_q  <= {use_q[0], use_i};
+  end
+
+  // Decision: sign from the component, level from its magnitude. A component
+  // of -2048 has magnitude 2048, which needs the top bit unsigned.
+  decided_t [LANES-1:0] decided;
+  partial_t [LANES-1:0] partial_q;
+  product_t [LANES-1:0] product;
+
+  always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      decided_q[lane].re <= magnitude(data_i[lane].re);
-      decided_q[lane].im <= magnitude(data_i[lane].im);
-      decided_q[lane].outer_re <= data_i[lane].re >= SYM_W'(OUTER) ||
-          data_i[lane].re <= -SYM_W'(OUTER);
-      decided_q[lane].outer_im <= data_i[lane].im >= SYM_W'(OUTER) ||
-          data_i[lane].im <= -SYM_W'(OUTER);
-      decided_q[lane].negate <= data_i[lane].re[SYM_W-1] ^ data_i[lane].im[SYM_W-1];
+      decided[lane].re = magnitude(data_q[lane].re);
+      decided[lane].im = magnitude(data_q[lane].im);
+      decided[lane].outer_re = data_q[lane].re >= SYM_W'(OUTER) ||
+          data_q[lane].re <= -SYM_W'(OUTER);
+      decided[lane].outer_im = data_q[lane].im >= SYM_W'(OUTER) ||
+          data_q[lane].im <= -SYM_W'(OUTER);
+      decided[lane].negate = data_q[lane].re[SYM_W-1] ^ data_q[lane].im[SYM_W-1];
     end
-    use_q <= {use_q[0], use_i};
   end
 
   // Partial products by the decided levels
   always_ff @(posedge clk_i) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      partial_q[lane].re_by_re <= scale(decided_q[lane].re, decided_q[lane].outer_re);
-      partial_q[lane].im_by_im <= scale(decided_q[lane].im, decided_q[lane].outer_im);
-      partial_q[lane].im_by_re <= scale(decided_q[lane].im, decided_q[lane].outer_re);
-      partial_q[lane].re_by_im <= scale(decided_q[lane].re, decided_q[lane].outer_im);
-      partial_q[lane].negate   <= decided_q[lane].negate;
+      partial_q[lane].re_by_re <= scale(decided[lane].re, decided[lane].outer_re);
+      partial_q[lane].im_by_im <= scale(decided[lane].im, decided[lane].outer_im);
+      partial_q[lane].im_by_re <= scale(decided[lane].im, decided[lane].outer_re);
+      partial_q[lane].re_by_im <= scale(decided[lane].re, decided[lane].outer_im);
+      partial_q[lane].negate   <= decided[lane].negate;
     end
   end
 
-  // z * conj(d), zero for lanes outside the partitioned formats
-  always_ff @(posedge clk_i) begin
+  // z * conj(d), zero for lanes outside the partitioned formats. The window
+  // registers it on the way in.
+  always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       logic signed [PRODUCT_W-1:0] difference;
       difference = PRODUCT_W'(partial_q[lane].im_by_re) - PRODUCT_W'(partial_q[lane].re_by_im);
       if (use_q[1][lane%N]) begin
-        product_q[lane].re <= PRODUCT_W'(partial_q[lane].re_by_re) +
+        product[lane].re = PRODUCT_W'(partial_q[lane].re_by_re) +
             PRODUCT_W'(partial_q[lane].im_by_im);
-        product_q[lane].im <= partial_q[lane].negate ? -difference : difference;
+        product[lane].im = partial_q[lane].negate ? -difference : difference;
       end else begin
-        product_q[lane] <= '0;
+        product[lane] = '0;
       end
     end
   end
@@ -122,10 +130,10 @@ module tdr_cpe_fine
   logic [ON_DELAY-1:0] on_q;
 
   for (genvar lane = 0; lane < N; lane++) begin : g_window_in
-    assign window_in[0][lane] = product_q[lane].re;
-    assign window_in[1][lane] = product_q[lane].im;
-    assign window_in[2][lane] = product_q[N+lane].re;
-    assign window_in[3][lane] = product_q[N+lane].im;
+    assign window_in[0][lane] = product[lane].re;
+    assign window_in[1][lane] = product[lane].im;
+    assign window_in[2][lane] = product[N+lane].re;
+    assign window_in[3][lane] = product[N+lane].im;
   end
 
   tdr_cpe_window #(
@@ -157,8 +165,7 @@ module tdr_cpe_fine
 
   // The real part of z*conj(d) is never negative
   for (genvar lane = 0; lane < LANES; lane++) begin : g_check
-    `TDR_ASSERT(a_real_positive, $isunknown(product_q[lane]) || product_q[lane].re >= 0, clk_i,
-                rst_ni)
+    `TDR_ASSERT(a_real_positive, $isunknown(product[lane]) || product[lane].re >= 0, clk_i, rst_ni)
   end
 
 endmodule

@@ -7,7 +7,9 @@
 module tdr_cpe_fourth
   import tdr_pkg::*;
 #(
-    parameter int LANES = 8
+    parameter int LANES = 8,
+    // 0 leaves the output register to a caller that registers its input
+    parameter bit OUTPUT_REGISTER = 1'b1
 ) (
     input  logic                clk_i,
     input  logic                rst_ni,
@@ -64,8 +66,7 @@ module tdr_cpe_fourth
   square_t [LANES-1:0] second_d;
   square_t [LANES-1:0] second_q;
   logic    [LANES-1:0] use_second_q;
-  sym_t    [LANES-1:0] power4_d;
-  sym_t    [LANES-1:0] power4_q;
+  sym_t    [LANES-1:0] power4;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     logic [POWER_W-1:0] power;
@@ -87,10 +88,10 @@ module tdr_cpe_fourth
     assign second_d[lane].im_im = square_q[lane].im * square_q[lane].im;
     assign second_d[lane].re_im = square_q[lane].re * square_q[lane].im;
 
-    assign power4_d[lane].re = use_second_q[lane] ? round_saturate(
+    assign power4[lane].re = use_second_q[lane] ? round_saturate(
         POWER_W'(second_q[lane].re_re) - POWER_W'(second_q[lane].im_im), SECOND_SHIFT
     ) : '0;
-    assign power4_d[lane].im = use_second_q[lane] ? round_saturate(
+    assign power4[lane].im = use_second_q[lane] ? round_saturate(
         POWER_W'(second_q[lane].re_im) <<< 1, SECOND_SHIFT
     ) : '0;
   end
@@ -104,14 +105,21 @@ module tdr_cpe_fourth
     use_q <= use_d;
     second_q <= second_d;
     use_second_q <= use_q;
-    power4_q <= power4_d;
   end
 
-  assign power4_o = power4_q;
+  if (OUTPUT_REGISTER) begin : g_output_register
+    sym_t [LANES-1:0] power4_q;
+    always_ff @(posedge clk_i) begin
+      power4_q <= power4;
+    end
+    assign power4_o = power4_q;
+  end else begin : g_output_wire
+    assign power4_o = power4;
+  end
 
   // A masked symbol must leave as zero
   for (genvar lane = 0; lane < LANES; lane++) begin : g_check
-    `TDR_ASSERT(a_masked_zero, !use_second_q[lane] |=> power4_q[lane] == '0, clk_i, rst_ni)
+    `TDR_ASSERT(a_masked_zero, !use_second_q[lane] |-> power4[lane] == '0, clk_i, rst_ni)
   end
 
 endmodule

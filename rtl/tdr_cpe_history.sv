@@ -4,6 +4,9 @@
 // the first pair in clock c and into the second one clock later, so in every
 // clock one RAM of each parity is free and any two neighbouring beats can be
 // read together. Beats written before the last reset or clear read as zero.
+// The beat is registered on the way in, so that the RAMs of both pairs are
+// written from registers. The beat in that register at a reset or clear is
+// stale and reads as zero as well.
 module tdr_cpe_history #(
     parameter int WIDTH = 64,
     parameter int MAX_DELAY = 16
@@ -23,7 +26,7 @@ module tdr_cpe_history #(
   localparam int SPAN = 2 * DEPTH;
   localparam int INDEX_W = $clog2(SPAN) + 1;
   localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
-  localparam int FILL_MAX = MAX_DELAY + 1;
+  localparam int FILL_MAX = MAX_DELAY + 2;
   localparam int FILL_W = $clog2(FILL_MAX + 1);
 
   // Beat index modulo SPAN, so the parity of a beat is bit 0
@@ -32,6 +35,7 @@ module tdr_cpe_history #(
   logic [INDEX_W-1:0] newer_index;
   logic [INDEX_W-1:0] older_index;
   logic [WIDTH-1:0] data_q;
+  logic [WIDTH-1:0] later_q;
   logic [FILL_W-1:0] fill_q;
   logic newer_valid_q;
   logic older_valid_q;
@@ -70,14 +74,15 @@ module tdr_cpe_history #(
       if (fill_q != FILL_W'(FILL_MAX)) begin
         fill_q <= fill_q + 1'b1;
       end
-      newer_valid_q <= 32'(fill_q) >= 32'(delay_i) - 1;
-      older_valid_q <= 32'(fill_q) >= 32'(delay_i);
+      newer_valid_q <= 32'(fill_q) >= 32'(delay_i);
+      older_valid_q <= 32'(fill_q) >= 32'(delay_i) + 1;
       newer_first_q <= !delay_i[0];
     end
   end
 
   always_ff @(posedge clk_i) begin
-    data_q <= data_i;
+    data_q  <= data_i;
+    later_q <= data_q;
   end
 
   // Pair 0 takes beat c now and pair 1 takes it in the next clock. For the
@@ -92,7 +97,7 @@ module tdr_cpe_history #(
     logic [  WIDTH-1:0] write_data;
 
     assign write_index = (pair == 0) ? index_q : previous_index;
-    assign write_data  = (pair == 0) ? data_i : data_q;
+    assign write_data  = (pair == 0) ? data_q : later_q;
     assign read_index  = (newer_index[0] != write_index[0]) ? newer_index : older_index;
 
     for (genvar parity = 0; parity < 2; parity++) begin : g_parity

@@ -103,25 +103,30 @@ module tdr_cpe_joint
       .sum_o (used_prefix)
   );
 
-  // Running counts of the last beats, newest first; stale beats add nothing
+  // Running counts of the last beats, newest first; stale beats add nothing.
+  // The gate comes a clock early and is registered here with the clear.
+  logic gate_q;
   logic [BEATS-1:0][N-1:0][TALLY_W-1:0] odd_run_q;
   logic [BEATS-1:0][N-1:0][TALLY_W-1:0] used_run_q;
   logic [N-1:0][TALLY_W-1:0] odd_run_d;
   logic [N-1:0][TALLY_W-1:0] used_run_d;
 
   for (genvar lane = 0; lane < N; lane++) begin : g_running
-    assign odd_run_d[lane]  = odd_run_q[0][N-1] + (gate_i ? odd_prefix[lane] : '0);
-    assign used_run_d[lane] = used_run_q[0][N-1] + (gate_i ? used_prefix[lane] : '0);
+    assign odd_run_d[lane]  = odd_run_q[0][N-1] + (gate_q ? odd_prefix[lane] : '0);
+    assign used_run_d[lane] = used_run_q[0][N-1] + (gate_q ? used_prefix[lane] : '0);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      gate_q     <= 1'b0;
       odd_run_q  <= '0;
       used_run_q <= '0;
     end else if (clear_i) begin
+      gate_q     <= 1'b0;
       odd_run_q  <= '0;
       used_run_q <= '0;
     end else begin
+      gate_q     <= gate_i;
       odd_run_q  <= {odd_run_q[BEATS-2:0], odd_run_d};
       used_run_q <= {used_run_q[BEATS-2:0], used_run_d};
     end

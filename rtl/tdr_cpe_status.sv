@@ -27,7 +27,8 @@ module tdr_cpe_status
   localparam int LOCK_BEATS = 256;
   localparam int LOCK_W = $clog2(LOCK_BEATS + 1);
 
-  logic [SLIP_STAGES-1:0][1:0] slip_pipe_q;
+  logic [2*N-1:0] slip_lanes_q;
+  logic [SLIP_STAGES-2:0][1:0] slip_pipe_q;
   logic turn_slip_q;
   logic [1:0] slip_out;
   logic carrier_slip;
@@ -37,17 +38,21 @@ module tdr_cpe_status
   // alone. On a wrong polarization assignment the pairs are 2D apart and the
   // joint lock changes every few symbols, and the lock must still rise so
   // that the search can time out and flip the assignment.
-  assign slip_out = slip_pipe_q[SLIP_STAGES-1] | {turn_slip_q, 1'b0};
-  assign carrier_slip = |slip_pipe_q[SLIP_STAGES-1];
+  assign slip_out = slip_pipe_q[SLIP_STAGES-2] | {turn_slip_q, 1'b0};
+  assign carrier_slip = |slip_pipe_q[SLIP_STAGES-2];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      slip_lanes_q <= '0;
       slip_pipe_q  <= '0;
       turn_slip_q  <= 1'b0;
       lock_count_q <= '0;
     end else begin
-      slip_pipe_q[0] <= {|slip_i[2*N-1:N], |slip_i[N-1:0]};
-      for (int stage = 1; stage < SLIP_STAGES; stage++) begin
+      // The lanes are registered before they are merged, so the unwrap's
+      // slip flags reach a register without logic
+      slip_lanes_q   <= slip_i;
+      slip_pipe_q[0] <= {|slip_lanes_q[2*N-1:N], |slip_lanes_q[N-1:0]};
+      for (int stage = 1; stage < SLIP_STAGES - 1; stage++) begin
         slip_pipe_q[stage] <= slip_pipe_q[stage-1];
       end
       turn_slip_q <= |turn_change_i;

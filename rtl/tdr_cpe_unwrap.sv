@@ -3,7 +3,8 @@
 // Each lane's estimate, within -pi/4 to pi/4, is compared with the lane before
 // it (lane 0 with the last lane of the previous beat). A step past pi/4 counts
 // one quadrant up or down, and a prefix tree over the lanes adds the quadrant
-// steps to the count carried from the previous beat.
+// steps to the count carried from the previous beat. Slips are flagged a clock
+// after the phase, from the registered step and threshold.
 module tdr_cpe_unwrap
   import tdr_pkg::*;
 #(
@@ -93,6 +94,9 @@ module tdr_cpe_unwrap
   logic [LANES-1:0][1:0] quadrant;
   phase_t [LANES-1:0] phase_d;
   phase_t [LANES-1:0] phase_q;
+  logic [LANES-1:0][PHASE_W-1:0] magnitude_q;
+  logic [LANES-1:0] counted_q;
+  logic [PHASE_W-1:0] threshold_q;
   logic [LANES-1:0] slip_d;
   logic [LANES-1:0] slip_q;
 
@@ -120,27 +124,33 @@ module tdr_cpe_unwrap
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_phase
-    logic [PHASE_W-1:0] magnitude;
-    assign magnitude = step_q[lane][PHASE_W-1] ? -step_q[lane] : step_q[lane];
     assign phase_d[lane] = !fresh_step_i ? '0 :
         phase_t'(estimate_q[lane]) + {quadrant[lane], {(PHASE_W - 2) {1'b0}}};
-    assign slip_d[lane] = fresh_step_i && valid_step_i && pair_valid_q[lane] &&
-        magnitude > threshold_i;
+    assign slip_d[lane] = counted_q[lane] && magnitude_q[lane] > threshold_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       quadrant_q <= '0;
       phase_q <= '0;
+      counted_q <= '0;
       slip_q <= '0;
-    end else if (clear_i) begin
-      quadrant_q <= '0;
-      phase_q <= phase_d;
-      slip_q <= slip_d;
     end else begin
-      quadrant_q <= {quadrant[LANES-1], quadrant[N-1]};
+      quadrant_q <= clear_i ? '0 : {quadrant[LANES-1], quadrant[N-1]};
       phase_q <= phase_d;
+      for (int lane = 0; lane < LANES; lane++) begin
+        counted_q[lane] <= fresh_step_i && valid_step_i && pair_valid_q[lane];
+      end
       slip_q <= slip_d;
+    end
+  end
+
+  // The threshold is taken with the step of its beat and compared a clock
+  // later, so the configuration does not reach the comparators directly
+  always_ff @(posedge clk_i) begin
+    threshold_q <= threshold_i;
+    for (int lane = 0; lane < LANES; lane++) begin
+      magnitude_q[lane] <= step_q[lane][PHASE_W-1] ? -step_q[lane] : step_q[lane];
     end
   end
 
@@ -169,8 +179,8 @@ module tdr_cpe_unwrap
 
     assign within_eighth = jump <= PHASE_W'(EIGHTH) && jump >= -PHASE_W'(EIGHTH);
 
-    `TDR_ASSERT(a_unwrap_step, !$past(fresh_step_i) || !$past(fresh_step_i, 2
-                ) || slip_q[lane] || within_eighth, clk_i, rst_ni)
+    `TDR_ASSERT(a_unwrap_step, !$past(fresh_step_i, 2) || !$past(fresh_step_i, 3
+                ) || slip_q[lane] || $past(within_eighth), clk_i, rst_ni)
   end
 
 endmodule

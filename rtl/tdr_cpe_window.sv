@@ -4,7 +4,8 @@
 // running prefix sums, which go into two RAM histories, one for each edge of
 // the window. The window sum of a lane is the leading edge read minus the
 // trailing one, each lined up with its lane by a shifter, and a CORDIC takes
-// its angle. Beats that arrive with gate_i low add nothing.
+// its angle. A beat whose prefix sums come a clock after gate_i was low adds
+// nothing.
 module tdr_cpe_window
   import tdr_pkg::*;
 #(
@@ -56,54 +57,82 @@ module tdr_cpe_window
     logic signed [SUM_W-1:0] x_re;
   } lane_sum_t;
 
-  // Prefix sums within the beat, one tree per component
-  logic signed [COMPONENTS-1:0][N-1:0][PREFIX_IN_W-1:0] prefix_in;
+  // Input register, so the trees start from a flop of this module
+  logic signed [COMPONENTS-1:0][N-1:0][INPUT_W-1:0] data_q;
+
+  always_ff @(posedge clk_i) begin
+    data_q <= data_i;
+  end
+
+  // Prefix sums within the beat, a Kogge-Stone tree per component with a
+  // register after every second level
+  localparam int LEVELS = LANE_LOG2;
+  localparam int STAGES = (LEVELS + 1) / 2;
+
+  logic signed [COMPONENTS-1:0][LEVELS:0][N-1:0][PREFIX_IN_W-1:0] level;
+  logic signed [COMPONENTS-1:0][STAGES:1][N-1:0][PREFIX_IN_W-1:0] stage_q;
   logic signed [COMPONENTS-1:0][N-1:0][PREFIX_IN_W-1:0] prefix;
 
   for (genvar component = 0; component < COMPONENTS; component++) begin : g_prefix
     for (genvar lane = 0; lane < N; lane++) begin : g_lane
-      assign prefix_in[component][lane] = PREFIX_IN_W'($signed(data_i[component][lane]));
+      assign level[component][0][lane] = PREFIX_IN_W'($signed(data_q[component][lane]));
     end
 
-    tdr_cpe_prefix #(
-        .LANES(N),
-        .WIDTH(PREFIX_IN_W)
-    ) u_prefix (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .data_i(prefix_in[component]),
-        .sum_o (prefix[component])
-    );
+    for (genvar l = 0; l < LEVELS; l++) begin : g_level
+      logic signed [N-1:0][PREFIX_IN_W-1:0] source;
+
+      if (l % 2 == 0 && l > 0) begin : g_from_register
+        assign source = stage_q[component][l/2];
+      end else begin : g_from_level
+        assign source = level[component][l];
+      end
+
+      for (genvar lane = 0; lane < N; lane++) begin : g_lane
+        if (lane >= (1 << l)) begin : g_add
+          assign level[component][l+1][lane] = source[lane] + source[lane-(1<<l)];
+        end else begin : g_pass
+          assign level[component][l+1][lane] = source[lane];
+        end
+      end
+    end
+
+    for (genvar s = 1; s <= STAGES; s++) begin : g_stage
+      always_ff @(posedge clk_i) begin
+        stage_q[component][s] <= level[component][(2*s>LEVELS)?LEVELS : 2*s];
+      end
+    end
+
+    assign prefix[component] = stage_q[component][STAGES];
   end
 
-  // Running prefix sums modulo 2^SUM_W, gated beats add nothing
+  // Running prefix sums modulo 2^SUM_W, gated beats add nothing. The gate is
+  // registered here, with the clear, because it fans out to every lane. The
+  // sums go to the histories unregistered, and each history registers them.
+  logic gate_q;
   logic signed [COMPONENTS-1:0][SUM_W-1:0] base_q;
-  lane_sum_t [N-1:0] running_d;
-  lane_sum_t [N-1:0] running_q;
+  lane_sum_t [N-1:0] running;
 
   for (genvar lane = 0; lane < N; lane++) begin : g_running
     logic signed [COMPONENTS-1:0][SUM_W-1:0] part;
     for (genvar component = 0; component < COMPONENTS; component++) begin : g_component
-      assign part[component] = gate_i ? SUM_W'($signed(prefix[component][lane])) : '0;
+      assign part[component] = gate_q ? SUM_W'($signed(prefix[component][lane])) : '0;
     end
-    assign running_d[lane].x_re = base_q[0] + part[0];
-    assign running_d[lane].x_im = base_q[1] + part[1];
-    assign running_d[lane].y_re = base_q[2] + part[2];
-    assign running_d[lane].y_im = base_q[3] + part[3];
+    assign running[lane].x_re = base_q[0] + part[0];
+    assign running[lane].x_im = base_q[1] + part[1];
+    assign running[lane].y_re = base_q[2] + part[2];
+    assign running[lane].y_im = base_q[3] + part[3];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      gate_q <= 1'b0;
       base_q <= '0;
-      running_q <= '0;
     end else if (clear_i) begin
+      gate_q <= 1'b0;
       base_q <= '0;
-      running_q <= '0;
     end else begin
-      base_q <= {
-        running_d[N-1].y_im, running_d[N-1].y_re, running_d[N-1].x_im, running_d[N-1].x_re
-      };
-      running_q <= running_d;
+      gate_q <= gate_i;
+      base_q <= {running[N-1].y_im, running[N-1].y_re, running[N-1].x_im, running[N-1].x_re};
     end
   end
 
@@ -158,7 +187,7 @@ module tdr_cpe_window
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(clear_i),
-      .data_i (running_q),
+      .data_i (running),
       .delay_i(lead_delay_q),
       .newer_o(lead_newer),
       .older_o(lead_older)
@@ -171,7 +200,7 @@ module tdr_cpe_window
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(clear_i),
-      .data_i (running_q),
+      .data_i (running),
       .delay_i(trail_delay_q),
       .newer_o(trail_newer),
       .older_o(trail_older)

@@ -466,17 +466,18 @@ a fourth. Each store is built from ping-pong pairs of one-port RAMs through
 ``tdr_ram_sp``. In a window history one pair is written in the clock the beat
 arrives and the other one clock later, so that every clock one RAM of each
 parity is free and any two neighbouring beats can be read. A fixed delay
-needs one pair. The parity counts of the joint lock (two 6-bit running counts
+needs one pair. Every history and delay registers its input before the RAMs,
+so the RAMs are written from registers of their own store. The parity counts of the joint lock (two 6-bit running counts
 per lane over at most ten beats) are kept in registers.
 
 =====  ============  ============  ============  ============  ============  ============  ============  ==========  ========
 N      coarse lead   coarse trail  fine lead     fine trail    first delay   second delay  estimates     lock        total
 =====  ============  ============  ============  ============  ============  ============  ============  ==========  ========
-4      4x17x336      4x34x336      4x17x368      4x34x368      2x29x340      2x30x336      2x32x120      2x4x196     193 kbit
-8      4x9x672       4x18x672      4x9x736       4x18x736      2x21x680      2x23x672      2x21x240      2x4x392     225 kbit
-16     4x5x1344      4x10x1344     4x5x1472      4x10x1472     2x17x1360     2x19x1344     2x17x480      2x2x784     286 kbit
-32     4x3x2688      4x6x2688      4x3x2944      4x6x2944      2x16x2720     2x17x2688     2x16x960      2x3x1568    421 kbit
-64     4x2x5376      4x4x5376      4x2x5888      4x4x5888      2x15x5440     2x16x5376     2x15x1920     2x3x3136    682 kbit
+4      4x17x336      4x34x336      4x17x368      4x34x368      2x28x340      2x30x336      2x32x120      2x4x196     192 kbit
+8      4x9x672       4x18x672      4x9x736       4x18x736      2x21x680      2x22x672      2x21x240      2x2x392     222 kbit
+16     4x5x1344      4x10x1344     4x5x1472      4x10x1472     2x17x1360     2x18x1344     2x17x480      2x2x784     283 kbit
+32     4x3x2688      4x6x2688      4x3x2944      4x6x2944      2x15x2720     2x17x2688     2x15x960      2x2x1568    411 kbit
+64     4x2x5376      4x4x5376      4x2x5888      4x4x5888      2x14x5440     2x16x5376     2x14x1920     2x2x3136    661 kbit
 =====  ============  ============  ============  ============  ============  ============  ============  ==========  ========
 
 Each entry is RAMs x rows x bits. A fixed delay whose RAM is small enough
