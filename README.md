@@ -147,10 +147,11 @@ except the two `inflight` runs and the N = 64 switch run with slips (seed 5).
 | PS-QPSK decision against the rotated polarization rule | proved for every input at 5-bit components | proved | `make formal` |
 | line and branch coverage of the CI runs at N = 8 | 92.8% of lines (1,358 of 1,464) and 94.6% of branches (764 of 808), no exclusion, 3 of 3 cover points | 90% | `make test` (coverage) |
 | mutation table, 31 deliberate one-line test bugs (30 on live lines) | 25 killed by their named tests, 4 proved equivalent, 2 waived | all caught | `make -f dv/dv.mk test-mutants`, and the proofs by `python3 dv/mutants/run_mutants.py run M04 M08 M11 M16` (part of `make mutants`) |
-| worst estimated setup slack at 400 MHz, N = 64, over every module of the unit | eq -7.6 ps and cpe -10.2 ps (both missed), pal +0.3 ps, det +3.0 ps, mon +11.8 ps (previous version) | 0 | `make synth-full-eq` (and `-cpe`, `-pal`, `-det`, `-mon`) |
+| worst estimated setup slack at 400 MHz, N = 64, over every module of the unit | eq -7.6 ps and cpe -11.9 ps (both missed, cpe before the register moves of this version, which were not synthesized at N = 64), pal +0.3 ps, det +3.0 ps, mon +11.8 ps (previous version) | 0 | `make synth-full-eq` (and `-cpe`, `-pal`, `-det`, `-mon`) |
 | the same for fe, tr, foe, csr, dif and ctl, previous versions | every unit met, tr with 8 ps to spare, ctl with 201 ps | 0 | `make synth-full-tr` and the others |
 | cells at N = 64 | eq 3.74 million, cpe 3.00 million, det 251k, pal 65k, mon 60k | | `make synth-full-<unit>` |
-| unit synthesis at N = 8 of units changed in this version | tr +21.7 ps, ctl +14 ps (7,384 cells) | 0 | `make synth-unit-tr`, `make synth-unit-ctl` |
+| unit synthesis at N = 8 of units changed in this version | tr +21.7 ps, ctl +14 ps (7,384 cells), cpe +6.3 ps (301,373 cells) | 0 | `make synth-unit-tr`, `make synth-unit-ctl`, `make synth-unit-cpe` |
+| cpe at N = 8 with every module kept, as at N = 64 | -6.6 ps, from -6.5 ps before the register moves | 0 | `make synth-full-cpe SYNTH_SIZE=8` |
 | layout of mon with the capture RAM at N = 8, previous version | 24,262 cells, every net routed, no DRC violation, setup +264.4 ps, hold +20.9 ps, routed netlist proved equal to its RTL | no violation | `make pnr-mon` |
 | layout at N = 8 of dif, csr, ctl, pal and det, earlier versions of those units | every net routed, no router DRC violation, setup slack +292 to +1667 ps, hold slack +6.9 to +28 ps, each routed netlist proved equal to its RTL | no violation | `make pnr` |
 
@@ -228,10 +229,18 @@ Design and verification issues:
 - Timing at 400 MHz rests on the synthesis estimate of layout, which moves by
   tens of picoseconds from run to run. At N = 64 eq misses by 7.6 ps (from the
   configuration selected at a commit into the adaptation's block setting) and
-  cpe by 10.2 ps (window pipe, prefix trees and the coarse table read), after
-  two attempts each. fe's new gain preset meets by 5.2 ps alone at N = 8 and
-  misses by 13.4 ps unbuffered. fe, tr and foe were not synthesized at N = 64
-  on this version, and fe, tr, eq, foe and cpe have not been laid out.
+  cpe by 10.2 and 11.9 ps in two runs of the version before this one. The
+  estimate gives each module border a guessed share of the period, so cpe's
+  misses were registers that drove long logic in the next module. This version
+  moves those registers to the receiving side (window input, history and delay
+  writes, gates, fine decisions, slip threshold) and was not synthesized at
+  N = 64. With every module kept at N = 8, the worst path left is the window
+  length from cpe's configuration input through the generation tracker into
+  the windows (-6.6 ps), which cannot take a register without moving the clock
+  at which a force reaches the window. fe's new gain preset meets by 5.2 ps
+  alone at N = 8 and misses by 13.4 ps unbuffered. fe, tr and foe were not
+  synthesized at N = 64 on this version, and fe, tr, eq, foe and cpe have not
+  been laid out.
 - At N = 64 a carrier offset drifting faster than the frequency estimator's
   block rate near Rs/8 can lock foe on the Rs/4 alias.
 - An ambiguous framer report that re-anchors the trackers puts the start one
