@@ -2,8 +2,10 @@
 //
 // Once a signal is first seen, we sum 16 input power readings and find the
 // largest gain whose output power stays at or below the target, one bit per
-// three cycles from the top: square of the trial gain, product with the sum,
-// compare. The result is offered for one cycle, 64 cycles after the start.
+// three cycles from the top: trial product, compare, update. The trial product
+// psum * (gain | 2^k)^2 is built from running terms by shifts and adds alone,
+// so the search has no multiplier. The result is offered for one cycle, 64
+// cycles after the start.
 module tdr_fe_preset #(
     parameter int POWER_W = 16,
     parameter int GAIN_W  = 16
@@ -25,16 +27,15 @@ module tdr_fe_preset #(
 
   localparam int READINGS = 16;
   localparam int PSUM_W = POWER_W + $clog2(READINGS);
-  localparam int SQUARE_W = 2 * GAIN_W;
-  localparam int PRODUCT_W = PSUM_W + SQUARE_W;
+  localparam int PRODUCT_W = PSUM_W + 2 * GAIN_W;
   localparam int TARGET_SHIFT = 28;
   localparam int PHASES = 3;
   localparam int LAST_CYCLE = READINGS + PHASES * GAIN_W;
   localparam int COUNT_W = $clog2(LAST_CYCLE + 1);
 
-  localparam int PHASE_SQUARE = 0;
-  localparam int PHASE_PRODUCT = 1;
-  localparam int PHASE_COMPARE = 2;
+  localparam int PHASE_SUM = 0;
+  localparam int PHASE_COMPARE = 1;
+  localparam int PHASE_UPDATE = 2;
 
   // Cycle count from the start, 0 while idle
   logic [COUNT_W-1:0] count_q;
@@ -59,8 +60,11 @@ module tdr_fe_preset #(
   end
 
   // Power sum and limit
+  logic [PSUM_W-1:0] psum_d;
   logic [PSUM_W-1:0] psum_q;
   logic [PRODUCT_W-1:0] limit_q;
+
+  assign psum_d = psum_q + PSUM_W'(power_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -71,7 +75,7 @@ module tdr_fe_preset #(
       limit_q <= '0;
     end else begin
       if (summing) begin
-        psum_q <= psum_q + PSUM_W'(power_i);
+        psum_q <= psum_d;
       end
       if (count_q == COUNT_W'(READINGS)) begin
         limit_q <= PRODUCT_W'(target_i) << TARGET_SHIFT;
@@ -79,51 +83,70 @@ module tdr_fe_preset #(
     end
   end
 
-  // Bit search
+  // Bit search. With k the bit under trial and g the gain found so far (bits
+  // above k only), the trial product is
+  //   psum * (g + 2^k)^2 = psum * g^2 + (psum * g << (k + 1)) + (psum << 2k)
+  // and we keep the three terms in kept_q, cross_q and corner_q. Every shift
+  // right below drops only zero bits, so the sum stays exact.
   logic [GAIN_W-1:0] gain_q;
   logic [GAIN_W-1:0] bit_q;
   logic [1:0] phase_q;
   logic [GAIN_W-1:0] trial;
-  logic [SQUARE_W-1:0] square_q;
+  logic [PRODUCT_W-1:0] kept_q;
+  logic [PRODUCT_W-1:0] cross_q;
+  logic [PRODUCT_W-1:0] corner_q;
   logic [PRODUCT_W-1:0] product_q;
-  logic fits;
+  logic fits_q;
 
   assign trial = gain_q | bit_q;
-  assign fits  = product_q <= limit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gain_q <= '0;
       bit_q <= '0;
       phase_q <= '0;
-      square_q <= '0;
+      kept_q <= '0;
+      cross_q <= '0;
+      corner_q <= '0;
       product_q <= '0;
+      fits_q <= 1'b0;
     end else if (clear_i) begin
       gain_q <= '0;
       bit_q <= '0;
       phase_q <= '0;
-      square_q <= '0;
+      kept_q <= '0;
+      cross_q <= '0;
+      corner_q <= '0;
       product_q <= '0;
+      fits_q <= 1'b0;
     end else if (count_q == COUNT_W'(READINGS)) begin
-      gain_q  <= '0;
-      bit_q   <= GAIN_W'(1) << (GAIN_W - 1);
-      phase_q <= 2'(PHASE_SQUARE);
+      gain_q <= '0;
+      bit_q <= GAIN_W'(1) << (GAIN_W - 1);
+      phase_q <= 2'(PHASE_SUM);
+      kept_q <= '0;
+      cross_q <= '0;
+      corner_q <= PRODUCT_W'(psum_d) << (2 * (GAIN_W - 1));
     end else if (searching) begin
       case (phase_q)
-        2'(PHASE_SQUARE): begin
-          square_q <= SQUARE_W'(trial) * SQUARE_W'(trial);
-          phase_q  <= 2'(PHASE_PRODUCT);
-        end
-        2'(PHASE_PRODUCT): begin
-          product_q <= PRODUCT_W'(psum_q) * PRODUCT_W'(square_q);
+        2'(PHASE_SUM): begin
+          product_q <= kept_q + cross_q + corner_q;
           phase_q   <= 2'(PHASE_COMPARE);
         end
+        2'(PHASE_COMPARE): begin
+          fits_q  <= product_q <= limit_q;
+          phase_q <= 2'(PHASE_UPDATE);
+        end
         default: begin
-          if (fits) begin
-            gain_q <= trial;
+          if (fits_q) begin
+            gain_q  <= trial;
+            kept_q  <= product_q;
+            cross_q <= (cross_q >> 1) + corner_q;
+          end else begin
+            cross_q <= cross_q >> 1;
           end
-          bit_q   <= bit_q >> 1;
-          phase_q <= 2'(PHASE_SQUARE);
+          corner_q <= corner_q >> 2;
+          bit_q    <= bit_q >> 1;
+          phase_q  <= 2'(PHASE_SUM);
         end
       endcase
     end
@@ -131,12 +154,13 @@ module tdr_fe_preset #(
 
   // The last compare decides bit 0 in the cycle the gain is taken
   assign valid_o = count_q == COUNT_W'(LAST_CYCLE);
-  assign gain_o  = fits ? trial : gain_q;
+  assign gain_o  = fits_q ? trial : gain_q;
 
   // Invariants
-  `TDR_ASSERT(last_bit_at_end, valid_o |-> (bit_q == GAIN_W'(1)) && (phase_q == 2'(PHASE_COMPARE)),
+  `TDR_ASSERT(last_bit_at_end, valid_o |-> (bit_q == GAIN_W'(1)) && (phase_q == 2'(PHASE_UPDATE)),
               clk_i, rst_ni)
   `TDR_ASSERT_NEVER(phase_range, phase_q == 2'd3, clk_i, rst_ni)
+  `TDR_ASSERT_NEVER(kept_fits, searching && (kept_q > limit_q), clk_i, rst_ni)
   `TDR_ASSERT_NEVER(start_once, start_i && (count_q != '0), clk_i, rst_ni)
   `TDR_ASSERT_KNOWN(gain_known, {valid_o, gain_o}, clk_i, rst_ni)
 

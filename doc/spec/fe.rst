@@ -232,9 +232,12 @@ since the gains have held the value of the live signal. The AGC runs as
 described above in every other cycle, including L + 1 to L + 63, and takes
 the per-lane differences from the preset on.
 
-The search is done one bit per three cycles (square of the trial gain,
-product with ``psum``, compare), from bit 15 in cycles L + 17 to L + 19
-down to bit 0 in cycles L + 62 to L + 64.
+The search is done one bit per three cycles (trial product, compare,
+update), from bit 15 in cycles L + 17 to L + 19 down to bit 0 in cycles
+L + 62 to L + 64. The trial product ``psum * (g + 2^k)^2`` for bit k and
+the gain g found so far is the sum of three running terms, ``psum * g^2``,
+``psum * g * 2^(k+1)`` and ``psum * 2^(2k)``, which are updated by shifts and
+adds, so the search needs no multiplier.
 
 Loss of signal
 --------------
