@@ -236,7 +236,7 @@ module tdr_foe
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_pair
     localparam int FIRST = (lane < N) ? 0 : N;
-    assign current[lane] = pair_live ? power4[lane] : '0;
+    assign current[lane] = power4[lane];
     if (lane == FIRST) begin : g_first
       assign previous[lane] = last_q[lane/N];
     end else begin : g_next
@@ -267,9 +267,14 @@ module tdr_foe
     end
   end
 
+  // Beats that are not live give zero products. The zero is applied to the
+  // products rather than to the fourth powers, to keep the multiplexer off the
+  // wide fanout of power4.
   always_ff @(posedge clk_i) begin
-    cross_q <= cross_d;
-    pair_q  <= pair_d;
+    for (int lane = 0; lane < LANES; lane++) begin
+      cross_q[lane] <= pair_live ? cross_d[lane] : '0;
+    end
+    pair_q <= pair_d;
   end
 
   // Beat sum

@@ -1,4 +1,8 @@
 // Sum of all lanes by a balanced adder tree, two levels per clock
+//
+// The registers are counted from the output, so with an odd number of levels
+// the first clock holds a single level. That clock also carries the wiring
+// from the caller's registers of all lanes.
 module tdr_foe_sum #(
     parameter int LANES = 16,
     parameter int WIDTH = 16,
@@ -15,7 +19,8 @@ module tdr_foe_sum #(
   localparam int LEVELS = $clog2(LANES);
   localparam int STAGES = (LEVELS + 1) / 2;
 
-  // Level l holds LANES >> l partial sums and is registered when l is even
+  // Level l holds LANES >> l partial sums and is registered when LEVELS - l
+  // is even
   for (genvar l = 0; l <= LEVELS; l++) begin : g_level
     localparam int COUNT = LANES >> l;
     logic signed [COUNT-1:0][SUM_W-1:0] sum;
@@ -31,7 +36,7 @@ module tdr_foe_sum #(
         assign sum[lane] = g_level[l-1].held[2*lane] + g_level[l-1].held[2*lane+1];
       end
 
-      if (l % 2 == 0 || l == LEVELS) begin : g_register
+      if ((LEVELS - l) % 2 == 0) begin : g_register
         logic signed [COUNT-1:0][SUM_W-1:0] sum_q;
         always_ff @(posedge clk_i) begin
           sum_q <= sum;
