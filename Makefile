@@ -50,7 +50,7 @@ lint-verilator:
 # The testbench too, at the size CI simulates
 lint-testbench:
 	verilator --lint-only -Wall --timing $(TDR_ROOT)/rtl/lint.vlt -f $(TDR_ROOT)/rtl/tdr_sim.f \
-	  $(TDR_ROOT)/dv/tb/tb_top.sv --top-module tb -GSYM_PER_CLK=$(ELAB_SIZE)
+	  $(TDR_ROOT)/dv/tb/tdr_cover.sv $(TDR_ROOT)/dv/tb/tb_top.sv --top-module tb -GSYM_PER_CLK=$(ELAB_SIZE)
 
 lint-slang:
 	for size in $(LINT_SIZES); do \

@@ -474,41 +474,80 @@ curve wherever the two have been compared.
 Cover points
 ------------
 
-The testbench covers the link coming up, a drop on the output and a commit
-mark on the output as SVA cover properties. The coverage build reports line
-and branch coverage of the RTL from the same runs. The plan's cover points
-are:
+The cover points sit in ``dv/tb/tdr_cover.sv``, one module that the
+testbench binds into ``tdr_top``. It reads the units' internal signals
+through the bind's port list, so the unit RTL carries none of them, and it
+is compiled into every simulator run and into the coverage build. The
+points are cover properties and covergroup bins written without sequence
+operators, which the coverage build would not check. The testbench itself
+adds three cover properties: the link coming up, a drop on the output and a
+commit mark on the output.
+
+``make coverage`` prints every point with its count from the merged data of
+the CI runs (``pass cover NAME (N hits)``). A point that no run reaches
+prints ``FAIL cover NAME`` and fails the target, unless
+``dv/tests/known_failures.txt`` names it with its reason. Line and branch
+coverage must stay at 90% or above on their own.
 
 .. list-table::
    :header-rows: 1
 
    * - cover point
+     - points
      - reached by
    * - each acquisition state, and every exit of each
-     - traffic, restart, los
+     - ``acquisition_cg.state``, ``acquisition_cg.exit``
+     - traffic, restart, los, outage, swap_acquire, singularity. No run
+       leaves ACQ_SEARCH for ACQ_RESET or ACQ_UP for ACQ_CARRIER yet
    * - slip drop and insert, in each format, on D = 0, 8, 16 and 32
-     - slips (D = 16), slip_switch (D = 32), PM-QPSK only so far
-   * - a slip before, in and after the boundary beat of a commit, and inside D
+       (PS-QPSK not on D = 0)
+     - ``slip_cg.slip``, 38 bins
+     - slips, slip_switch. 24 bins are not reached yet (PM-16-QAM and
+       PM-2-PPM-QPSK on every D, PM-QPSK on D = 8, PS-QPSK on D = 16 and
+       128-SP-QAM on D = 16 and 32)
+   * - a slip before, in and after the boundary beat of a commit, and
+       inside D
+     - ``slip_before_boundary``, ``slip_in_boundary``,
+       ``slip_after_boundary``, ``slip_inside_delay``
      - slip_switch, both directions
    * - commit in each of the 20 ordered format pairs, at every start lane
-     - switch at N = 8 (all pairs, every lane), accept-switch at N = 64
-       (every lane from four runs)
+     - ``commit_cg.pair``, ``commit_cg.lane``
+     - switch, seeds 3 and 4 between them (all pairs), and every lane from
+       the commit and switch runs
    * - x and y commit marks in the same beat and in consecutive beats
-     - switch with D = 8 and D = 32 at N = 64 (the run prints both counts)
+     - ``marks_same_beat``, ``marks_next_beat``
+     - commit and switch runs on D = 0 and D = 9 links
    * - arm accepted, refused, late, replaced, cancelled
-     - rearm and arm_rules (all five), registers (refused before link up)
+     - ``arm_accepted``, ``arm_refused``, ``arm_late``, ``arm_replaced``,
+       ``arm_cancelled``
+     - rearm, arm_rules, registers
    * - report match, mismatch, and a slip between a start and its report
-     - traffic (match), late_report, wrong_report (mismatches)
+     - ``report_match``, ``report_mismatch``, ``report_after_slip``
+     - traffic, late_report, wrong_report, slips
    * - each interrupt cause set, cleared and raised again in its clear clock
-     - registers (ARM_REFUSED), arm_rules and outage (ARM_LATE, ARM_CANCELLED,
-       COMMITTED, LOAD_DONE, LINK_DOWN, LOS); a cause raised in its clear
-       clock not yet
+     - ``irq_NAME_set``, ``irq_NAME_cleared``, ``irq_NAME_again`` for the
+       twelve causes of IRQ_STATUS
+     - registers, arm_rules, outage. No run raises a cause in the clock
+       that clears it yet, nor clears ARM_CANCELLED, LINK_DOWN, LOS or
+       OVERRUN
    * - every register read and written, with each strobe pattern
-     - registers, with every RW register written with its own value before
-       all are read back
-   * - capture trigger on every lane, refused, cancelled by soft restart in
-       WAIT and FILL, reset in WAIT, DONE through a soft restart
-     - capture (random lanes other than 0 per run)
+     - ``register_cg.read``, ``register_cg.write``, ``register_cg.strobe``,
+       ``register_read_only_write``
+     - registers. Its writes use the byte strobes 0000, 0001, 1110 and 1111
+       only, so the other twelve patterns are not reached
+   * - each equalizer rule in use
+     - ``rule_cg.rule`` (CMA, radius-directed, decision-directed, slot-pair
+       energy, power decision, PS-CMA)
+     - traffic in every format
+   * - each capture state and its exits, trigger on every lane
+     - ``capture_cg.state``, ``capture_cg.lane``, ``capture_armed``,
+       ``capture_refused``, ``capture_wait_trigger``,
+       ``capture_wait_cancel``, ``capture_wait_rearm``,
+       ``capture_wait_reset``, ``capture_fill_done``,
+       ``capture_fill_cancel``, ``capture_done_rearm``,
+       ``capture_done_restart``
+     - capture, seed 3 with ten captures for the lanes. No run arms a
+       capture while another one waits
 
 Use cases and corner cases
 --------------------------
@@ -821,7 +860,8 @@ Running
        four groups at a time
    * - ``make coverage``
      - the top-level tests in the Verilator build, with the merged line and
-       branch summary in ``build/dv/coverage/summary.txt``
+       branch summary and every cover point with its count in
+       ``build/dv/coverage/summary.txt``
    * - ``make -f dv/dv.mk test-long``
      - the PM-16-QAM runs at N = 64 and on a D = 32 link, 36 to 40 switches
        across slips in each direction, and the capture at N = 64. Short

@@ -20,7 +20,8 @@ CHANNEL_SOURCES := $(CHANNEL_DIR)/tdr_tx.c $(CHANNEL_DIR)/tdr_channel.c $(CHANNE
 CHANNEL_TEST := $(DV_BUILD)/channel_test
 
 TB_DIR := $(TDR_ROOT)/dv/tb
-TB_TOP := $(TB_DIR)/tb_top.sv
+# The cover points are bound into the design from the testbench
+TB_TOP := $(TB_DIR)/tdr_cover.sv $(TB_DIR)/tb_top.sv
 TB_C := $(TB_DIR)/tb_link.c $(TB_DIR)/tb_regs.c $(TB_DIR)/tb_regs_header.c $(TB_DIR)/tb_readouts.c \
   $(CHANNEL_SOURCES) $(MODEL_SOURCES)
 TB_INCLUDES := -I$(TDR_ROOT)/rtl -I$(CHANNEL_DIR) -I$(MODEL_DIR) -I$(TDR_ROOT)/sw
@@ -36,10 +37,11 @@ SMOKE_SIZE := 64
 SMOKE_ARGS := +measure_symbols=100000 +link_timeout=8000 +max_cycles=60000
 
 # Control runs at N = 8: commits, arm rules, outages and wrong framer
-# reports, one seed each
+# reports, one seed each. The second capture run triggers on every lane.
 CONTROL_RUNS := commit:$(TOP_SIZE):1: arm_rules:$(TOP_SIZE):1: outage:$(TOP_SIZE):1: \
   outage:$(TOP_SIZE):1:+new_format=1 slip_switch:$(TOP_SIZE):1: \
-  slip_switch:$(TOP_SIZE):2:+slip_direction=-1,+max_slips=48,+max_cycles=800000 capture:$(TOP_SIZE):1: wrong_report:$(TOP_SIZE):1:
+  slip_switch:$(TOP_SIZE):2:+slip_direction=-1,+max_slips=48,+max_cycles=800000 capture:$(TOP_SIZE):1: \
+  capture:$(TOP_SIZE):3:+captures=10 wrong_report:$(TOP_SIZE):1:
 
 # PM-16-QAM at N = 8 with the use-case impairments and its pi/2 step, and a
 # short N = 64 run outside CI
@@ -73,8 +75,10 @@ CASE_RUNS := rotation:$(TOP_SIZE):1:+format=2,+pol_delay=16 rotation:$(TOP_SIZE)
 SWAP_RUNS := $(foreach format,0 1 3 4,swap_acquire:$(TOP_SIZE):1:+format=$(format),+pol_delay=0,+measure_symbols=20000) \
   $(foreach format,0 1 2 3 4,swap_acquire:$(TOP_SIZE):1:+format=$(format),+pol_delay=16,+measure_symbols=20000)
 
-# Switches into and out of every format on a D = 9 link at N = 8
-SWITCH_CI_RUN := switch:$(TOP_SIZE):4:+pol_delay=9,+order=01030420
+# Switches into and out of every format on a D = 9 link at N = 8. The second
+# run takes the ten ordered pairs that the first leaves out.
+SWITCH_CI_RUN := switch:$(TOP_SIZE):4:+pol_delay=9,+order=01030420 \
+  switch:$(TOP_SIZE):3:+pol_delay=9,+order=14121343231
 QAM16_SMOKE_RUN := traffic:$(SMOKE_SIZE):1:+format=1,+esn0_db=18,+measure_symbols=50000,+link_timeout=8000,+max_cycles=40000
 
 # Short N = 64 traffic in PS-QPSK, 128-SP-QAM and PM-2-PPM-QPSK, 70 to 120 s
@@ -337,7 +341,9 @@ $(COVERAGE_BIN): $(TB_TOP) $(wildcard $(TB_DIR)/*.svh) $(COVERAGE_LIB) $(wildcar
 	  | tee $(COVERAGE_DIR)/build_time.txt
 
 # Every CI run at the coverage build's size, through the known-failures list.
-# A failing run still writes its data, because of +no_fatal.
+# A failing run still writes its data, because of +no_fatal. The report
+# lists every cover point with its count, and a point that no run reaches
+# fails unless the known-failures list names it.
 coverage: $(COVERAGE_BIN)
 	@rm -f $(COVERAGE_DIR)/*.dat
 	@{ echo "@@leaf runs coverage runs"; \
@@ -361,8 +367,12 @@ coverage: $(COVERAGE_BIN)
 	  $(COVERAGE_DIR)/merged.dat > $(COVERAGE_DIR)/annotate.log || runs=1; \
 	python3 $(COVERAGE_REPORT) $(COVERAGE_DIR)/merged.dat --rtl $(TDR_ROOT)/rtl \
 	  --exclusions $(COVERAGE_EXCLUSIONS) --target $(COVERAGE_TARGET) \
-	  > $(COVERAGE_DIR)/summary.txt; report=$$?; cat $(COVERAGE_DIR)/summary.txt; \
-	test $$runs -eq 0 && test $$report -eq 0
+	  > $(COVERAGE_DIR)/summary.txt; report=$$?; \
+	{ echo "@@leaf whole line and branch coverage"; grep -v -E '^(pass|FAIL) cover ' \
+	    $(COVERAGE_DIR)/summary.txt; echo "@@status $$report"; \
+	  echo "@@leaf runs cover points"; grep -E '^(pass|FAIL) cover ' $(COVERAGE_DIR)/summary.txt; \
+	  echo "@@status 0"; } | $(call known_filter,coverage report); points=$$?; \
+	test $$runs -eq 0 && test $$points -eq 0
 
 # The coverage check as one leaf of the known-failures list
 ci-coverage:

@@ -91,15 +91,23 @@ def main():
     # counts once per source location and is hit if any instance hit it.
     points = {"line": {}, "branch": {}}
     covers = {}
+    groups = 0
     skipped = {"line": 0, "branch": 0}
     unknown = collections.Counter()
     for point in parse_points(arguments.data):
         path = (pathlib.Path.cwd() / point.get("f", "")).resolve()
         kind = point.get("t", "")
-        # Cover points count wherever they are, the testbench's included
+        # Cover points count wherever they are, the testbench's included. A
+        # cover property is named by its label and a covergroup bin by its
+        # group, coverpoint and bin.
         if kind == "user":
-            key = (path.name, point.get("l"), point.get("h", "").split(".")[-1], point.get("o", ""))
-            covers[key] = covers.get(key, 0) + point["count"]
+            name = point.get("o", "") or point.get("h", "").split(".")[-1]
+            covers[name] = covers.get(name, 0) + point["count"]
+            continue
+        if kind == "covergroup":
+            groups += 1
+            name = point.get("h", "")
+            covers[name] = covers.get(name, 0) + point["count"]
             continue
         if rtl not in path.parents:
             continue
@@ -138,9 +146,10 @@ def main():
         print("%-24s %7d %7d %8d %9d" % (name, total, total - hit, branch_all,
                                           branch_all - branch_seen))
 
-    missed_covers = sorted(key for key, count in covers.items() if count == 0)
-    for name, line, scope, detail in missed_covers:
-        print("cover point not reached: %s:%s %s %s" % (name, line, scope, detail))
+    # One line per cover point, read by the known-failures filter
+    for name in sorted(covers):
+        count = covers[name]
+        print("%s cover %s (%d hits)" % ("pass" if count > 0 else "FAIL", name, count))
 
     print("lines: %d of %d (%.1f%%), %d excluded" % (line_hit, line_total,
                                                      percent(line_hit, line_total),
@@ -159,7 +168,10 @@ def main():
         if percent(hit, total) < arguments.target:
             print("%s below %.0f%%" % (title, arguments.target))
             failed = True
-    if missed_covers or not covers:
+    # A point that is not reached fails through its FAIL line above, so that
+    # the known-failures list can name it. No points at all fails here.
+    if not covers or groups == 0:
+        print("no covergroup bins in %s" % arguments.data)
         failed = True
     return 1 if failed else 0
 

@@ -200,6 +200,52 @@ module tb;
       .irq_o(irq)
   );
 
+  // Cover points of the test plan
+  bind tdr_top tdr_cover #(
+      .SYM_PER_CLK(SYM_PER_CLK)
+  ) u_cover (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .acq_q_i(u_ctl.acq_q),
+      .acq_d_i(u_ctl.acq_d),
+      .beat_valid_i(u_ctl.beat_valid),
+      .slip_i(u_ctl.slip_i),
+      .active_format_i(u_ctl.active_format_q),
+      .pend_format_i(u_ctl.pend_q.format),
+      .pol_delay_i(u_ctl.link_i.pol_delay),
+      .insert_i(u_ctl.insert),
+      .x_mark_i(u_ctl.x_mark),
+      .y_pending_i(u_ctl.y_pending_q),
+      .side_i(u_ctl.side_o),
+      .arm_q_i(u_ctl.arm_q),
+      .arm_accept_i(u_ctl.arm_accept),
+      .arm_refuse_i(u_ctl.arm_refuse),
+      .arm_late_i(u_ctl.arm_late),
+      .cancel_i(u_ctl.cancel),
+      .report_valid_i(u_ctl.report_valid),
+      .link_up_i(u_ctl.link_up),
+      .x_agree_i(u_ctl.x_agree),
+      .mismatch_i(u_ctl.mismatch),
+      .report_delta_i(u_ctl.report_delta),
+      .irq_event_i(u_csr.irq_event),
+      .irq_clear_i(u_csr.irq_clear),
+      .irq_status_q_i(u_csr.irq_status_q),
+      .access_i(u_csr.access),
+      .pwrite_i(u_csr.pwrite_i),
+      .in_local_i(u_csr.in_local),
+      .word_i(u_csr.word),
+      .local_write_i(u_csr.local_write),
+      .read_only_i(u_csr.read_only),
+      .pstrb_i(u_csr.pstrb_i),
+      .eq_meta_i(u_eq.meta[0]),
+      .capture_state_q_i(u_mon.u_capture.state_q),
+      .capture_arm_i(u_mon.u_capture.arm_i),
+      .capture_cancel_i(u_mon.u_capture.cancel_i),
+      .capture_passed_i(u_mon.u_capture.passed),
+      .capture_take_first_i(u_mon.u_capture.take_first),
+      .capture_lane_i(u_mon.u_capture.lane_q)
+  );
+
   // Units are whatever the simulator defaults to, since only clock order matters
   always #2 clk = ~clk;
 

@@ -145,7 +145,8 @@ except the two `inflight` runs and the N = 64 switch run with slips (seed 5).
 | tr, eq, cpe and pal unit testbenches at N = 4, 8 and 64, pal with slip pairs 8 symbols apart on D = 32 and D = 8 links | bit exact with the model | bit exact | `make test` (unit) |
 | D4 decision: even parity and nearest point | proved at 3-bit components over all 256 points, parity and tie rule at 6 bits, bounded depth 3 (covers the two-stage pipeline) | proved | `make formal` |
 | PS-QPSK decision against the rotated polarization rule | proved for every input at 5-bit components | proved | `make formal` |
-| line and branch coverage of the CI runs at N = 8 | 92.8% of lines (1,358 of 1,464) and 94.6% of branches (764 of 808), no exclusion, 3 of 3 cover points | 90% | `make test` (coverage) |
+| line and branch coverage of the CI runs at N = 8 | 92.8% of lines (1,358 of 1,464) and 94.6% of branches (764 of 808), no exclusion | 90% | `make test` (coverage) |
+| cover points of the test plan in the CI runs at N = 8 | 201 of 256 reached; the other 55 (24 slip bins, 16 interrupt bins, 12 byte-strobe patterns, two acquisition exits and a capture armed while one waits) are known failures | every point | `make test` (coverage) |
 | mutation table, 31 deliberate one-line test bugs (30 on live lines) | 25 killed by their named tests, 4 proved equivalent, 2 waived | all caught | `make -f dv/dv.mk test-mutants`, and the proofs by `python3 dv/mutants/run_mutants.py run M04 M08 M11 M16` (part of `make mutants`) |
 | worst estimated setup slack at 400 MHz, N = 64, over every module of the unit | eq -7.6 ps and cpe -10.2 ps (both missed), pal +0.3 ps, det +3.0 ps, mon +11.8 ps (previous version) | 0 | `make synth-full-eq` (and `-cpe`, `-pal`, `-det`, `-mon`) |
 | the same for fe, tr, foe, csr, dif and ctl, previous versions | every unit met, tr with 8 ps to spare, ctl with 201 ps | 0 | `make synth-full-tr` and the others |
