@@ -529,7 +529,10 @@ coverage must stay at 90% or above on their own.
        twelve causes of IRQ_STATUS
      - registers, arm_rules, outage. No run raises a cause in the clock
        that clears it yet, nor clears ARM_CANCELLED, LINK_DOWN, LOS or
-       OVERRUN
+       OVERRUN. ARM_REFUSED, ARM_LATE and LOAD_DONE cannot be raised in a
+       clearing clock at all, because ctl raises them in the clock after the
+       CTRL write's second access clock, before any later transfer reaches
+       its first access clock
    * - every register read and written, with each strobe pattern
      - ``register_cg.read``, ``register_cg.write``, ``register_cg.strobe``,
        ``register_read_only_write``
