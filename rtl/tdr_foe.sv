@@ -229,7 +229,6 @@ module tdr_foe
   cross_t [LANES-1:0] cross_d;
   cross_t [LANES-1:0] cross_q;
   pair_t [LANES-1:0] pair_d;
-  pair_t [LANES-1:0] pair_q;
   logic pair_live;
 
   assign pair_live = token_q[TO_PAIR-1].live;
@@ -274,7 +273,6 @@ module tdr_foe
     for (int lane = 0; lane < LANES; lane++) begin
       cross_q[lane] <= pair_live ? cross_d[lane] : '0;
     end
-    pair_q <= pair_d;
   end
 
   // Beat sum
@@ -284,8 +282,8 @@ module tdr_foe
   logic signed [BEAT_SUM_W-1:0] beat_im;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_split
-    assign pair_re[lane] = pair_q[lane].re;
-    assign pair_im[lane] = pair_q[lane].im;
+    assign pair_re[lane] = pair_d[lane].re;
+    assign pair_im[lane] = pair_d[lane].im;
   end
 
   tdr_foe_sum #(

@@ -1,8 +1,9 @@
 // Sum of all lanes by a balanced adder tree, two levels per clock
 //
-// The registers are counted from the output, so with an odd number of levels
-// the first clock holds a single level. That clock also carries the wiring
-// from the caller's registers of all lanes.
+// The inputs are registered here rather than in the caller, so the wiring
+// from the caller's logic to the lanes is not cut at the port. The adder
+// registers are counted from the output, so with an odd number of levels the
+// first clock after the input register holds a single level.
 module tdr_foe_sum #(
     parameter int LANES = 16,
     parameter int WIDTH = 16,
@@ -17,7 +18,7 @@ module tdr_foe_sum #(
   `include "tdr_assert.svh"
 
   localparam int LEVELS = $clog2(LANES);
-  localparam int STAGES = (LEVELS + 1) / 2;
+  localparam int STAGES = (LEVELS + 1) / 2 + 1;
 
   // Level l holds LANES >> l partial sums and is registered when LEVELS - l
   // is even
@@ -27,8 +28,12 @@ module tdr_foe_sum #(
     logic signed [COUNT-1:0][SUM_W-1:0] held;
 
     if (l == 0) begin : g_input
+      logic signed [LANES-1:0][WIDTH-1:0] data_q;
+      always_ff @(posedge clk_i) begin
+        data_q <= data_i;
+      end
       for (genvar lane = 0; lane < COUNT; lane++) begin : g_lane
-        assign sum[lane] = SUM_W'($signed(data_i[lane]));
+        assign sum[lane] = SUM_W'($signed(data_q[lane]));
       end
       assign held = sum;
     end else begin : g_add
