@@ -145,12 +145,12 @@ except the two `inflight` runs and the N = 64 switch run with slips (seed 5).
 | tr, eq, cpe and pal unit testbenches at N = 4, 8 and 64, pal with slip pairs 8 symbols apart on D = 32 and D = 8 links | bit exact with the model | bit exact | `make test` (unit) |
 | D4 decision: even parity and nearest point | proved at 3-bit components over all 256 points, parity and tie rule at 6 bits, bounded depth 3 (covers the two-stage pipeline) | proved | `make formal` |
 | PS-QPSK decision against the rotated polarization rule | proved for every input at 5-bit components | proved | `make formal` |
-| line and branch coverage of the CI runs at N = 8 | 92.8% of lines (1,358 of 1,464) and 94.6% of branches (764 of 808), no exclusion | 90% | `make test` (coverage) |
+| line and branch coverage of the CI runs at N = 8 | 92.8% of lines (1,359 of 1,465) and 94.6% of branches (764 of 808), no exclusion | 90% | `make test` (coverage) |
 | cover points of the test plan in the CI runs at N = 8 | 201 of 256 reached; the other 55 (24 slip bins, 16 interrupt bins, 12 byte-strobe patterns, two acquisition exits and a capture armed while one waits) are known failures | every point | `make test` (coverage) |
 | mutation table, 31 deliberate one-line test bugs (30 on live lines) | 25 killed by their named tests, 4 proved equivalent, 2 waived | all caught | `make -f dv/dv.mk test-mutants`, and the proofs by `python3 dv/mutants/run_mutants.py run M04 M08 M11 M16` (part of `make mutants`) |
-| worst estimated setup slack at 400 MHz, N = 64, over every module of the unit | eq -7.6 ps and cpe -10.2 ps (both missed), pal +0.3 ps, det +3.0 ps, mon +11.8 ps (previous version) | 0 | `make synth-full-eq` (and `-cpe`, `-pal`, `-det`, `-mon`) |
-| the same for fe, tr, foe, csr, dif and ctl, previous versions | every unit met, tr with 8 ps to spare, ctl with 201 ps | 0 | `make synth-full-tr` and the others |
-| cells at N = 64 | eq 3.74 million, cpe 3.00 million, det 251k, pal 65k, mon 60k | | `make synth-full-<unit>` |
+| worst estimated setup slack at 400 MHz, N = 64, over every module of the unit | fe -27.4 ps and foe -4.4 ps (both missed, at module ports), pal +0.3 ps, det +3.0 ps, dif +2.8 ps, mon +7.3 ps; eq -7.6 ps and cpe -10.2 ps on the previous version (both missed) | 0 | `make synth-full-fe` (and `-foe`, `-pal`, `-det`, `-dif`, `-mon`, `-eq`, `-cpe`) |
+| the same for the top with its units as black boxes, and for tr, csr and ctl on previous versions | top +349.0 ps; every unit met, tr with 8 ps to spare, ctl with 201 ps | 0 | `make synth-top`, `make synth-full-tr` and the others |
+| cells at N = 64 | eq 3.74 million, cpe 3.00 million, fe 1.49 million, foe 787k, det 251k, pal 65k, mon 60k, dif 10k, top 10k | | `make synth-full-<unit>`, `make synth-top` |
 | unit synthesis at N = 8 of units changed in this version | tr +21.7 ps, ctl +14 ps (7,384 cells) | 0 | `make synth-unit-tr`, `make synth-unit-ctl` |
 | layout of mon with the capture RAM at N = 8, previous version | 24,262 cells, every net routed, no DRC violation, setup +264.4 ps, hold +20.9 ps, routed netlist proved equal to its RTL | no violation | `make pnr-mon` |
 | layout at N = 8 of dif, csr, ctl, pal and det, earlier versions of those units | every net routed, no router DRC violation, setup slack +292 to +1667 ps, hold slack +6.9 to +28 ps, each routed netlist proved equal to its RTL | no violation | `make pnr` |
@@ -230,9 +230,16 @@ Design and verification issues:
   tens of picoseconds from run to run. At N = 64 eq misses by 7.6 ps (from the
   configuration selected at a commit into the adaptation's block setting) and
   cpe by 10.2 ps (window pipe, prefix trees and the coarse table read), after
-  two attempts each. fe's new gain preset meets by 5.2 ps alone at N = 8 and
-  misses by 13.4 ps unbuffered. fe, tr and foe were not synthesized at N = 64
-  on this version, and fe, tr, eq, foe and cpe have not been laid out.
+  two attempts each. fe misses by 27.4 ps and foe by 4.4 ps, each where a
+  register in the unit drives a submodule port that the estimate gives only
+  about 120 ps: fe's output power sum (tdr_fe_sum, whose input register sits
+  in fe), its Lagrange weight register into the skew multipliers, and its
+  soft-restart input into the gain preset (3.5 ps), and in foe the phase ramp
+  into the table rotator, which misses by 2.5 ps inside as well. foe's
+  beat sum met once its input register moved into the sum, so the same move
+  for tdr_fe_sum and the weights is the likely cure. tr was not synthesized
+  at N = 64 on this version, and fe, tr, eq, foe and cpe have not been laid
+  out.
 - At N = 64 a carrier offset drifting faster than the frequency estimator's
   block rate near Rs/8 can lock foe on the Rs/4 alias.
 - An ambiguous framer report that re-anchors the trackers puts the start one
