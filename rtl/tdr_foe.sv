@@ -229,14 +229,13 @@ module tdr_foe
   cross_t [LANES-1:0] cross_d;
   cross_t [LANES-1:0] cross_q;
   pair_t [LANES-1:0] pair_d;
-  pair_t [LANES-1:0] pair_q;
   logic pair_live;
 
   assign pair_live = token_q[TO_PAIR-1].live;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_pair
     localparam int FIRST = (lane < N) ? 0 : N;
-    assign current[lane] = pair_live ? power4[lane] : '0;
+    assign current[lane] = power4[lane];
     if (lane == FIRST) begin : g_first
       assign previous[lane] = last_q[lane/N];
     end else begin : g_next
@@ -267,9 +266,13 @@ module tdr_foe
     end
   end
 
+  // Beats that are not live give zero products. The zero is applied to the
+  // products rather than to the fourth powers, to keep the multiplexer off the
+  // wide fanout of power4.
   always_ff @(posedge clk_i) begin
-    cross_q <= cross_d;
-    pair_q  <= pair_d;
+    for (int lane = 0; lane < LANES; lane++) begin
+      cross_q[lane] <= pair_live ? cross_d[lane] : '0;
+    end
   end
 
   // Beat sum
@@ -279,8 +282,8 @@ module tdr_foe
   logic signed [BEAT_SUM_W-1:0] beat_im;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_split
-    assign pair_re[lane] = pair_q[lane].re;
-    assign pair_im[lane] = pair_q[lane].im;
+    assign pair_re[lane] = pair_d[lane].re;
+    assign pair_im[lane] = pair_d[lane].im;
   end
 
   tdr_foe_sum #(
