@@ -9,7 +9,10 @@ EQCHECK := eqcheck
 # $(call sim_random_start,SEED,MODULE) starts the module from random state
 SIM := $(POPPY) sim
 sim_random_start = --two-state=random:$(1) --two-state-module $(2)
-export SIM
+# A netlist runs on the cells' logic alone, since timing is signed off by the
+# router's own analysis
+SIM_NETLIST := -nospecify
+export SIM SIM_NETLIST
 
 # Synthesis lint of the whole design: latches, loops, undriven and multiply
 # driven nets are refused, and any warning fails the target too.
