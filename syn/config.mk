@@ -31,7 +31,9 @@ export PLACE_DENSITY = 0.60
 # writes the constraints that the later steps read, so they keep the delays.
 export PRE_CTS_TCL = $(TDR_ROOT)/syn/time_resets.tcl
 
-# Nets left without wires are listed for the summary
+# Nets left without wires, the slack of each corner and the port delays are
+# written for the summary
 export POST_DETAIL_ROUTE_TCL = $(TDR_ROOT)/syn/check_routed.tcl
+export POST_FINAL_REPORT_TCL = $(TDR_ROOT)/syn/signoff_report.tcl
 
 -include $(TDR_ROOT)/syn/units/$(TDR_UNIT).mk
