@@ -20,9 +20,15 @@ UNITS := fe tr eq pal foe cpe det dif ctl mon csr
 # csr has no SYM_PER_CLK parameter
 unit_params = $(if $(filter csr,$(1)),,SYM_PER_CLK=$(2))
 
-# Units laid out by make pnr, and the size of each (8 unless set below)
-PNR_UNITS ?= dif csr ctl mon pal det
+# Units laid out by make pnr, and the size of each (8 unless set below).
+# The five datapath units that pass 40,000 cells at N = 8 are laid out at
+# N = 4 (cells at N = 8: eq 719k, fe 173k, tr 135k, foe 100k, cpe 308k).
+PNR_UNITS ?= det dif pal mon csr ctl foe cpe fe tr eq
 PNR_SIZE_eq := 4
+PNR_SIZE_fe := 4
+PNR_SIZE_tr := 4
+PNR_SIZE_foe := 4
+PNR_SIZE_cpe := 4
 pnr_size = $(or $(PNR_SIZE_$(1)),$(UNIT_SIZE))
 
 RTL_SOURCES := $(wildcard $(TDR_ROOT)/rtl/*.sv $(TDR_ROOT)/rtl/*.svh)
