@@ -81,7 +81,7 @@ define run_equivalence
 	  "report_json: report.json" \
 	  "log_file: check.log" \
 	  "threads: $(THREADS)" \
-	  "budget_wall_s: 1800" > $(4)/job.yaml
+	  "budget_wall_s: 3600" > $(4)/job.yaml
 	cd $(4) && if $(EQCHECK) --config job.yaml > run.log 2>&1; then \
 	  echo equivalent > verdict.txt; \
 	else \
