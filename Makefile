@@ -39,7 +39,7 @@ include $(TDR_ROOT)/syn/asap7.mk
 include $(TDR_ROOT)/tools/tools.mk
 
 .PHONY: all lint lint-verilator lint-testbench lint-slang lint-format format elab test coverage \
-  mutants synth synth-units pnr clean
+  mutants synth synth-units pnr gls-netlist gls gls-xstart clean
 
 all: lint test elab formal
 
@@ -129,6 +129,22 @@ pnr-%:
 	$(call run_synthesis,tdr_$*,$(call unit_params,$*,$(call pnr_size,$*)),$(BUILD)/pnr/$*/synth,,1)
 	$(call run_layout,$*,$(BUILD)/pnr/$*,$(BUILD)/pnr/$*/synth/netlist.v,finish)
 	$(call run_equivalence,$(BUILD)/pnr/$*/synth,$(BUILD)/pnr/$*/results/asap7/tdr_$*/base/6_final.v,tdr_$*,$(BUILD)/pnr/$*/equivalence)
+
+# Gate-level simulation of the whole design at the layout size, outside CI:
+# PM-QPSK traffic against the model, and the outputs from an unknown start
+GLS_SIZE := $(UNIT_SIZE)
+GLS_NETLIST := $(BUILD)/gls/synth/netlist.v
+
+$(GLS_NETLIST): $(RTL_SOURCES) $(TDR_ROOT)/rtl/tdr.f $(TDR_ROOT)/syn/constraint.sdc
+	$(call run_synthesis,tdr_top,SYM_PER_CLK=$(GLS_SIZE),$(BUILD)/gls/synth,,0)
+
+gls-netlist: $(GLS_NETLIST)
+
+gls: $(GLS_NETLIST)
+	$(DV_MAKE) gls-traffic GLS_NETLIST=$(GLS_NETLIST) GLS_CELLS='$(ASAP7_CELL_MODELS)'
+
+gls-xstart: $(GLS_NETLIST)
+	$(DV_MAKE) gls-xstart GLS_NETLIST=$(GLS_NETLIST) GLS_CELLS='$(ASAP7_CELL_MODELS)'
 
 clean:
 	rm -rf $(BUILD)

@@ -530,3 +530,33 @@ accept-switch:
 	$(call run_list,accept-switch,$(ACCEPT_SWITCH_RUNS))
 
 accept: accept-ber accept-phase accept-timing accept-switch
+
+# Gate-level runs of a synthesized netlist of tdr_top, outside CI. The top
+# Makefile builds the netlist and passes it with the cell models (GLS_NETLIST,
+# GLS_CELLS). Traffic is PM-QPSK with every use-case impairment, cut short but
+# past link-up, with every output beat checked against the model.
+GLS_DIR := $(DV_BUILD)/gls
+GLS_MODELS := $(TDR_ROOT)/dv/models/tdr_fakeram_model.sv \
+  $(filter-out %/tdr_fakeram_model.sv,$(wildcard $(TDR_ROOT)/dv/models/*.sv))
+GLS_PACKAGES := $(addprefix $(TDR_ROOT)/rtl/,$(shell grep -o '[a-z_]*_pkg\.sv' $(TDR_ROOT)/rtl/tdr.f))
+GLS_LIST = $(GLS_PACKAGES) $(GLS_MODELS) $(GLS_NETLIST) $(GLS_CELLS)
+GLS_TRAFFIC_ARGS ?= +measure_symbols=20000 +link_timeout=12000 +max_cycles=20000
+GLS_XSTART_ARGS ?= +check_clocks=400
+
+.PHONY: gls-traffic gls-xstart
+
+gls-traffic:
+	@test -f "$(GLS_NETLIST)" || { echo "no netlist: $(GLS_NETLIST)" >&2; exit 1; }
+	@mkdir -p $(GLS_DIR)
+	cd $(GLS_DIR) && $(SIM) $(SIM_NETLIST) +define+TDR_NETLIST +incdir+$(TDR_ROOT)/rtl $(GLS_LIST) \
+	  $(TB_INCLUDES) $(TB_TOP) $(TB_C) --top tb --seed 1 +test=traffic +seed=1 \
+	  $(GLS_TRAFFIC_ARGS) > traffic.log 2>&1; status=$$?; tail -n 8 traffic.log; \
+	  test $$status -eq 0 && grep -q "^traffic: [0-9]* passed, 0 failed" traffic.log
+
+gls-xstart:
+	@test -f "$(GLS_NETLIST)" || { echo "no netlist: $(GLS_NETLIST)" >&2; exit 1; }
+	@mkdir -p $(GLS_DIR)
+	cd $(GLS_DIR) && $(SIM) $(SIM_NETLIST) +define+TDR_NETLIST +incdir+$(TDR_ROOT)/rtl $(GLS_LIST) \
+	  $(TB_DIR)/tb_xstart.sv --top tb --seed 1 $(GLS_XSTART_ARGS) > xstart.log 2>&1; \
+	  status=$$?; grep "^xstart" xstart.log | tail -n 12; \
+	  test $$status -eq 0 && grep -q "^xstart: [0-9]* passed, 0 failed" xstart.log

@@ -19,3 +19,7 @@ ASAP7_MACROS := \
   fakeram7_2048x39
 ASAP7_MACRO_LIBS := $(foreach macro,$(ASAP7_MACROS),$(ASAP7_LIB_DIR)/$(macro).lib)
 ASAP7_MACRO_LEFS := $(foreach macro,$(ASAP7_MACROS),$(ASAP7_DIR)/lef/$(macro).lef)
+
+# Logic models of the cells, for gate-level simulation (the library has no
+# other corner of them)
+ASAP7_CELL_MODELS := $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)

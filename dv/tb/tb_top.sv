@@ -170,9 +170,14 @@ module tb;
   logic pslverr;
   logic irq;
 
+  // The synthesized netlist has no parameters
+`ifdef TDR_NETLIST
+  tdr_top dut (
+`else
   tdr_top #(
       .SYM_PER_CLK(SYM_PER_CLK)
   ) dut (
+`endif
       .clk_i(clk),
       .rst_ni(rst_n),
       .adc_xi_i(adc_xi),
