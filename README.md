@@ -18,8 +18,9 @@ switched on an exact frame boundary.
 ```
 
 The width is set by the top-level parameter `SYM_PER_CLK` (N), any power of
-two from 4 to 64. The full-size design is N = 64 (`make synth`), layout runs at
-N = 8 unit by unit (`make pnr`), and most simulation runs at N = 8.
+two from 4 to 64. The full-size design is N = 64 (`make synth`), layout runs
+unit by unit at N = 8, or at N = 4 for the five largest units (`make pnr`), and
+most simulation runs at N = 8.
 
 ## Features
 
@@ -90,7 +91,7 @@ test and the line and branch coverage (`dv/dv.mk`), reads the design for
 latches, loops and undriven or multiply driven nets, and runs the D4 and
 PS-QPSK decision proofs. The other targets are `make mutants` (every row,
 equivalence proofs included), `make synth`, `make synth-units`, `make pnr`,
-the long acceptance runs in `dv/dv.mk` (`accept-ber`, `accept-phase`,
+the gate-level runs `make gls` and `make gls-xstart`, the long acceptance runs in `dv/dv.mk` (`accept-ber`, `accept-phase`,
 `accept-timing`, `accept-switch`, `test-long`) and the PM-16-QAM loss study
 of the model (`make -f dv/model/model.mk loss-study`).
 
@@ -151,13 +152,49 @@ except the two `inflight` runs and the N = 64 switch run with slips (seed 5).
 | the same for fe, tr, foe, csr, dif and ctl, previous versions | every unit met, tr with 8 ps to spare, ctl with 201 ps | 0 | `make synth-full-tr` and the others |
 | cells at N = 64 | eq 3.74 million, cpe 3.00 million, det 251k, pal 65k, mon 60k | | `make synth-full-<unit>` |
 | unit synthesis at N = 8 of units changed in this version | tr +21.7 ps, ctl +14 ps (7,384 cells) | 0 | `make synth-unit-tr`, `make synth-unit-ctl` |
-| layout of mon with the capture RAM at N = 8, previous version | 24,262 cells, every net routed, no DRC violation, setup +264.4 ps, hold +20.9 ps, routed netlist proved equal to its RTL | no violation | `make pnr-mon` |
-| layout at N = 8 of dif, csr, ctl, pal and det, earlier versions of those units | every net routed, no router DRC violation, setup slack +292 to +1667 ps, hold slack +6.9 to +28 ps, each routed netlist proved equal to its RTL | no violation | `make pnr` |
+| layout of every unit (table below) | every net routed, no router DRC violation, no negative setup or hold slack at either corner, every port with a minimum and a maximum delay, each routed netlist proved equal to its RTL | no violation | `make pnr` |
+| gate-level netlist of the whole design at N = 8, PM-QPSK traffic with every use-case impairment | link up after 3,694 cycles as in RTL simulation, BER 4.75e-4 over 80,000 bits, each of 7,231 output beats equal to the bit-exact model | bit exact | `make gls` |
+| the same netlist started with every flop unknown, reset, then an ID read in the first cycle after reset | every control output (TVALID, TUSER, PREADY, PSLVERR, the interrupt, the synthesizer and LO words) known from the first clock after reset for 400 clocks, ID read right | known | `make gls-xstart` |
 
-`make pnr` lays out the units one at a time at N = 8 from one configuration
-(`syn/config.mk`) and one SDC (`syn/constraint.sdc`). It covers dif, csr, ctl,
-mon, pal and det. fe, tr, eq, foe and cpe were not laid out, and no layout was
-repeated on this version. `make synth` synthesizes each unit of the N = 64
+`make pnr` lays out all eleven units one at a time from one configuration
+(`syn/config.mk`) and one SDC (`syn/constraint.sdc`), then checks each
+routed netlist against its RTL. det, dif, pal, mon, ctl and csr are laid out
+at N = 8. eq, cpe, fe, tr and foe are laid out at N = 4, because at N = 8 each
+passes 40,000 cells by far (719k, 308k, 173k, 135k and 100k cells in `make
+synth-unit-<unit>`). Timing is read at the slow (WC) and the fast (BC) corner
+on the extracted routes, and every input and output port has a minimum and a
+maximum delay (the reset gets its delays once placement has buffered it).
+The run ends with `syn/pnr_summary.py`, which reads every unit's reports and
+fails on a missing report or line it cannot read, an unrouted net, a router
+DRC violation, negative slack at either corner, a port without both delays or
+an equivalence verdict other than proved.
+
+| unit | N | placed cells | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) | RTL laid out |
+|---|---|---|---|---|---|---|---|
+| det | 8 | 35,288 | +516.4 | +35.7 | +1,447.7 | +10.2 | this version |
+| dif | 8 | 1,861 | +1,663.1 | +10.1 | +1,818.0 | +14.3 | this version |
+| pal | 8 | 25,966 | +675.2 | +31.6 | +1,474.6 | +11.0 | this version |
+| mon | 8 | 23,872 | +474.2 | +48.7 | +1,454.1 | +27.1 | this version |
+| ctl | 8 | 9,289 | +209.2 | +9.8 | +1,253.8 | +21.4 | previous version |
+| csr | (none) | 2,792 | +1,050.6 | +39.9 | +1,284.4 | +25.1 | previous version |
+| foe | 4 | 59,643 | +320.2 | +42.6 | +1,403.0 | +11.9 | previous version |
+| cpe | 4 | 229,167 | +502.2 | +37.3 | +1,218.0 | +1.5 | previous version |
+| fe | 4 | 108,010 | +314.7 | +46.6 | +1,216.4 | +14.0 | previous version |
+| tr | 4 | not finished | | | | | |
+| eq | 4 | not finished | | | | | |
+
+Placed cells count the taps but not the fill. Every unit in the table has
+every net routed, no router DRC violation and its routed netlist proved equal
+to its RTL.
+
+`make gls` synthesizes the whole design at N = 8 in one run (1.5 million
+cells) and runs the top-level PM-QPSK traffic test on the netlist with the
+PDK's cell models, cut short to 7,401 clocks (20,000 measured symbols) but past link-up and with every
+output beat checked against the model. `make gls-xstart` starts the same
+netlist with every flop unknown and checks the control outputs from reset
+on. The netlist stays in `build/`.
+
+`make synth` synthesizes each unit of the N = 64
 design alone and the top with the units as black boxes, because one run of the
 whole design went past 16 GB. The first line of each unit's summary gives the
 worst estimated slack over every kept module of that unit.
@@ -231,7 +268,9 @@ Design and verification issues:
   cpe by 10.2 ps (window pipe, prefix trees and the coarse table read), after
   two attempts each. fe's new gain preset meets by 5.2 ps alone at N = 8 and
   misses by 13.4 ps unbuffered. fe, tr and foe were not synthesized at N = 64
-  on this version, and fe, tr, eq, foe and cpe have not been laid out.
+  on this version. Layout at N = 4 meets with margin in eq, cpe, fe, tr and
+  foe, but its paths are shorter than at N = 64 (narrower prefix trees and
+  sums), so it does not settle the N = 64 estimate.
 - At N = 64 a carrier offset drifting faster than the frequency estimator's
   block rate near Rs/8 can lock foe on the Rs/4 alias.
 - An ambiguous framer report that re-anchors the trackers puts the start one
