@@ -20,9 +20,15 @@ UNITS := fe tr eq pal foe cpe det dif ctl mon csr
 # csr has no SYM_PER_CLK parameter
 unit_params = $(if $(filter csr,$(1)),,SYM_PER_CLK=$(2))
 
-# Units laid out by make pnr, and the size of each (8 unless set below)
-PNR_UNITS ?= dif csr ctl mon pal det
+# Units laid out by make pnr, and the size of each (8 unless set below).
+# The five datapath units that pass 40,000 cells at N = 8 are laid out at
+# N = 4 (cells at N = 8: eq 719k, fe 173k, tr 135k, foe 100k, cpe 308k).
+PNR_UNITS ?= det dif pal mon csr ctl foe cpe fe tr eq
 PNR_SIZE_eq := 4
+PNR_SIZE_fe := 4
+PNR_SIZE_tr := 4
+PNR_SIZE_foe := 4
+PNR_SIZE_cpe := 4
 pnr_size = $(or $(PNR_SIZE_$(1)),$(UNIT_SIZE))
 
 RTL_SOURCES := $(wildcard $(TDR_ROOT)/rtl/*.sv $(TDR_ROOT)/rtl/*.svh)
@@ -33,7 +39,7 @@ include $(TDR_ROOT)/syn/asap7.mk
 include $(TDR_ROOT)/tools/tools.mk
 
 .PHONY: all lint lint-verilator lint-testbench lint-slang lint-format format elab test coverage \
-  mutants mutants-all synth synth-units pnr clean
+  mutants mutants-all synth synth-units pnr gls-netlist gls gls-xstart clean
 
 all: lint test elab coverage formal mutants
 
@@ -128,6 +134,22 @@ pnr-%:
 	$(call run_synthesis,tdr_$*,$(call unit_params,$*,$(call pnr_size,$*)),$(BUILD)/pnr/$*/synth,,1)
 	$(call run_layout,$*,$(BUILD)/pnr/$*,$(BUILD)/pnr/$*/synth/netlist.v,finish)
 	$(call run_equivalence,$(BUILD)/pnr/$*/synth,$(BUILD)/pnr/$*/results/asap7/tdr_$*/base/6_final.v,tdr_$*,$(BUILD)/pnr/$*/equivalence)
+
+# Gate-level simulation of the whole design at the layout size, outside CI:
+# PM-QPSK traffic against the model, and the outputs from an unknown start
+GLS_SIZE := $(UNIT_SIZE)
+GLS_NETLIST := $(BUILD)/gls/synth/netlist.v
+
+$(GLS_NETLIST): $(RTL_SOURCES) $(TDR_ROOT)/rtl/tdr.f $(TDR_ROOT)/syn/constraint.sdc
+	$(call run_synthesis,tdr_top,SYM_PER_CLK=$(GLS_SIZE),$(BUILD)/gls/synth,,0)
+
+gls-netlist: $(GLS_NETLIST)
+
+gls: $(GLS_NETLIST)
+	$(DV_MAKE) gls-traffic GLS_NETLIST=$(GLS_NETLIST) GLS_CELLS='$(ASAP7_CELL_MODELS)'
+
+gls-xstart: $(GLS_NETLIST)
+	$(DV_MAKE) gls-xstart GLS_NETLIST=$(GLS_NETLIST) GLS_CELLS='$(ASAP7_CELL_MODELS)'
 
 clean:
 	rm -rf $(BUILD)
