@@ -2305,10 +2305,13 @@ module tb;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
     if (!$value$plusargs("link_timeout=%d", link_timeout)) link_timeout = 20000;
     if (!$value$plusargs("measure_symbols=%d", measure_symbols)) measure_symbols = 200000;
-    if (!$value$plusargs("frame_len=%d", frame_len)) frame_len = N <= 8 ? 2048 : 8192;
     if (!$value$plusargs("format=%d", link_format)) link_format = 0;
     if (!$value$plusargs("pol_delay=%d", pol_delay)) pol_delay = 0;
     if (!$value$plusargs("report_delay=%d", report_delay)) report_delay = 16;
+    // Above N = 8 the default frame is the tracker's shortest, rounded up to 1,024 symbols
+    if (!$value$plusargs("frame_len=%d", frame_len)) begin
+      frame_len = N <= 8 ? 2048 : 1024 * ((N * (report_delay + int'(LATENCY) + 4) + 1023) / 1024);
+    end
     if (!$value$plusargs("esn0_db=%f", esn0_db)) esn0_db = 0.0;
     $display("%s: SYM_PER_CLK %0d, seed %0d", test_name, N, seed);
 
