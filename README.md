@@ -147,7 +147,7 @@ except the two `inflight` runs and the N = 64 switch run with slips (seed 5).
 | PS-QPSK decision against the rotated polarization rule | proved for every input at 5-bit components | proved | `make formal` |
 | line and branch coverage of the CI runs at N = 8 | 92.8% of lines (1,358 of 1,464) and 94.6% of branches (764 of 808), no exclusion, 3 of 3 cover points | 90% | `make test` (coverage) |
 | mutation table, 31 deliberate one-line test bugs (30 on live lines) | 25 killed by their named tests, 4 proved equivalent, 2 waived | all caught | `make -f dv/dv.mk test-mutants`, and the proofs by `python3 dv/mutants/run_mutants.py run M04 M08 M11 M16` (part of `make mutants`) |
-| worst estimated setup slack at 400 MHz, N = 64, over every module of the unit | eq -7.6 ps and cpe -10.2 ps (both missed), pal +0.3 ps, det +3.0 ps, mon +11.8 ps (previous version) | 0 | `make synth-full-eq` (and `-cpe`, `-pal`, `-det`, `-mon`) |
+| worst estimated setup slack at 400 MHz, N = 64, over every module of the unit | eq -7.8 ps (this version), cpe -10.2 ps (both missed), pal +0.3 ps, det +3.0 ps, mon +11.8 ps (previous version) | 0 | `make synth-full-eq` (and `-cpe`, `-pal`, `-det`, `-mon`) |
 | the same for fe, tr, foe, csr, dif and ctl, previous versions | every unit met, tr with 8 ps to spare, ctl with 201 ps | 0 | `make synth-full-tr` and the others |
 | cells at N = 64 | eq 3.74 million, cpe 3.00 million, det 251k, pal 65k, mon 60k | | `make synth-full-<unit>` |
 | unit synthesis at N = 8 of units changed in this version | tr +21.7 ps, ctl +14 ps (7,384 cells) | 0 | `make synth-unit-tr`, `make synth-unit-ctl` |
@@ -226,10 +226,14 @@ Design and verification issues:
   and D = 8 links) and against the specification's worked examples in the
   model's self-test.
 - Timing at 400 MHz rests on the synthesis estimate of layout, which moves by
-  tens of picoseconds from run to run. At N = 64 eq misses by 7.6 ps (from the
-  configuration selected at a commit into the adaptation's block setting) and
-  cpe by 10.2 ps (window pipe, prefix trees and the coarse table read), after
-  two attempts each. fe's new gain preset meets by 5.2 ps alone at N = 8 and
+  tens of picoseconds from run to run. At N = 64 eq misses by 7.8 ps after
+  three attempts. Every register-to-register path in it meets, and so does
+  the whole-design estimate (by 8 ps), but segments between its kept modules
+  fall 3 to 8 ps short of the budgets their receiving modules were built for
+  (the phase register into the derotation's table rotator, the lane outputs
+  into the lead pick, the table read into its sign stage). cpe misses by
+  10.2 ps (window pipe, prefix trees and the coarse table read), after two
+  attempts. fe's new gain preset meets by 5.2 ps alone at N = 8 and
   misses by 13.4 ps unbuffered. fe, tr and foe were not synthesized at N = 64
   on this version, and fe, tr, eq, foe and cpe have not been laid out.
 - At N = 64 a carrier offset drifting faster than the frequency estimator's
