@@ -79,7 +79,8 @@ module tdr_tr_farrow
 
   // Stage 3: taps and weights
   logic [SHIFT_W-1:0] shift;
-  weight_t [COPIES-1:0][FARROW_TAPS-1:0] weight;
+  weight_t [FARROW_TAPS-1:0] weight;
+  weight_t [COPIES-1:0][FARROW_TAPS-1:0] weight_q;
   sample_t [PARTS-1:0][WINDOW-1:0] window;
   sample_t [PARTS-1:0][SAMPLES-1:0][FARROW_TAPS-1:0] tap_d;
   sample_t [PARTS-1:0][SAMPLES-1:0][FARROW_TAPS-1:0] tap_q;
@@ -89,7 +90,7 @@ module tdr_tr_farrow
 
   tdr_fe_lagrange #(
       .FRAC_BITS(FRAC_BITS),
-      .COPIES   (COPIES)
+      .REGISTER (1'b0)
   ) u_weight (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
@@ -97,6 +98,17 @@ module tdr_tr_farrow
       .frac_i  (tau_i[TAU_FRAC-1-:FRAC_BITS]),
       .weight_o(weight)
   );
+
+  // Weights registered beside the multipliers, one copy per group of them
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      weight_q <= '0;
+    end else if (clear_i) begin
+      weight_q <= '0;
+    end else begin
+      weight_q <= {COPIES{weight}};
+    end
+  end
 
   always_comb begin
     for (int c = 0; c < PARTS; c++) begin
@@ -148,7 +160,7 @@ module tdr_tr_farrow
       for (int c = 0; c < PARTS; c++) begin
         for (int j = 0; j < SAMPLES; j++) begin
           for (int i = 0; i < FARROW_TAPS; i++) begin
-            product_q[c][j][i] <= PRODUCT_W'(tap_q[c][j][i]) * PRODUCT_W'(weight[c*GROUPS+j/GROUP][i]);
+            product_q[c][j][i] <= PRODUCT_W'(tap_q[c][j][i]) * PRODUCT_W'(weight_q[c*GROUPS+j/GROUP][i]);
           end
           pair_q[c][j][0] <= PAIR_W'(product_q[c][j][0]) + PAIR_W'(product_q[c][j][1]);
           pair_q[c][j][1] <= PAIR_W'(product_q[c][j][2]) + PAIR_W'(product_q[c][j][3]);

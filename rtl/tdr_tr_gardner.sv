@@ -39,20 +39,18 @@ module tdr_tr_gardner
   sample_t [PARTS-1:0][1:0] tail_q;
   diff_t [PARTS-1:0][N-1:0] diff_q;
   sample_t [PARTS-1:0][N-1:0] mid_q;
-  term_t [TERMS-1:0] product_q;
+  term_t [TERMS-1:0] product;
   logic signed [SUM_W-1:0] sum;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tail_q <= '0;
       diff_q <= '0;
-      mid_q <= '0;
-      product_q <= '0;
+      mid_q  <= '0;
     end else if (clear_i) begin
       tail_q <= '0;
       diff_q <= '0;
-      mid_q <= '0;
-      product_q <= '0;
+      mid_q  <= '0;
     end else begin
       for (int c = 0; c < PARTS; c++) begin
         tail_q[c] <= block[c][SAMPLES-1-:2];
@@ -63,18 +61,21 @@ module tdr_tr_gardner
           mid_q[c][k]  <= block[c][2*k-1];
         end
       end
+    end
+  end
 
-      // Lane 0 spans a slip, so it is left out of that beat's sum. The re
-      // and im products of a polarization are summed here, which halves the
-      // tree's inputs and gives its first stage a single adder level.
-      for (int p = 0; p < PAIRS; p++) begin
-        for (int k = 0; k < N; k++) begin
-          if (k == 0 && mask_first_i) begin
-            product_q[p*N+k] <= '0;
-          end else begin
-            product_q[p*N+k] <= TERM_W'(diff_q[2*p][k]) * TERM_W'(mid_q[2*p][k])
-                + TERM_W'(diff_q[2*p+1][k]) * TERM_W'(mid_q[2*p+1][k]);
-          end
+  // Lane 0 spans a slip, so it is left out of that beat's sum. The re and im
+  // products of a polarization are summed here, which halves the tree's
+  // inputs and gives its first stage a single adder level. The tree
+  // registers them.
+  always_comb begin
+    for (int p = 0; p < PAIRS; p++) begin
+      for (int k = 0; k < N; k++) begin
+        if (k == 0 && mask_first_i) begin
+          product[p*N+k] = '0;
+        end else begin
+          product[p*N+k] = TERM_W'(diff_q[2*p][k]) * TERM_W'(mid_q[2*p][k])
+              + TERM_W'(diff_q[2*p+1][k]) * TERM_W'(mid_q[2*p+1][k]);
         end
       end
     end
@@ -87,7 +88,7 @@ module tdr_tr_gardner
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(clear_i),
-      .data_i (product_q),
+      .data_i (product),
       .sum_o  (sum)
   );
 

@@ -58,25 +58,17 @@ module tdr_tr_preset
   localparam int HALF = TERMS / 2;
   localparam int HALF_SUM_W = PRODUCT_W + $clog2(HALF);
 
-  product_t [1:0][HALF-1:0] power_q;
-  product_t [1:0][HALF-1:0] cross_q;
+  product_t [1:0][HALF-1:0] power_product;
+  product_t [1:0][HALF-1:0] cross_product;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      power_q <= '0;
-      cross_q <= '0;
-    end else if (clear_i) begin
-      power_q <= '0;
-      cross_q <= '0;
-    end else begin
-      for (int c = 0; c < PARTS; c++) begin
-        for (int j = 0; j < USED; j++) begin
-          power_q[j%2][c*USED/2+j/2] <= PRODUCT_W'(block[c][j]) * PRODUCT_W'(block[c][j]);
-          if (j == 0) begin
-            cross_q[0][c*USED/2] <= '0;
-          end else begin
-            cross_q[j%2][c*USED/2+j/2] <= PRODUCT_W'(block[c][j]) * PRODUCT_W'(block[c][j-1]);
-          end
+  always_comb begin
+    for (int c = 0; c < PARTS; c++) begin
+      for (int j = 0; j < USED; j++) begin
+        power_product[j%2][c*USED/2+j/2] = PRODUCT_W'(block[c][j]) * PRODUCT_W'(block[c][j]);
+        if (j == 0) begin
+          cross_product[0][c*USED/2] = '0;
+        end else begin
+          cross_product[j%2][c*USED/2+j/2] = PRODUCT_W'(block[c][j]) * PRODUCT_W'(block[c][j-1]);
         end
       end
     end
@@ -87,26 +79,27 @@ module tdr_tr_preset
   half_sum_t [1:0] power_sum;
   half_sum_t [1:0] cross_sum;
 
+  // The trees register the products at their inputs
   for (genvar parity = 0; parity < 2; parity++) begin : g_parity
-    tdr_fe_sum #(
+    tdr_tr_sum #(
         .COUNT(HALF),
         .IN_W (PRODUCT_W)
     ) u_power_sum (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .clear_i(clear_i),
-        .data_i (power_q[parity]),
+        .data_i (power_product[parity]),
         .sum_o  (power_sum[parity])
     );
 
-    tdr_fe_sum #(
+    tdr_tr_sum #(
         .COUNT(HALF),
         .IN_W (PRODUCT_W)
     ) u_cross_sum (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .clear_i(clear_i),
-        .data_i (cross_q[parity]),
+        .data_i (cross_product[parity]),
         .sum_o  (cross_sum[parity])
     );
   end

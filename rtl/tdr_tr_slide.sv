@@ -83,9 +83,9 @@ module tdr_tr_slide
 
   // Per-sample sums over both polarizations, re and im. Odd samples count
   // negative, and the inverted products plus one each make the negated sum
-  // without a second carry chain.
-  term_t [SAMPLES-1:0] power_term_q;
-  term_t [SAMPLES-1:0] cross_term_q;
+  // without a second carry chain. The adder trees register them.
+  term_t [SAMPLES-1:0] power_term;
+  term_t [SAMPLES-1:0] cross_term;
 
   function automatic term_t signed_sum(product_t [PARTS-1:0][SAMPLES-1:0] product, int j);
     term_t sum;
@@ -103,22 +103,14 @@ module tdr_tr_slide
     return sum;
   endfunction
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      power_term_q <= '0;
-      cross_term_q <= '0;
-    end else if (clear_i) begin
-      power_term_q <= '0;
-      cross_term_q <= '0;
-    end else begin
-      for (int j = 0; j < SAMPLES; j++) begin
-        power_term_q[j] <= signed_sum(power_q, j);
-        cross_term_q[j] <= signed_sum(cross_q, j);
-      end
+  always_comb begin
+    for (int j = 0; j < SAMPLES; j++) begin
+      power_term[j] = signed_sum(power_q, j);
+      cross_term[j] = signed_sum(cross_q, j);
     end
   end
 
-  // Sums over the beat, readable four clocks later beside the Gardner mean
+  // Sums over the beat, readable five clocks later beside the Gardner mean
   logic signed [TREE_W-1:0] power_sum;
   logic signed [TREE_W-1:0] cross_sum;
 
@@ -129,7 +121,7 @@ module tdr_tr_slide
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(clear_i),
-      .data_i (power_term_q),
+      .data_i (power_term),
       .sum_o  (power_sum)
   );
 
@@ -140,7 +132,7 @@ module tdr_tr_slide
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(clear_i),
-      .data_i (cross_term_q),
+      .data_i (cross_term),
       .sum_o  (cross_sum)
   );
 

@@ -1,7 +1,9 @@
-// Pipelined adder tree of timing recovery, four clocks, widths grown by level
+// Pipelined adder tree of timing recovery, five clocks, widths grown by level
 //
-// Each adder is only as wide as its level needs. Two adder levels sit
-// between registers, so up to 256 inputs fit the four stages.
+// The inputs are registered here rather than in the caller, so a path into
+// the tree starts at this register instead of ending at the port. Each adder
+// is only as wide as its level needs. Two adder levels sit between the
+// following registers, so up to 256 inputs fit the four adder stages.
 module tdr_tr_sum #(
     parameter int COUNT = 16,
     parameter int IN_W  = 8,
@@ -32,7 +34,19 @@ module tdr_tr_sum #(
     logic signed [NODES-1:0][WIDTH-1:0] node;
 
     if (l == 0) begin : g_input
-      assign node = data_i;
+      logic signed [NODES-1:0][WIDTH-1:0] data_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          data_q <= '0;
+        end else if (clear_i) begin
+          data_q <= '0;
+        end else begin
+          data_q <= data_i;
+        end
+      end
+
+      assign node = data_q;
     end else begin : g_add
       localparam int BELOW = (l - 1 >= LEVELS) ? 1 : (COUNT >> (l - 1));
       localparam int BELOW_W = IN_W + ((l - 1 >= LEVELS) ? LEVELS : l - 1);
