@@ -153,7 +153,7 @@ except the two `inflight` runs and the N = 64 switch run with slips (seed 5).
 | line and branch coverage of the CI runs at N = 8 | 92.8% of lines (1,358 of 1,464) and 94.6% of branches (764 of 808), no exclusion, 3 of 3 cover points | 90% | `make coverage` |
 | mutation table, 31 deliberate one-line test bugs (30 on live lines) | 25 killed by their named tests, 4 proved equivalent, 2 waived | all caught | `make mutants`, and the proofs by `python3 dv/mutants/run_mutants.py run M04 M08 M11 M16` (part of `make mutants-all`) |
 | worst estimated setup slack at 400 MHz, N = 64, over every module of the unit | eq -7.6 ps and cpe -10.2 ps (both missed), pal +0.3 ps, det +3.0 ps, mon +11.8 ps (previous version) | 0 | `make synth-full-eq` (and `-cpe`, `-pal`, `-det`, `-mon`) |
-| the same for tr with the slide detector | -25.6 ps (missed) at the slide detector's sum registers into their adder tree; also missed: Gardner -17.5 ps, Lagrange weights -16.9 ps, preset -15.9 ps, Farrow -5.6 ps, each a register into a kept module's port; 1.20 million cells | 0 | `make synth-full-tr` |
+| the same for tr, with the inputs of its adder trees and the Farrow weights registered on the receiving side | -12.0 ps (missed) where the Gardner sum passes through the detector's output port; also missed: the Farrow phase into the weight lookup -7.0 ps, the preset's CORDIC valid -2.7 ps and flush -0.7 ps, each a port-to-port path; 1.20 million cells | 0 | `make synth-full-tr` |
 | the same for fe, foe, csr, dif and ctl, previous versions | every unit met, ctl with 201 ps | 0 | `make synth-full-fe` and the others |
 | cells at N = 64 | eq 3.74 million, cpe 3.00 million, det 251k, pal 65k, mon 60k | | `make synth-full-<unit>` |
 | unit synthesis at N = 8 of units changed in this version | tr +23.5 ps (161,712 cells), ctl +14 ps (7,384 cells) | 0 | `make synth-unit-tr`, `make synth-unit-ctl` |
@@ -240,13 +240,16 @@ Design and verification issues:
   configuration selected at a commit into the adaptation's block setting) and
   cpe by 10.2 ps (window pipe, prefix trees and the coarse table read), after
   two attempts each. fe's new gain preset meets by 5.2 ps alone at N = 8 and
-  misses by 13.4 ps unbuffered. At N = 64 tr misses by 25.6 ps where the
-  slide detector's per-sample sums leave for their adder tree. The path is
-  only a register, an inverter and the port of the tree, which the estimate
-  gives about 125 ps, and a first tree stage of one adder level did not move
-  it. The Gardner, preset, Farrow and Lagrange modules miss by 5.6 to 17.5 ps
-  on paths of the same kind. fe and foe were not synthesized at N = 64 on this version, and fe, tr, eq,
-  foe and cpe have not been laid out.
+  misses by 13.4 ps unbuffered. At N = 64 tr misses by 12.0 ps after the
+  inputs of its adder trees and the Farrow weights were registered on the
+  receiving side of their module borders. What is left are paths from one
+  port to another with no logic between: the Gardner sum out through the
+  detector's port (-12.0 ps), the Farrow phase into the weight lookup
+  (-7.0 ps) and the CORDIC's valid and flush through the preset (-2.7 and
+  -0.7 ps). No register sits on them to be moved, so they need a change of
+  hierarchy instead, such as the Gardner tree placed beside the loop. fe and
+  foe were not synthesized at N = 64 on this version, and fe, tr, eq, foe
+  and cpe have not been laid out.
 - At N = 64 a carrier offset drifting faster than the frequency estimator's
   block rate near Rs/8 can lock foe on the Rs/4 alias.
 - The capture word has no spare bit, so erased lanes are not marked in the
