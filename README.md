@@ -156,7 +156,7 @@ except the two `inflight` runs and the N = 64 switch run with slips (seed 5).
 | the same for tr, with the inputs of its adder trees and the Farrow weights registered on the receiving side | -12.0 ps (missed) where the Gardner sum passes through the detector's output port; also missed: the Farrow phase into the weight lookup -7.0 ps, the preset's CORDIC valid -2.7 ps and flush -0.7 ps, each a port-to-port path; 1.20 million cells | 0 | `make synth-full-tr` |
 | the same for fe, foe, csr, dif and ctl, previous versions | every unit met, ctl with 201 ps | 0 | `make synth-full-fe` and the others |
 | cells at N = 64 | eq 3.74 million, cpe 3.00 million, det 251k, pal 65k, mon 60k | | `make synth-full-<unit>` |
-| unit synthesis at N = 8 of units changed in this version | tr +23.5 ps (161,712 cells), ctl +14 ps (7,384 cells) | 0 | `make synth-unit-tr`, `make synth-unit-ctl` |
+| unit synthesis at N = 8 of units changed in this version | tr +27.2 ps (163,116 cells), ctl +14 ps (7,384 cells) | 0 | `make synth-unit-tr`, `make synth-unit-ctl` |
 | layout of mon with the capture RAM at N = 8, previous version | 24,262 cells, every net routed, no DRC violation, setup +264.4 ps, hold +20.9 ps, routed netlist proved equal to its RTL | no violation | `make pnr-mon` |
 | layout at N = 8 of dif, csr, ctl, pal and det, earlier versions of those units | every net routed, no router DRC violation, setup slack +292 to +1667 ps, hold slack +6.9 to +28 ps, each routed netlist proved equal to its RTL | no violation | `make pnr` |
 
