@@ -187,21 +187,29 @@ def write_table(rows, table):
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--count", type=int, default=30, help="rows to add (even)")
+    parser.add_argument("--pool", choices=("both", "control", "datapath"), default="both",
+                        help="draw half from each pool, or every row from one")
     parser.add_argument("--seed", default="tdr-mutants", help="random source seed")
     parser.add_argument("--table", type=pathlib.Path, default=TABLE, help="table to extend")
     arguments = parser.parse_args()
 
     # Rows already drawn stay, so a later draw only adds rows. Half of the
-    # new lines come from control logic, half from the datapath.
+    # new lines come from control logic, half from the datapath, unless a
+    # removed row left one pool short and the draw refills that pool alone.
     rows = read_table(arguments.table)
     taken = {"%s:%s" % (row["file"], row["line"]) for row in rows}
     control, datapath = candidates()
-    half = arguments.count // 2
+    wanted = {"control": arguments.count // 2, "datapath": arguments.count // 2}
+    if arguments.pool != "both":
+        wanted = {"control": 0, "datapath": 0}
+        wanted[arguments.pool] = arguments.count
     draws = []
     for pool, name in ((control, "control"), (datapath, "datapath")):
+        if not wanted[name]:
+            continue
         fresh = [key for key in shuffled(pool, arguments.seed + name) if key not in taken]
-        draws += fresh[:half]
-        if len(fresh) < half:
+        draws += fresh[:wanted[name]]
+        if len(fresh) < wanted[name]:
             print("only %d %s lines are left to draw" % (len(fresh), name))
 
     next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
