@@ -235,7 +235,7 @@ def modules_of(path):
     return re.findall(r"^\s*module\s+(?:automatic\s+)?(\w+)", path.read_text(), re.M)
 
 
-def prove(folder, test, log, timeout, mutated):
+def prove(folder, test, log, timeout, mutated, jobs=1):
     """Prove the mutant equal to the design with eqy: "eqy TOP [NAME=VALUE ...]".
 
     Every module below the top that is defined outside the mutated file is
@@ -265,7 +265,8 @@ def prove(folder, test, log, timeout, mutated):
     work = folder / "equivalence"
     shutil.rmtree(work, ignore_errors=True)
     with log.open("w") as output:
-        returncode = run_group(["eqy", "-f", str(config), "-d", str(work)], output, timeout)
+        returncode = run_group(["eqy", "-j", str(jobs), "-f", str(config), "-d", str(work)], output,
+                               timeout)
     if returncode is None:
         return "time-out"
     # Only a finished proof of every partition counts
@@ -274,9 +275,9 @@ def prove(folder, test, log, timeout, mutated):
     return "not proved equivalent"
 
 
-def run_test(folder, test, log, timeout, mutated):
+def run_test(folder, test, log, timeout, mutated, proof_jobs=1):
     if test.startswith("eqy "):
-        return prove(folder, test, log, timeout, mutated)
+        return prove(folder, test, log, timeout, mutated, proof_jobs)
     command = ["make", "-C", str(folder), "TDR_ROOT=" + str(folder)] + test.split()
     environment = environment_for(folder)
     with log.open("w") as output:
@@ -304,7 +305,7 @@ def prepare(row, base):
     return folder, "", note, name
 
 
-def run_row(row, timeout, base):
+def run_row(row, timeout, base, proof_jobs=1):
     start = time.time()
     if row["waiver"]:
         return "waived", "", 0
@@ -313,7 +314,7 @@ def run_row(row, timeout, base):
     folder, outcome, note, name = prepare(row, base)
     if folder is None:
         return outcome, note, time.time() - start
-    outcome = run_test(folder, row["test"], folder / "test.log", timeout, name)
+    outcome = run_test(folder, row["test"], folder / "test.log", timeout, name, proof_jobs)
     return outcome, note, time.time() - start
 
 
@@ -351,7 +352,8 @@ def command_run(arguments, rows):
 
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
-        futures = {pool.submit(run_row, row, arguments.timeout, arguments.base): row for row in chosen}
+        futures = {pool.submit(run_row, row, arguments.timeout, arguments.base, arguments.proof_jobs): row
+                   for row in chosen}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             outcome, note, seconds = future.result()
@@ -387,7 +389,7 @@ def command_try(arguments, rows):
     for index, test in enumerate(arguments.tests):
         start = time.time()
         outcome = run_test(folder, test, folder / ("try%d.log" % index), arguments.timeout,
-                           name)
+                           name, arguments.proof_jobs)
         print("%-4s %-9s %4.0f s  %s" % (row["id"], outcome, time.time() - start, test),
               flush=True)
         if outcome in (KILLED, EQUIVALENT):
@@ -436,12 +438,14 @@ def main():
                      help="leave out the rows proved equivalent")
     run.add_argument("--jobs", type=int, default=1, help="mutants run at once")
     run.add_argument("--timeout", type=int, default=TEST_TIMEOUT, help="seconds per test")
+    run.add_argument("--proof-jobs", type=int, default=1, help="partitions each proof runs at once")
 
     attempt = commands.add_parser("try", help="run one row against candidate tests")
     attempt.add_argument("id", help="mutant id")
     attempt.add_argument("tests", nargs="+", help="make arguments of each candidate test")
     attempt.add_argument("--first", action="store_true", help="stop at the first kill")
     attempt.add_argument("--timeout", type=int, default=TEST_TIMEOUT, help="seconds per test")
+    attempt.add_argument("--proof-jobs", type=int, default=1, help="partitions each proof runs at once")
 
     where = commands.add_parser("locate", help="find each row's line in the current RTL")
     where.add_argument("--write", action="store_true", help="store moved line numbers")
