@@ -151,7 +151,7 @@ except the two `inflight` runs and the N = 64 switch run with slips (seed 5).
 | D4 decision: even parity and nearest point | proved at 3-bit components over all 256 points, parity and tie rule at 6 bits, bounded depth 3 (covers the two-stage pipeline) | proved | `make formal` |
 | PS-QPSK decision against the rotated polarization rule | proved for every input at 5-bit components | proved | `make formal` |
 | line and branch coverage of the CI runs at N = 8 | 92.8% of lines (1,358 of 1,464) and 94.6% of branches (764 of 808), no exclusion, 3 of 3 cover points | 90% | `make coverage` |
-| mutation table, 31 deliberate one-line test bugs (30 on live lines) | 25 killed by their named tests, 4 proved equivalent, 2 waived | all caught | `make mutants`, and the proofs by `python3 dv/mutants/run_mutants.py run M04 M08 M11 M16` (part of `make mutants-all`) |
+| mutation table, 31 deliberate one-line test bugs, every one on a live line, 15 in control logic | 25 killed by their named tests, 4 proved equivalent, 2 waived | all caught | `make mutants`, and the proofs by `python3 dv/mutants/run_mutants.py run M04 M08 M11 M16` (part of `make mutants-all`) |
 | worst estimated setup slack at 400 MHz, N = 64, over every module of the unit | eq -7.6 ps and cpe -10.2 ps (both missed), pal +0.3 ps, det +3.0 ps, mon +11.8 ps (previous version) | 0 | `make synth-full-eq` (and `-cpe`, `-pal`, `-det`, `-mon`) |
 | the same for tr with the slide detector | -26.5 ps (missed) at the slide detector's sum registers into their adder tree, -19.0 ps at the Gardner products into theirs, 1.21 million cells | 0 | `make synth-full-tr` |
 | the same for fe, foe, csr, dif and ctl, previous versions | every unit met, ctl with 201 ps | 0 | `make synth-full-fe` and the others |
@@ -186,9 +186,12 @@ polarization mixing lost another 0.8 dB.
 Checks outside CI and runs not repeated, with the reason:
 
 - `make mutants-all` (the 25 killing tests and the four equivalence proofs)
-  takes about half an hour, so CI runs only the 25 rows that have a catching
-  test (`make mutants`). The four proofs (M04, M08, M11 and M16) were run again on
-  this version and hold. M17 and M23 are waived: each is equivalent by
+  takes over half an hour, so CI runs only the 25 rows that have a catching
+  test (`make mutants`, 12.4 minutes with `MUTANT_JOBS=2` on this version,
+  on a machine loaded far beyond its eight cores). The four proofs were run
+  again on this version with `run_mutants.py run` and hold: M08, M11 and M16
+  in 2.6 to 5.5 minutes each, and M04 (2,255 partitions) in 7.6 minutes with
+  `--proof-jobs 3`. M17 and M23 are waived: each is equivalent by
   the argument written in `dv/mutants/mutants.tsv`, but its proof did not
   finish within 40 minutes.
 - The acceptance runs were each run once, on one seed per format or link, and
