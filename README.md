@@ -187,8 +187,9 @@ Checks outside CI and runs not repeated, with the reason:
 
 - `make mutants-all` (the 25 killing tests and the four equivalence proofs)
   takes over half an hour, so CI runs only the 25 rows that have a catching
-  test (`make mutants`, 12.4 minutes with `MUTANT_JOBS=2` on this version,
-  on a machine loaded far beyond its eight cores). The four proofs were run
+  test (`make mutants`, 3.2 minutes with `MUTANT_JOBS=2` on this version, and
+  12.4 minutes in an earlier run on a machine loaded far beyond its eight
+  cores). The four proofs were run
   again on this version with `run_mutants.py run` and hold: M08, M11 and M16
   in 2.6 to 5.5 minutes each, and M04 (2,255 partitions) in 7.6 minutes with
   `--proof-jobs 3`. M17 and M23 are waived: each is equivalent by
