@@ -136,7 +136,10 @@ module tdr_fe
   assign skew = {cfg_q.skew_yq, cfg_q.skew_yi, cfg_q.skew_xq, cfg_q.skew_xi};
 
   // Stage 1: input register
+  adc_t [LANES-1:0][SAMPLES-1:0] raw_d;
   adc_t [LANES-1:0][SAMPLES-1:0] raw_q;
+
+  assign raw_d = {yq_i, yi_i, xq_i, xi_i};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -144,7 +147,7 @@ module tdr_fe
     end else if (clear_i) begin
       raw_q <= '0;
     end else begin
-      raw_q <= {yq_i, yi_i, xq_i, xi_i};
+      raw_q <= raw_d;
     end
   end
 
@@ -157,14 +160,16 @@ module tdr_fe
     logic signed [DC_W-1:0] mean;
     logic signed [  DC_W:0] error;
 
+    // The sum keeps its own copy of the input register
     tdr_fe_sum #(
         .COUNT(SAMPLES),
-        .IN_W (ADC_W)
+        .IN_W(ADC_W),
+        .REGISTER_INPUT(1'b1)
     ) u_dc_sum (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .clear_i(clear_i),
-        .data_i (raw_q[l]),
+        .data_i (raw_d[l]),
         .sum_o  (dc_sum[l])
     );
 
@@ -221,7 +226,8 @@ module tdr_fe
   v_t [LANES-1:0][WINDOW-1:0] window;
   v_t [LANES-1:0][SAMPLES-1:0][SKEW_TAPS-1:0] tap_d;
   v_t [LANES-1:0][SAMPLES-1:0][SKEW_TAPS-1:0] tap_q;
-  weight_t [LANES-1:0][GROUPS-1:0][SKEW_TAPS-1:0] weight;
+  weight_t [LANES-1:0][SKEW_TAPS-1:0] weight_d;
+  weight_t [LANES-1:0][GROUPS-1:0][SKEW_TAPS-1:0] weight_q;
 
   for (genvar l = 0; l < LANES; l++) begin : g_skew
     logic signed [8:0] advance;
@@ -232,13 +238,14 @@ module tdr_fe
 
     tdr_fe_lagrange #(
         .FRAC_BITS(SKEW_FRAC),
-        .COPIES   (GROUPS)
+        .WEIGHT_W(WEIGHT_W),
+        .REGISTER_OUTPUT(1'b0)
     ) u_weight (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
         .clear_i (clear_i),
         .frac_i  (advance[SKEW_FRAC-1:0]),
-        .weight_o(weight[l])
+        .weight_o(weight_d[l])
     );
 
     assign window[l] = {v_q[l][REACH_AFTER-1:0], hold_q[l], tail_q[l]};
@@ -255,6 +262,20 @@ module tdr_fe
             default: tap_d[l][j][i] = window[l][j+i+2];
           endcase
         end
+      end
+    end
+  end
+
+  // Each copy of the weights feeds its own group of multipliers to keep the
+  // fanout low
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      weight_q <= '0;
+    end else if (clear_i) begin
+      weight_q <= '0;
+    end else begin
+      for (int l = 0; l < LANES; l++) begin
+        weight_q[l] <= {GROUPS{weight_d[l]}};
       end
     end
   end
@@ -314,7 +335,7 @@ module tdr_fe
       for (int l = 0; l < LANES; l++) begin
         for (int j = 0; j < SAMPLES; j++) begin
           for (int i = 0; i < SKEW_TAPS; i++) begin
-            product_q[l][j][i] <= SKEW_PROD_W'(tap_q[l][j][i]) * SKEW_PROD_W'(weight[l][j/GROUP][i]);
+            product_q[l][j][i] <= SKEW_PROD_W'(tap_q[l][j][i]) * SKEW_PROD_W'(weight_q[l][j/GROUP][i]);
           end
           pair_q[l][j][0] <= SKEW_PAIR_W'(product_q[l][j][0]) + SKEW_PAIR_W'(product_q[l][j][1]);
           pair_q[l][j][1] <= SKEW_PAIR_W'(product_q[l][j][2]) + SKEW_PAIR_W'(product_q[l][j][3]);
@@ -409,35 +430,19 @@ module tdr_fe
     assign y_o[j].im = out_q[LANE_YQ][j];
   end
 
-  // Output power and correlation
-  square_t [LANES-1:0][SAMPLES-1:0] square_q;
-  square_t [POLS-1:0][SAMPLES-1:0] cross_q;
+  // Output power and correlation, with the product registers in the sums
+  square_t [LANES-1:0][SAMPLES-1:0] square_d;
+  square_t [POLS-1:0][SAMPLES-1:0] cross_d;
   square_sum_t [LANES-1:0] square_sum;
   square_sum_t [POLS-1:0] cross_sum;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_comb begin
+    for (int j = 0; j < SAMPLES; j++) begin
       for (int l = 0; l < LANES; l++) begin
-        for (int j = 0; j < SAMPLES; j++) begin
-          square_q[l][j] <= '0;
-        end
+        square_d[l][j] = SQUARE_W'(out_q[l][j]) * SQUARE_W'(out_q[l][j]);
       end
-      cross_q <= '0;
-    end else if (clear_i) begin
-      for (int l = 0; l < LANES; l++) begin
-        for (int j = 0; j < SAMPLES; j++) begin
-          square_q[l][j] <= '0;
-        end
-      end
-      cross_q <= '0;
-    end else begin
-      for (int j = 0; j < SAMPLES; j++) begin
-        for (int l = 0; l < LANES; l++) begin
-          square_q[l][j] <= SQUARE_W'(out_q[l][j]) * SQUARE_W'(out_q[l][j]);
-        end
-        for (int p = 0; p < POLS; p++) begin
-          cross_q[p][j] <= SQUARE_W'(out_q[2*p][j]) * SQUARE_W'(out_q[2*p+1][j]);
-        end
+      for (int p = 0; p < POLS; p++) begin
+        cross_d[p][j] = SQUARE_W'(out_q[2*p][j]) * SQUARE_W'(out_q[2*p+1][j]);
       end
     end
   end
@@ -445,12 +450,13 @@ module tdr_fe
   for (genvar l = 0; l < LANES; l++) begin : g_power_out
     tdr_fe_sum #(
         .COUNT(SAMPLES),
-        .IN_W (SQUARE_W)
+        .IN_W(SQUARE_W),
+        .REGISTER_INPUT(1'b1)
     ) u_sum (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .clear_i(clear_i),
-        .data_i (square_q[l]),
+        .data_i (square_d[l]),
         .sum_o  (square_sum[l])
     );
   end
@@ -458,12 +464,13 @@ module tdr_fe
   for (genvar p = 0; p < POLS; p++) begin : g_cross
     tdr_fe_sum #(
         .COUNT(SAMPLES),
-        .IN_W (SQUARE_W)
+        .IN_W(SQUARE_W),
+        .REGISTER_INPUT(1'b1)
     ) u_sum (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .clear_i(clear_i),
-        .data_i (cross_q[p]),
+        .data_i (cross_d[p]),
         .sum_o  (cross_sum[p])
     );
   end
@@ -533,54 +540,50 @@ module tdr_fe
     end
   end
 
-  // Input power
-  vsquare_t [LANES-1:0][SAMPLES-1:0] vsquare_q;
+  // Input power, with the square registers in the sums
+  vsquare_t [LANES-1:0][SAMPLES-1:0] vsquare_d;
   vsquare_sum_t [LANES-1:0] vsquare_sum;
   logic signed [POWER_SUM_W-1:0] power_total_q;
   logic signed [POWER_SUM_W-1:0] power_scaled;
+  logic [15:0] power_d;
   logic [15:0] power_q;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      for (int j = 0; j < SAMPLES; j++) begin
+        vsquare_d[l][j] = VSQUARE_W'(v_q[l][j]) * VSQUARE_W'(v_q[l][j]);
+      end
+    end
+  end
 
   for (genvar l = 0; l < LANES; l++) begin : g_power_in
     tdr_fe_sum #(
         .COUNT(SAMPLES),
-        .IN_W (VSQUARE_W)
+        .IN_W(VSQUARE_W),
+        .REGISTER_INPUT(1'b1)
     ) u_sum (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .clear_i(clear_i),
-        .data_i (vsquare_q[l]),
+        .data_i (vsquare_d[l]),
         .sum_o  (vsquare_sum[l])
     );
   end
 
   assign power_scaled = power_total_q >>> (BLOCK_LOG2 + 6);
+  assign power_d = (power_scaled > POWER_SUM_W'(16'hffff)) ? 16'hffff : 16'(power_scaled);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int l = 0; l < LANES; l++) begin
-        for (int j = 0; j < SAMPLES; j++) begin
-          vsquare_q[l][j] <= '0;
-        end
-      end
       power_total_q <= '0;
       power_q <= '0;
     end else if (clear_i) begin
-      for (int l = 0; l < LANES; l++) begin
-        for (int j = 0; j < SAMPLES; j++) begin
-          vsquare_q[l][j] <= '0;
-        end
-      end
       power_total_q <= '0;
       power_q <= '0;
     end else begin
-      for (int l = 0; l < LANES; l++) begin
-        for (int j = 0; j < SAMPLES; j++) begin
-          vsquare_q[l][j] <= VSQUARE_W'(v_q[l][j]) * VSQUARE_W'(v_q[l][j]);
-        end
-      end
       power_total_q <= POWER_SUM_W'(vsquare_sum[0]) + POWER_SUM_W'(vsquare_sum[1])
           + POWER_SUM_W'(vsquare_sum[2]) + POWER_SUM_W'(vsquare_sum[3]);
-      power_q <= (power_scaled > POWER_SUM_W'(16'hffff)) ? 16'hffff : 16'(power_scaled);
+      power_q <= power_d;
     end
   end
 
@@ -619,7 +622,8 @@ module tdr_fe
     end
   end
 
-  // One-time gain preset once a signal is first seen
+  // One-time gain preset once a signal is first seen. The preset keeps its
+  // own copy of power_q, so it takes the power a clock early.
   tdr_fe_preset #(
       .POWER_W(16),
       .GAIN_W (GAIN_W)
@@ -628,7 +632,7 @@ module tdr_fe
       .rst_ni  (rst_ni),
       .clear_i (clear_i),
       .start_i (!live_q && !below),
-      .power_i (power_q),
+      .power_i (power_d),
       .target_i(cfg_q.agc_target),
       .valid_o (preset_valid),
       .gain_o  (preset_gain)

@@ -1,12 +1,17 @@
-// Registered lookup of the cubic Lagrange interpolation weights in Q14
+// Lookup of the cubic Lagrange interpolation weights in Q14, registered
+// unless the caller registers them beside its multipliers
 module tdr_fe_lagrange #(
     parameter int FRAC_BITS = 6,
-    parameter int WEIGHT_W  = 16,
-    parameter int COPIES    = 1
+    parameter int WEIGHT_W = 16,
+    parameter int COPIES = 1,
+    parameter bit REGISTER_OUTPUT = 1'b1
 ) (
     input  logic                                    clk_i,
     input  logic                                    rst_ni,
+    // Unused when the caller holds the register
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                                    clear_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic [FRAC_BITS-1:0]                    frac_i,
     output logic [   COPIES-1:0][3:0][WEIGHT_W-1:0] weight_o
 );
@@ -52,20 +57,24 @@ module tdr_fe_lagrange #(
 
   localparam weight_table_t TABLE = build_table();
 
-  // Each copy feeds its own group of multipliers to keep the fanout low
-  weight_set_t [COPIES-1:0] weight_q;
+  if (REGISTER_OUTPUT) begin : g_register
+    // Each copy feeds its own group of multipliers to keep the fanout low
+    weight_set_t [COPIES-1:0] weight_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      weight_q <= '0;
-    end else if (clear_i) begin
-      weight_q <= '0;
-    end else begin
-      weight_q <= {COPIES{TABLE[frac_i]}};
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        weight_q <= '0;
+      end else if (clear_i) begin
+        weight_q <= '0;
+      end else begin
+        weight_q <= {COPIES{TABLE[frac_i]}};
+      end
     end
-  end
 
-  assign weight_o = weight_q;
+    assign weight_o = weight_q;
+  end else begin : g_wire
+    assign weight_o = {COPIES{TABLE[frac_i]}};
+  end
 
   `TDR_ASSERT_KNOWN(weight_known, weight_o, clk_i, rst_ni)
 

@@ -6,6 +6,11 @@
 // psum * (gain | 2^k)^2 is built from running terms by shifts and adds alone,
 // so the search has no multiplier. The result is offered for one cycle, 64
 // cycles after the start.
+//
+// The power reading comes a clock early and is registered here, beside the
+// adder that reads it. A clear restarts only the count, the power sum and
+// that register, because the search loads all of its own registers before
+// it reads them, which keeps the clear off the wide search adders.
 module tdr_fe_preset #(
     parameter int POWER_W = 16,
     parameter int GAIN_W  = 16
@@ -60,26 +65,33 @@ module tdr_fe_preset #(
   end
 
   // Power sum and limit
+  logic [POWER_W-1:0] power_q;
   logic [PSUM_W-1:0] psum_d;
   logic [PSUM_W-1:0] psum_q;
   logic [PRODUCT_W-1:0] limit_q;
 
-  assign psum_d = psum_q + PSUM_W'(power_i);
+  assign psum_d = psum_q + PSUM_W'(power_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      power_q <= '0;
       psum_q  <= '0;
-      limit_q <= '0;
     end else if (clear_i) begin
+      power_q <= '0;
       psum_q  <= '0;
-      limit_q <= '0;
     end else begin
+      power_q <= power_i;
       if (summing) begin
         psum_q <= psum_d;
       end
-      if (count_q == COUNT_W'(READINGS)) begin
-        limit_q <= PRODUCT_W'(target_i) << TARGET_SHIFT;
-      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      limit_q <= '0;
+    end else if (count_q == COUNT_W'(READINGS)) begin
+      limit_q <= PRODUCT_W'(target_i) << TARGET_SHIFT;
     end
   end
 
@@ -102,15 +114,6 @@ module tdr_fe_preset #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      gain_q <= '0;
-      bit_q <= '0;
-      phase_q <= '0;
-      kept_q <= '0;
-      cross_q <= '0;
-      corner_q <= '0;
-      product_q <= '0;
-      fits_q <= 1'b0;
-    end else if (clear_i) begin
       gain_q <= '0;
       bit_q <= '0;
       phase_q <= '0;

@@ -1,8 +1,14 @@
-// Pipelined adder tree with a fixed latency of four clocks
+// Pipelined adder tree with a latency of four clocks, or five with the input
+// register
+//
+// The input register serves a caller whose register would otherwise drive this
+// port, so the wiring to the lanes is not cut at the border. It is cleared
+// with the tree.
 module tdr_fe_sum #(
     parameter int COUNT = 16,
-    parameter int IN_W  = 8,
-    parameter int SUM_W = IN_W + $clog2(COUNT)
+    parameter int IN_W = 8,
+    parameter int SUM_W = IN_W + $clog2(COUNT),
+    parameter bit REGISTER_INPUT = 1'b0
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
@@ -21,7 +27,24 @@ module tdr_fe_sum #(
   typedef logic signed [SUM_W-1:0] sum_t;
 
   addend_t [COUNT-1:0] data;
-  assign data = data_i;
+
+  if (REGISTER_INPUT) begin : g_input_register
+    addend_t [COUNT-1:0] data_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        data_q <= '0;
+      end else if (clear_i) begin
+        data_q <= '0;
+      end else begin
+        data_q <= data_i;
+      end
+    end
+
+    assign data = data_q;
+  end else begin : g_input_wire
+    assign data = data_i;
+  end
 
   function automatic int nodes(int level);
     return (level >= LEVELS) ? 1 : (COUNT >> level);
