@@ -7,7 +7,6 @@
 // estimate per symbol, and the estimate also feeds a slow LO integrator.
 module tdr_foe
   import tdr_pkg::*;
-  import tdr_rotate_pkg::*;
 #(
     parameter int SYM_PER_CLK = 8
 ) (
@@ -556,36 +555,17 @@ module tdr_foe
     assign ramp_d[N+lane] = base_q + lane_offset_q[lane] + delay_offset_q;
   end
 
-  // Fold and table read in the cycle that builds the ramps. A ramp register
-  // at the rotator's port left too little of the clock to the wire there.
-  rotate_index_t [LANES-1:0] ramp_index;
-  rotate_value_t [LANES-1:0] ramp_value;
-  rotate_value_t [LANES-1:0] ramp_value_q;
-
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_fold
-    tdr_rotate_index u_index (
-        .phase_i(ramp_d[lane]),
-        .index_o(ramp_index[lane])
-    );
-
-    tdr_rotate_read u_read (
-        .index_i(ramp_index[lane]),
-        .value_o(ramp_value[lane])
-    );
-  end
-
   always_ff @(posedge clk_i) begin
     ramp_q <= ramp_d;
-    ramp_value_q <= ramp_value;
   end
 
-  tdr_rotate_core #(
+  tdr_rotate #(
       .LANES(LANES)
   ) u_rotate (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .data_i (symbols_q),
-      .value_i(ramp_value_q),
+      .phase_i(ramp_q),
       .data_o (rotated)
   );
 

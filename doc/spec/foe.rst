@@ -237,7 +237,7 @@ The new estimate from a block first reaches F for the beat entering foe
 (28 at N = 4 and 8, 29 at N = 16 and 32, 30 at N = 64).
 
 ``x_o`` and ``y_o`` are ``x_i`` and ``y_i`` derotated by ramp_x and ramp_y
-through the rotator, and ``ramp_x_o`` and ``ramp_y_o`` are the ramps, delayed to
+through tdr_rotate, and ``ramp_x_o`` and ``ramp_y_o`` are the ramps, delayed to
 line up with them.
 
 A timing slip changes no symbol index, so the ramp steps once per index. A
