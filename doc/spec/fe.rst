@@ -32,8 +32,8 @@ Ports
      - settings, copied into the active set when ``cfg_load_i`` is high
    * - ``clear_i``
      - in
-     - soft restart, every register except the active settings returns to
-       its reset value
+     - soft restart, the unit continues as after reset but keeps the active
+       settings
    * - ``x_o``, ``y_o``
      - out
      - 2N complex samples (``smp_t``), re from the I lane and im from Q
