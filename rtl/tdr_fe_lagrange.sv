@@ -1,14 +1,17 @@
-// Lookup of the cubic Lagrange interpolation weights in Q14, registered here
-// or by the caller
+// Lookup of the cubic Lagrange interpolation weights in Q14, registered
+// unless the caller registers them beside its multipliers
 module tdr_fe_lagrange #(
     parameter int FRAC_BITS = 6,
-    parameter int WEIGHT_W  = 16,
-    parameter int COPIES    = 1,
-    parameter bit REGISTER  = 1'b1
+    parameter int WEIGHT_W = 16,
+    parameter int COPIES = 1,
+    parameter bit REGISTER_OUTPUT = 1'b1
 ) (
     input  logic                                    clk_i,
     input  logic                                    rst_ni,
+    // Unused when the caller holds the register
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                                    clear_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic [FRAC_BITS-1:0]                    frac_i,
     output logic [   COPIES-1:0][3:0][WEIGHT_W-1:0] weight_o
 );
@@ -54,7 +57,7 @@ module tdr_fe_lagrange #(
 
   localparam weight_table_t TABLE = build_table();
 
-  if (REGISTER) begin : g_register
+  if (REGISTER_OUTPUT) begin : g_register
     // Each copy feeds its own group of multipliers to keep the fanout low
     weight_set_t [COPIES-1:0] weight_q;
 
@@ -69,13 +72,8 @@ module tdr_fe_lagrange #(
     end
 
     assign weight_o = weight_q;
-  end else begin : g_table
-    // The caller registers the weights beside its multipliers, so the
-    // register does not end its path at this port
+  end else begin : g_wire
     assign weight_o = {COPIES{TABLE[frac_i]}};
-
-    logic unused_clear;
-    assign unused_clear = clear_i;
   end
 
   `TDR_ASSERT_KNOWN(weight_known, weight_o, clk_i, rst_ni)

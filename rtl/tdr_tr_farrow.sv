@@ -90,7 +90,7 @@ module tdr_tr_farrow
 
   tdr_fe_lagrange #(
       .FRAC_BITS(FRAC_BITS),
-      .REGISTER (1'b0)
+      .REGISTER_OUTPUT(1'b0)
   ) u_weight (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
