@@ -192,12 +192,16 @@ module tdr_tr_slide
   logic side_valid_q;
   logic side_early_q;
   logic armed_q;
+  logic on_time_q;
   logic test;
   logic slide_d;
   logic slide_q;
   logic drop_q;
 
-  assign test = armed_q && !held_i && !acquire_i
+  // The averages start from zero, whose sector is 1, so the side is taken
+  // only once the vector has been on time since the last acquire. Otherwise
+  // a pull-in from half a symbol off would pass for a slide.
+  assign test = armed_q && on_time_q && !held_i && !acquire_i
       && (sector == SECTOR_LATE || sector == SECTOR_EARLY);
   assign slide_d = test && (previous_q == SECTOR_HALF) && side_valid_q
       && (side_early_q != (sector == SECTOR_EARLY));
@@ -208,6 +212,7 @@ module tdr_tr_slide
       side_valid_q <= 1'b0;
       side_early_q <= 1'b0;
       armed_q <= 1'b0;
+      on_time_q <= 1'b0;
       slide_q <= 1'b0;
       drop_q <= 1'b0;
     end else if (clear_i) begin
@@ -215,11 +220,13 @@ module tdr_tr_slide
       side_valid_q <= 1'b0;
       side_early_q <= 1'b0;
       armed_q <= 1'b0;
+      on_time_q <= 1'b0;
       slide_q <= 1'b0;
       drop_q <= 1'b0;
     end else begin
       previous_q <= sector;
       armed_q <= !acquire_i && (armed_q || locked_i);
+      on_time_q <= !acquire_i && (on_time_q || (armed_q && !held_i && (sector == SECTOR_ON_TIME)));
       slide_q <= slide_d;
       drop_q <= slide_d && (sector == SECTOR_EARLY);
       if (acquire_i) begin
@@ -240,7 +247,7 @@ module tdr_tr_slide
     $error("tdr_tr_slide: the beat sums do not fit the vector width");
   end
 
-  `TDR_ASSERT(slide_needs_arming, slide_q |-> $past(armed_q), clk_i, rst_ni)
+  `TDR_ASSERT(slide_needs_arming, slide_q |-> $past(armed_q && on_time_q), clk_i, rst_ni)
   `TDR_ASSERT(slides_apart, slide_q |=> !slide_q, clk_i, rst_ni)
   `TDR_ASSERT_KNOWN(slide_known, {slide_o, drop_o}, clk_i, rst_ni)
 

@@ -271,8 +271,11 @@ so sector 0 is on time, 1 late, 2 half a symbol off and 3 early. Three
 registers follow it: ``previous``, the sector of the cycle before, ``side``
 (none, 1 or 3), the last of sectors 1 and 3 visited, and ``armed``, which
 is set at the end of every cycle in which ``locked`` is high and cleared at
-the end of a cycle with ``acquire_i`` high (the clear wins). At the end of
-every cycle in which ``armed`` is set, the loop is not held, ``acquire_i``
+the end of a cycle with ``acquire_i`` high (the clear wins). A fourth
+register, ``on_time``, is set at the end of every cycle in which ``armed`` is
+set, the loop is not held and ``sector`` is 0, and cleared at the end of a
+cycle with ``acquire_i`` high (the clear wins). At the end of every cycle in
+which ``armed`` and ``on_time`` are set, the loop is not held, ``acquire_i``
 is low and ``sector`` is 1 or 3:
 
 * a slide is found if ``previous`` is 2 and ``side`` is the other one of 1
@@ -281,13 +284,18 @@ is low and ``sector`` is 1 or 3:
 * ``side`` takes ``sector``.
 
 ``previous`` takes ``sector`` at the end of every cycle. ``acquire_i`` sets
-``side`` to none. The three reset to 0, none and 0. The slide flag (valid,
+``side`` to none. The four reset to 0, none, 0 and 0, and a clear sets them
+to the same values. The slide flag (valid,
 drop) is registered from this test and so held in the cycle after it, and
 is zero in every other cycle. The
 vector of beat b is therefore tested in cycle b + 13 and its slide flag
 held in b + 14, the cycle in which it kicks the integrator (see Loop).
 
-The side rule gives the test a quarter of a symbol of hysteresis. The
+The averages start from zero after every hold, and zero lies in sector 1,
+so without ``on_time`` a pull-in from half a symbol off (sector 2 towards 3)
+would look like a slide from 1 to 3 and report a slip before the link is up.
+A real slide always leaves a locked loop from sector 0. The side rule gives
+the test a quarter of a symbol of hysteresis. The
 vector has to pass from sector 1 through sector 2 into sector 3, which is
 five eighths of a symbol from on time, and it must come back through 2 into
 1 to count the other way. In lock the averaged vector stays in sector 0,
