@@ -265,13 +265,17 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
      - slips counted both ways, one overrun beat per drop, an erased symbol
        per insert, at most 8 symbol errors per slip, frame marks on every
        found frame, model match
-     - CI
+     - CI. The formats group repeats it in every format on D = 0, 8, 16
+       and 32 wherever no other run slips that pair (PS-QPSK only on a
+       delayed link), at 24 dB in PM-16-QAM and 128-SP-QAM
    * - registers
      - every register of the map, read in reset, after reset and after
        writes, with strobes, holes, reserved regions and the interrupt
      - reset values, access types, PSTRB, PSLVERR, header agrees with the
        map, PREADY low in reset, access in the first clock after reset,
-       LINK_POL_DELAY refuses every word other than 0 and 8 to 32
+       LINK_POL_DELAY refuses every word other than 0 and 8 to 32. Every
+       RW register is then written with each of the 16 strobe patterns in
+       turn and read back against the mirror
      - CI
    * - restart
      - reset in mid-traffic, access in the first clock after it, then a
@@ -341,11 +345,13 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
      - CI (both directions), longer runs in test-long
    * - capture
      - D = 16 link, captures of the cpe output with SHIFT 0 at SYM_COUNT plus
-       2,000 to 6,000 symbols off lane 0, an index a pipeline latency back,
+       2,000 to 6,000 symbols off lane 0 (the first armed over one that
+       still waits 100,000 symbols ahead), an index a pipeline latency back,
        soft restart in WAIT and in FILL, an arm of index 0 in the clock after
        a soft restart, reset in WAIT
      - the captured words, decided by the link models' reference demapper,
-       give the output stream's bits symbol for symbol; REFUSED and PSLVERR
+       give the output stream's bits symbol for symbol, and the arm over a
+       waiting capture leaves STATE in WAIT without CANCELLED; REFUSED and PSLVERR
        on data for a past index; CANCELLED and STATE IDLE in the first
        access after a soft restart; DONE survives a soft restart; reset
        values in the first clock after reset
@@ -369,6 +375,14 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
        after it, frames, model match
      - CI (seed 1, whose start goes singular, with a link timeout of 60,000
        clocks)
+   * - search_restart
+     - PM-QPSK at 14 dB, three soft restarts each a few clocks after STATUS
+       first reads ACQ_SEARCH, while the link waits for its first framer
+       report
+     - every restart follows a read of ACQ_SEARCH within 12 attempts, the
+       output gap and first tags of each restart, link up after the last,
+       BER within the target, frames, model match
+     - CI (control)
    * - swap_acquire
      - use-case impairments, except a fixed Jones matrix near a swap
        (theta = pi/2 - 0.05, phi = 0.4), Es/N0 14 dB (20 dB in the
@@ -497,7 +511,8 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
        while up, an arm of a passed frame, a load-now after a soft restart,
        reports with wrong numbers while an arm is pending far ahead,
        same-format commits, a loss of signal, a search timeout of 24 clocks,
-       drops beyond the synthesizer range) while W1C writes of its bit
+       drops beyond the synthesizer range, a symbol rate of 4,500 ppm
+       reached at 0.5 ppm per symbol for TRACK_LOST) while W1C writes of its bit
        follow one another every four clocks. Each new attempt moves the
        clear clocks by one clock
      - irq_o equals the register mirror in every clock. The mirror sets a

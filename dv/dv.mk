@@ -36,12 +36,14 @@ RANDOM_START_SEED ?= 7
 SMOKE_SIZE := 64
 SMOKE_ARGS := +measure_symbols=100000 +link_timeout=8000 +max_cycles=60000
 
-# Control runs at N = 8: commits, arm rules, outages and wrong framer
-# reports, one seed each. The second capture run triggers on every lane.
+# Control runs at N = 8: commits, arm rules, outages, wrong framer reports
+# and soft restarts in ACQ_SEARCH, one seed each. The second capture run
+# triggers on every lane.
 CONTROL_RUNS := commit:$(TOP_SIZE):1: arm_rules:$(TOP_SIZE):1: outage:$(TOP_SIZE):1: \
   outage:$(TOP_SIZE):1:+new_format=1 slip_switch:$(TOP_SIZE):1: \
   slip_switch:$(TOP_SIZE):2:+slip_direction=-1,+max_slips=48,+max_cycles=800000 capture:$(TOP_SIZE):1: \
-  capture:$(TOP_SIZE):3:+captures=10 wrong_report:$(TOP_SIZE):1:
+  capture:$(TOP_SIZE):3:+captures=10 wrong_report:$(TOP_SIZE):1: \
+  search_restart:$(TOP_SIZE):1:+measure_symbols=50000
 
 # PM-16-QAM at N = 8 with the use-case impairments and its pi/2 step, and a
 # short N = 64 run outside CI
@@ -49,8 +51,9 @@ QAM16_RUNS := traffic:$(TOP_SIZE):1:+format=1,+esn0_db=18,+measure_symbols=50000
   rotation:$(TOP_SIZE):1:+format=1,+esn0_db=24
 
 # Traffic in the power-efficient formats and 128-SP-QAM at N = 8 with the
-# use-case impairments, on delayed and undelayed links, and slips in PS-QPSK
-# and 128-SP-QAM
+# use-case impairments, on delayed and undelayed links, and slips both ways
+# in every format on D = 0, 8, 16 and 32 (PS-QPSK needs D > 0). Other runs
+# slip PM-QPSK on the other delays. The 16-point formats slip at 24 dB.
 FORMAT_RUNS := traffic:$(TOP_SIZE):1:+format=4,+pol_delay=9,+measure_symbols=50000 \
   traffic:$(TOP_SIZE):1:+format=4,+pol_delay=0,+measure_symbols=50000 \
   traffic:$(TOP_SIZE):1:+format=4,+pol_delay=16,+measure_symbols=50000 \
@@ -59,7 +62,12 @@ FORMAT_RUNS := traffic:$(TOP_SIZE):1:+format=4,+pol_delay=9,+measure_symbols=500
   traffic:$(TOP_SIZE):1:+format=3,+pol_delay=0,+esn0_db=18,+measure_symbols=50000 \
   traffic:$(TOP_SIZE):1:+format=3,+pol_delay=16,+esn0_db=18,+measure_symbols=50000 \
   slips:$(TOP_SIZE):1:+format=2,+pol_delay=8 slips:$(TOP_SIZE):1:+format=2,+pol_delay=32 \
-  slips:$(TOP_SIZE):1:+format=3,+pol_delay=0,+esn0_db=24 slips:$(TOP_SIZE):1:+format=3,+pol_delay=8,+esn0_db=24
+  slips:$(TOP_SIZE):1:+format=3,+pol_delay=0,+esn0_db=24 slips:$(TOP_SIZE):1:+format=3,+pol_delay=8,+esn0_db=24 \
+  slips:$(TOP_SIZE):1:+format=0,+pol_delay=8 \
+  $(foreach delay,0 8 16 32,slips:$(TOP_SIZE):1:+format=1,+pol_delay=$(delay),+esn0_db=24) \
+  slips:$(TOP_SIZE):1:+format=2,+pol_delay=16 \
+  slips:$(TOP_SIZE):1:+format=3,+pol_delay=16,+esn0_db=24 slips:$(TOP_SIZE):1:+format=3,+pol_delay=32,+esn0_db=24 \
+  $(foreach delay,0 8 16 32,slips:$(TOP_SIZE):1:+format=4,+pol_delay=$(delay))
 
 # The pi/2 step in PS-QPSK, 128-SP-QAM and PM-2-PPM-QPSK, a PS-QPSK start at
 # the CMA singularity, a switch into PS-QPSK after an offset step to 2 GHz,
@@ -353,28 +361,32 @@ $(COVERAGE_BIN): $(TB_TOP) $(wildcard $(TB_DIR)/*.svh) $(COVERAGE_LIB) $(wildcar
 	echo "coverage build: $$(( $$(date +%s) - start )) s with $(COVERAGE_JOBS) jobs" \
 	  | tee $(COVERAGE_DIR)/build_time.txt
 
-# Every CI run at the coverage build's size, through the known-failures list.
-# A failing run still writes its data, because of +no_fatal. The report
-# lists every cover point with its count, and a point that no run reaches
-# fails unless the known-failures list names it.
+# Every CI run at the coverage build's size, through the known-failures list,
+# COVERAGE_PARALLEL at a time. Each run keeps its own data file and log, and
+# prints its verdict as one line when it ends. A failing run still writes its
+# data, because of +no_fatal. The report lists every cover point with its
+# count, and a point that no run reaches fails unless the known-failures list
+# names it.
+COVERAGE_PARALLEL ?= 4
+
 coverage: $(COVERAGE_BIN)
 	@rm -f $(COVERAGE_DIR)/*.dat
 	@{ echo "@@leaf runs coverage runs"; \
-	for entry in $(COVERAGE_RUNS); do \
-	  test=$${entry%%:*}; rest=$${entry#*:}; rest=$${rest#*:}; \
-	  seed=$${rest%%:*}; options=$$(echo "$${rest#*:}" | tr ',' ' '); \
+	printf '%s\n' $(COVERAGE_RUNS) | xargs -P $(COVERAGE_PARALLEL) -n 1 sh -c ' \
+	  entry=$$1; test=$${entry%%:*}; rest=$${entry#*:}; rest=$${rest#*:}; \
+	  seed=$${rest%%:*}; options=$$(echo "$${rest#*:}" | tr , " "); \
 	  stimulus=$$(for option in $$options; do case $$option in \
-	    +measure_symbols=* | +link_timeout=* | +max_cycles=*) ;; +*) printf ' %s' "$$option" ;; esac; done); \
+	    +measure_symbols=* | +link_timeout=* | +max_cycles=*) ;; +*) printf " %s" "$$option" ;; esac; done); \
 	  name="$$test N=$(TOP_SIZE) seed $$seed$$stimulus"; \
-	  tag=$${test}_s$${seed}$$(echo "$$options" | tr -dc 'a-z0-9_'); \
+	  tag=$${test}_s$${seed}$$(echo "$$options" | tr -dc a-z0-9_); \
 	  (cd $(COVERAGE_DIR) && ./obj/Vtb +test=$$test +seed=$$seed $$options $(COVERAGE_RUN_ARGS) \
 	    +verilator+coverage+file+$$tag.dat > $$tag.log 2>&1); \
 	  if grep -q "^$$test: [0-9]* passed, 0 failed" $(COVERAGE_DIR)/$$tag.log; then \
 	    echo "pass $$name"; \
 	  else \
 	    echo "FAIL $$name ($(COVERAGE_DIR)/$$tag.log)"; \
-	  fi; \
-	done; echo "@@status 0"; } | $(call known_filter,coverage runs); runs=$$?; \
+	  fi' run; \
+	echo "@@status 0"; } | $(call known_filter,coverage runs); runs=$$?; \
 	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/*.dat && \
 	verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 \
 	  $(COVERAGE_DIR)/merged.dat > $(COVERAGE_DIR)/annotate.log || runs=1; \

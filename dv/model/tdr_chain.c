@@ -151,6 +151,7 @@ void tdr_model_status(const tdr_model_t *m, tdr_model_status_t *status)
   status->report_mismatch = ctl->report_mismatch;
   status->assign_flip = ctl->assign_flip;
   status->overrun = ctl->overrun;
+  status->track_lost = ctl->track_lost;
 }
 
 void tdr_model_step(tdr_model_t *m, const int8_t adc[TDR_ADC_LANES][TDR_MAX_SAMPLES],

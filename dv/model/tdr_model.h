@@ -461,6 +461,7 @@ typedef struct {
   int report_mismatch;
   int assign_flip;
   int overrun;
+  int track_lost;
 } tdr_model_status_t;
 
 void tdr_model_status(const tdr_model_t *model, tdr_model_status_t *status);

@@ -329,7 +329,8 @@ enum {
   TRIGGER_COMMIT,
   TRIGGER_LOSS,
   TRIGGER_FLIP,
-  TRIGGER_DROP
+  TRIGGER_DROP,
+  TRIGGER_TRACK
 };
 
 typedef struct {
@@ -356,6 +357,7 @@ static const irq_cause_t irq_causes[] = {
     {9, "REPORT_MISMATCH", EVENT_PULSE, offsetof(tdr_model_status_t, report_mismatch), TRIGGER_REPORTS, 0},
     {10, "ASSIGN_FLIP", EVENT_PULSE, offsetof(tdr_model_status_t, assign_flip), TRIGGER_FLIP, 0},
     {11, "OVERRUN", EVENT_PULSE, offsetof(tdr_model_status_t, overrun), TRIGGER_DROP, 0},
+    {12, "TRACK_LOST", EVENT_RISE, offsetof(tdr_model_status_t, track_lost), TRIGGER_TRACK, 0},
 };
 
 #define IRQ_CAUSES ((int)(sizeof(irq_causes) / sizeof(irq_causes[0])))

@@ -1012,6 +1012,26 @@ module tb;
       if (access == ACCESS_RW) apb_write_mirrored(addr, reset, 4'hf, error);
     end
 
+    // Every strobe pattern on every RW register, each write read back
+    // against the mirror, which also predicts a refused LINK_POL_DELAY word
+    for (int strobe = 0; strobe < 16; strobe++) begin
+      for (int row = 0; row < count; row++) begin
+        tb_reg_row(row, name, addr, access, reset, mask, is_volatile);
+        if (access != ACCESS_RW) continue;
+        data = 32'h9e37_79b9 * (strobe * 128 + row + 1);
+        apb_write_mirrored(addr, data, strobe_t'(strobe), error);
+        expected = tb_reg_expect(addr);
+        apb_access(1'b0, addr, 0, '0, data, error);
+        check(!error && data == int'(expected), $sformatf(
+              "%s reads 0x%08x after a write with strobe %04b, mirror 0x%08x", name, data,
+              strobe, int'(expected)));
+      end
+    end
+    for (int row = 0; row < count; row++) begin
+      tb_reg_row(row, name, addr, access, reset, mask, is_volatile);
+      if (access == ACCESS_RW) apb_write_mirrored(addr, reset, 4'hf, error);
+    end
+
     // The software header agrees with the register map, and so with the design
     check(tb_header_count() == count, $sformatf(
           "header lists %0d registers, the map %0d", tb_header_count(), count));
@@ -2205,6 +2225,14 @@ module tb;
       keep_to   = index + 4096;
       kept_bits.delete();
       kept_erased.delete();
+
+      // The first capture replaces one that still waits far ahead
+      if (round == 0) begin
+        arm_capture(now + 100000, 32'h01);
+        reg_read("CAPTURE_STATUS", status);
+        check(status == 1, $sformatf("capture at %0d waits, CAPTURE_STATUS 0x%02x", now + 100000,
+                                     status));
+      end
       arm_capture(index, 32'h01);
       reg_read("CAPTURE_STATUS", status);
       check(status == 1, $sformatf("capture at %0d waits, CAPTURE_STATUS 0x%02x", index, status));
@@ -2345,6 +2373,7 @@ module tb;
       "swap_acquire": test_swap_acquire();
       "offset_switch": test_offset_switch();
       "ppm_slips": test_ppm_slips();
+      "search_restart": test_search_restart();
       "wrong_report": test_wrong_report();
       "track_force": test_track_force();
       "track_ramp": test_track_ramp();

@@ -37,9 +37,9 @@ module tdr_cover
     input logic                                    mismatch_i,
     input logic signed   [                    1:0] report_delta_i,
     // csr interrupt causes and accesses
-    input logic          [                   11:0] irq_event_i,
-    input logic          [                   11:0] irq_clear_i,
-    input logic          [                   11:0] irq_status_q_i,
+    input logic          [                   12:0] irq_event_i,
+    input logic          [                   12:0] irq_clear_i,
+    input logic          [                   12:0] irq_status_q_i,
     input logic                                    access_i,
     input logic                                    pwrite_i,
     input logic                                    in_local_i,
@@ -266,6 +266,7 @@ module tdr_cover
   `TDR_COVER_CAUSE(report_mismatch, 9)
   `TDR_COVER_CAUSE(assign_flip, 10)
   `TDR_COVER_CAUSE(overrun, 11)
+  `TDR_COVER_CAUSE(track_lost, 12)
 
   `undef TDR_COVER_CAUSE
 

@@ -230,3 +230,33 @@ task automatic test_ppm_slips();
   check_frames();
   check_model();
 endtask
+
+// Soft restarts while the link waits in ACQ_SEARCH for its first report, a
+// clock or two after STATUS shows that state, then bring-up and traffic
+task automatic test_search_restart();
+  localparam int ACQ_SEARCH_CODE = 4;
+  int status;
+  int restarts;
+  int attempts;
+  longint start;
+  set("esn0_db", esn0_or(14.0));
+  start_link();
+  restarts = 0;
+  attempts = 0;
+  while (restarts < 3 && attempts < 12) begin
+    attempts++;
+    start  = cycle;
+    status = 0;
+    while (status[2:0] != 3'(ACQ_SEARCH_CODE) && !status[3] && cycle - start < link_timeout) begin
+      reg_read("STATUS", status);
+    end
+    if (status[2:0] == 3'(ACQ_SEARCH_CODE)) restarts++;
+    $display("%s: attempt %0d, soft restart after STATUS 0x%02x at cycle %0d", test_name, attempts,
+             status, cycle);
+    soft_restart();
+  end
+  check(restarts == 3, $sformatf("%0d of %0d soft restarts follow a read of ACQ_SEARCH", restarts,
+                                 attempts));
+  bring_up(link_timeout);
+  measure_traffic("after soft restarts in ACQ_SEARCH");
+endtask

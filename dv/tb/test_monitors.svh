@@ -227,10 +227,15 @@
   localparam int TRIGGER_LOSS = 5;
   localparam int TRIGGER_FLIP = 6;
   localparam int TRIGGER_DROP = 7;
-  localparam int TRIGGERS = 8;
+  localparam int TRIGGER_TRACK = 8;
+  localparam int TRIGGERS = 9;
 
   // Attempts per trigger before a cause counts as never met by a clear
   localparam int IRQ_ATTEMPTS = 12;
+
+  // Symbol rate beyond twice the synthesizer range, and its ramp per symbol
+  localparam real TRACK_FORCE_PPM = 4500.0;
+  localparam real TRACK_FORCE_RAMP_PPM = 0.5;
 
   longint irq_checked;
   longint irq_mismatches;
@@ -438,6 +443,27 @@
         reg_read("STATUS", status);
         if (!status[3]) link_up_wait(mask, gap);
       end
+      TRIGGER_TRACK: begin
+        // Twice the synthesizer range is a rate that no slip keeps up with,
+        // so tr raises its track-lost flag. The ramp is steep to keep the
+        // attempt short, and the flag rises on the rate alone either way.
+        set("rate_target_ppm", TRACK_FORCE_PPM);
+        set("rate_slew_ppm", TRACK_FORCE_RAMP_PPM);
+        start = cycle;
+        while (tb_irq_tally(IRQ_TRACK_LOST, 2) == 0 && tb_link_stat("model_track_lost") == 0 &&
+               cycle - start < 4 * SLIP_TIMEOUT) begin
+          irq_hammer(mask, 64, gap);
+        end
+        irq_hammer(mask, 512, gap);
+        set("rate_target_ppm", 0.0);
+        set("rate_slew_ppm", TRACK_FORCE_RAMP_PPM);
+        while (tb_link_stat("rate_ppm") != 0.0 && cycle - start < 8 * SLIP_TIMEOUT) begin
+          irq_hammer(mask, 256, gap);
+        end
+        wait_cycles(2000);
+        reg_read("STATUS", status);
+        if (!status[3]) link_up_wait(mask, gap);
+      end
       default: check(1'b0, $sformatf("unknown interrupt trigger %0d", trigger));
     endcase
   endtask
@@ -464,15 +490,15 @@
     irq_watch();
 
     // Everything enabled, then the sticky causes of bring-up cleared
-    reg_write("IRQ_ENABLE", 32'hfff);
+    reg_write("IRQ_ENABLE", 32'h1fff);
     wait_cycles(4);
     irq_status_check();
-    reg_write("IRQ_STATUS", 32'hfff);
+    reg_write("IRQ_STATUS", 32'h1fff);
     irq_status_check();
 
     for (int kind = 0; kind < TRIGGERS; kind++) begin
       if (trigger_mask(kind) == 0) continue;
-      reg_write("IRQ_ENABLE", trigger_mask(kind) | ($urandom() & 'hfff));
+      reg_write("IRQ_ENABLE", trigger_mask(kind) | ($urandom() & 'h1fff));
       attempts = 0;
       while (!trigger_done(kind) && attempts < IRQ_ATTEMPTS) begin
         irq_attempt(kind, attempts);
