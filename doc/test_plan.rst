@@ -512,7 +512,7 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
        reports with wrong numbers while an arm is pending far ahead,
        same-format commits, a loss of signal, a search timeout of 24 clocks,
        drops beyond the synthesizer range, a symbol rate of 4,500 ppm
-       reached at 0.5 ppm per symbol for TRACK_LOST) while W1C writes of its bit
+       reached and left at 0.05 ppm per symbol for TRACK_LOST) while W1C writes of its bit
        follow one another every four clocks. Each new attempt moves the
        clear clocks by one clock
      - irq_o equals the register mirror in every clock. The mirror sets a
@@ -624,8 +624,10 @@ coverage must stay at 90% or above on their own.
      - reached by
    * - each acquisition state, and every exit of each
      - ``acquisition_cg.state``, ``acquisition_cg.exit``
-     - traffic, restart, los, outage, swap_acquire, singularity. No run
-       leaves ACQ_SEARCH for ACQ_RESET or ACQ_UP for ACQ_CARRIER yet
+     - traffic, restart, los, outage, swap_acquire, singularity, and
+       search_restart for ACQ_SEARCH to ACQ_RESET. No run leaves ACQ_UP for
+       ACQ_CARRIER, because eq's singularity guard does not fire once the
+       link is up
    * - slip drop and insert, in each format, on D = 0, 8, 16 and 32
        (PS-QPSK not on D = 0)
      - ``slip_cg.slip``, 38 bins
@@ -663,8 +665,8 @@ coverage must stay at 90% or above on their own.
    * - every register read and written, with each strobe pattern
      - ``register_cg.read``, ``register_cg.write``, ``register_cg.strobe``,
        ``register_read_only_write``
-     - registers. Its writes use the byte strobes 0000, 0001, 1110 and 1111
-       only, so the other twelve patterns are not reached
+     - registers, which writes every RW register with all 16 strobe
+       patterns
    * - each equalizer rule in use
      - ``rule_cg.rule`` (CMA, radius-directed, decision-directed, slot-pair
        energy, power decision, PS-CMA)
@@ -676,8 +678,8 @@ coverage must stay at 90% or above on their own.
        ``capture_wait_reset``, ``capture_fill_done``,
        ``capture_fill_cancel``, ``capture_done_rearm``,
        ``capture_done_restart``
-     - capture, seed 3 with ten captures for the lanes. No run arms a
-       capture while another one waits
+     - capture, seed 3 with ten captures for the lanes. Each capture run
+       arms its first capture over one that still waits
 
 Use cases and corner cases
 --------------------------

@@ -235,7 +235,7 @@
 
   // Symbol rate beyond twice the synthesizer range, and its ramp per symbol
   localparam real TRACK_FORCE_PPM = 4500.0;
-  localparam real TRACK_FORCE_RAMP_PPM = 0.5;
+  localparam real TRACK_FORCE_RAMP_PPM = 0.05;
 
   longint irq_checked;
   longint irq_mismatches;
@@ -445,8 +445,9 @@
       end
       TRIGGER_TRACK: begin
         // Twice the synthesizer range is a rate that no slip keeps up with,
-        // so tr raises its track-lost flag. The ramp is steep to keep the
-        // attempt short, and the flag rises on the rate alone either way.
+        // so tr raises its track-lost flag. The ramp is the one of the track
+        // test, which the loop follows, so the link comes back on the way
+        // down. At ten times that ramp it stayed down for 20,000 clocks.
         set("rate_target_ppm", TRACK_FORCE_PPM);
         set("rate_slew_ppm", TRACK_FORCE_RAMP_PPM);
         start = cycle;
