@@ -631,9 +631,9 @@ coverage must stay at 90% or above on their own.
    * - slip drop and insert, in each format, on D = 0, 8, 16 and 32
        (PS-QPSK not on D = 0)
      - ``slip_cg.slip``, 38 bins
-     - slips, slip_switch. 24 bins are not reached yet (PM-16-QAM and
-       PM-2-PPM-QPSK on every D, PM-QPSK on D = 8, PS-QPSK on D = 16 and
-       128-SP-QAM on D = 16 and 32)
+     - slips in every format (the formats group), slip_switch. The four
+       PM-16-QAM runs reach their bins but fail their error bound at 24 dB
+       and are listed as known failures
    * - a slip before, in and after the boundary beat of a commit, and
        inside D
      - ``slip_before_boundary``, ``slip_in_boundary``,
@@ -656,12 +656,14 @@ coverage must stay at 90% or above on their own.
    * - each interrupt cause set, cleared and raised again in its clear clock
      - ``irq_NAME_set``, ``irq_NAME_cleared``, ``irq_NAME_again`` for the
        thirteen causes of IRQ_STATUS
-     - interrupts (every cause set and cleared, and every cause but
-       ARM_REFUSED, ARM_LATE and LOAD_DONE raised in the clock of a clear),
-       registers, arm_rules, outage. ARM_REFUSED, ARM_LATE and LOAD_DONE
-       cannot be raised in a clearing clock at all, because ctl raises them
-       in the clock after the CTRL write's second access clock, before any
-       later transfer reaches its first access clock
+     - interrupts (every cause set and cleared), registers, arm_rules,
+       outage. No ``irq_NAME_again`` point is reached. The interrupts test
+       meets events with clears, but the bit is already clear in that clock,
+       and the point needs a second event since the last clear.
+       ARM_REFUSED, ARM_LATE and LOAD_DONE cannot be raised in a clearing
+       clock at all, because ctl raises them in the clock after the CTRL
+       write's second access clock, before any later transfer reaches its
+       first access clock
    * - every register read and written, with each strobe pattern
      - ``register_cg.read``, ``register_cg.write``, ``register_cg.strobe``,
        ``register_read_only_write``
