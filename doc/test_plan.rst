@@ -794,9 +794,10 @@ Running
        PM-16-QAM, format, case, swap and readout tests at N = 8, the
        random-start run and the N = 64 smoke run, four groups at a time
    * - ``make coverage``
-     - the CI runs at N = 8 in the Verilator build, with the merged line and
-       branch summary and every cover point with its count in
-       ``build/dv/coverage/summary.txt``
+     - the CI runs at N = 8 in the Verilator build, ``COVERAGE_PARALLEL``
+       (default 4) at a time, each with its own data file and log, with the
+       merged line and branch summary and every cover point with its count
+       in ``build/dv/coverage/summary.txt``
    * - ``make mutants``
      - every mutant of ``dv/mutants/mutants.tsv`` that has a catching test,
        each on its own copy of the design
