@@ -265,13 +265,17 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
      - slips counted both ways, one overrun beat per drop, an erased symbol
        per insert, at most 8 symbol errors per slip, frame marks on every
        found frame, model match
-     - CI
+     - CI. The formats group repeats it in every format on D = 0, 8, 16
+       and 32 wherever no other run slips that pair (PS-QPSK only on a
+       delayed link), at 24 dB in PM-16-QAM and 128-SP-QAM
    * - registers
      - every register of the map, read in reset, after reset and after
        writes, with strobes, holes, reserved regions and the interrupt
      - reset values, access types, PSTRB, PSLVERR, header agrees with the
        map, PREADY low in reset, access in the first clock after reset,
-       LINK_POL_DELAY refuses every word other than 0 and 8 to 32
+       LINK_POL_DELAY refuses every word other than 0 and 8 to 32. Every
+       RW register is then written with each of the 16 strobe patterns in
+       turn and read back against the mirror
      - CI
    * - restart
      - reset in mid-traffic, access in the first clock after it, then a
@@ -341,11 +345,13 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
      - CI (both directions), longer runs in test-long
    * - capture
      - D = 16 link, captures of the cpe output with SHIFT 0 at SYM_COUNT plus
-       2,000 to 6,000 symbols off lane 0, an index a pipeline latency back,
+       2,000 to 6,000 symbols off lane 0 (the first armed over one that
+       still waits 100,000 symbols ahead), an index a pipeline latency back,
        soft restart in WAIT and in FILL, an arm of index 0 in the clock after
        a soft restart, reset in WAIT
      - the captured words, decided by the link models' reference demapper,
-       give the output stream's bits symbol for symbol; REFUSED and PSLVERR
+       give the output stream's bits symbol for symbol, and the arm over a
+       waiting capture leaves STATE in WAIT without CANCELLED; REFUSED and PSLVERR
        on data for a past index; CANCELLED and STATE IDLE in the first
        access after a soft restart; DONE survives a soft restart; reset
        values in the first clock after reset
@@ -369,6 +375,14 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
        after it, frames, model match
      - CI (seed 1, whose start goes singular, with a link timeout of 60,000
        clocks)
+   * - search_restart
+     - PM-QPSK at 14 dB, three soft restarts each a few clocks after STATUS
+       first reads ACQ_SEARCH, while the link waits for its first framer
+       report
+     - every restart follows a read of ACQ_SEARCH within 12 attempts, the
+       output gap and first tags of each restart, link up after the last,
+       BER within the target, frames, model match
+     - CI (control)
    * - swap_acquire
      - use-case impairments, except a fixed Jones matrix near a swap
        (theta = pi/2 - 0.05, phi = 0.4), Es/N0 14 dB (20 dB in the
@@ -497,7 +511,8 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
        while up, an arm of a passed frame, a load-now after a soft restart,
        reports with wrong numbers while an arm is pending far ahead,
        same-format commits, a loss of signal, a search timeout of 24 clocks,
-       drops beyond the synthesizer range) while W1C writes of its bit
+       drops beyond the synthesizer range, a symbol rate of 4,500 ppm
+       reached and left at 0.05 ppm per symbol for TRACK_LOST) while W1C writes of its bit
        follow one another every four clocks. Each new attempt moves the
        clear clocks by one clock
      - irq_o equals the register mirror in every clock. The mirror sets a
@@ -609,14 +624,16 @@ coverage must stay at 90% or above on their own.
      - reached by
    * - each acquisition state, and every exit of each
      - ``acquisition_cg.state``, ``acquisition_cg.exit``
-     - traffic, restart, los, outage, swap_acquire, singularity. No run
-       leaves ACQ_SEARCH for ACQ_RESET or ACQ_UP for ACQ_CARRIER yet
+     - traffic, restart, los, outage, swap_acquire, singularity, and
+       search_restart for ACQ_SEARCH to ACQ_RESET. No run leaves ACQ_UP for
+       ACQ_CARRIER, because eq's singularity guard does not fire once the
+       link is up
    * - slip drop and insert, in each format, on D = 0, 8, 16 and 32
        (PS-QPSK not on D = 0)
      - ``slip_cg.slip``, 38 bins
-     - slips, slip_switch. 24 bins are not reached yet (PM-16-QAM and
-       PM-2-PPM-QPSK on every D, PM-QPSK on D = 8, PS-QPSK on D = 16 and
-       128-SP-QAM on D = 16 and 32)
+     - slips in every format (the formats group), slip_switch. The four
+       PM-16-QAM runs reach their bins but fail their error bound at 24 dB
+       and are listed as known failures
    * - a slip before, in and after the boundary beat of a commit, and
        inside D
      - ``slip_before_boundary``, ``slip_in_boundary``,
@@ -639,17 +656,19 @@ coverage must stay at 90% or above on their own.
    * - each interrupt cause set, cleared and raised again in its clear clock
      - ``irq_NAME_set``, ``irq_NAME_cleared``, ``irq_NAME_again`` for the
        thirteen causes of IRQ_STATUS
-     - interrupts (every cause set and cleared, and every cause but
-       ARM_REFUSED, ARM_LATE and LOAD_DONE raised in the clock of a clear),
-       registers, arm_rules, outage. ARM_REFUSED, ARM_LATE and LOAD_DONE
-       cannot be raised in a clearing clock at all, because ctl raises them
-       in the clock after the CTRL write's second access clock, before any
-       later transfer reaches its first access clock
+     - interrupts (every cause set and cleared), registers, arm_rules,
+       outage. No ``irq_NAME_again`` point is reached. The interrupts test
+       meets events with clears, but the bit is already clear in that clock,
+       and the point needs a second event since the last clear.
+       ARM_REFUSED, ARM_LATE and LOAD_DONE cannot be raised in a clearing
+       clock at all, because ctl raises them in the clock after the CTRL
+       write's second access clock, before any later transfer reaches its
+       first access clock
    * - every register read and written, with each strobe pattern
      - ``register_cg.read``, ``register_cg.write``, ``register_cg.strobe``,
        ``register_read_only_write``
-     - registers. Its writes use the byte strobes 0000, 0001, 1110 and 1111
-       only, so the other twelve patterns are not reached
+     - registers, which writes every RW register with all 16 strobe
+       patterns
    * - each equalizer rule in use
      - ``rule_cg.rule`` (CMA, radius-directed, decision-directed, slot-pair
        energy, power decision, PS-CMA)
@@ -661,8 +680,8 @@ coverage must stay at 90% or above on their own.
        ``capture_wait_reset``, ``capture_fill_done``,
        ``capture_fill_cancel``, ``capture_done_rearm``,
        ``capture_done_restart``
-     - capture, seed 3 with ten captures for the lanes. No run arms a
-       capture while another one waits
+     - capture, seed 3 with ten captures for the lanes. Each capture run
+       arms its first capture over one that still waits
 
 Use cases and corner cases
 --------------------------
@@ -775,9 +794,10 @@ Running
        PM-16-QAM, format, case, swap and readout tests at N = 8, the
        random-start run and the N = 64 smoke run, four groups at a time
    * - ``make coverage``
-     - the CI runs at N = 8 in the Verilator build, with the merged line and
-       branch summary and every cover point with its count in
-       ``build/dv/coverage/summary.txt``
+     - the CI runs at N = 8 in the Verilator build, ``COVERAGE_PARALLEL``
+       (default 4) at a time, each with its own data file and log, with the
+       merged line and branch summary and every cover point with its count
+       in ``build/dv/coverage/summary.txt``
    * - ``make mutants``
      - every mutant of ``dv/mutants/mutants.tsv`` that has a catching test,
        each on its own copy of the design
