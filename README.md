@@ -18,8 +18,9 @@ switched on an exact frame boundary.
 ```
 
 The width is set by the top-level parameter `SYM_PER_CLK` (N), any power of
-two from 4 to 64. The full-size design is N = 64 (`make synth`), layout runs at
-N = 8 unit by unit (`make pnr`), and most simulation runs at N = 8.
+two from 4 to 64. The full-size design is N = 64 (`make synth`), layout runs
+unit by unit at N = 8, or at N = 4 for the five largest units (`make pnr`),
+and most simulation runs at N = 8.
 
 ## Features
 
@@ -32,7 +33,9 @@ N = 8 unit by unit (`make pnr`), and most simulation runs at N = 8.
 - tr: Gardner detector over the whole block, PI loop closed on its own cubic
   Farrow output, integral and recentring paths to the 24-bit synthesizer word,
   feed-forward preset at acquisition, counted slips with N symbols per clock
-  kept, and a readout of the sampling instant with its symbol index.
+  kept, a slide detector that reports a slip where the sampling phase slides
+  through a symbol faster than the loop follows, a track-lost flag with its
+  interrupt, and a readout of the sampling instant with its symbol index.
 - eq: 2x2 butterfly with 9 T/2-spaced taps, block delayed LMS on a decimated
   lane subset, with CMA, radius-directed and decision-directed rules, PS-CMA
   on the aligned PS-QPSK pair with the relative phase psi from cpe, and for
@@ -52,8 +55,11 @@ N = 8 unit by unit (`make pnr`), and most simulation runs at N = 8.
   slot decisions on the sideband pair phase, reliability from the candidate
   margin. dif: differential decoding and bit demapping of all five formats.
 - ctl: shadow configuration committed at the first symbol of an armed frame
-  through a token that travels with the data, slip-corrected frame tracker,
-  polarization assignment, acquisition sequencer with a frame-search flag.
+  through a token that travels with the data, slip-corrected frame tracker
+  with exact re-anchoring rules for framer reports that a dropped symbol makes
+  ambiguous, polarization assignment, acquisition sequencer with a
+  frame-search flag and a fall-back to timing acquisition when tr loses
+  track.
 - csr: APB4 register map with a C header (`sw/tdr_regs.h`) and a level
   interrupt. mon: EVM sums, readouts, event counters, tap readback and a
   4,096-symbol capture of the equalizer or cpe output from an exact symbol
@@ -91,95 +97,151 @@ latches, loops and undriven or multiply driven nets, `coverage` measures line
 and branch coverage and the cover points, `formal` runs the D4 and PS-QPSK
 decision proofs, and `mutants` runs every mutant that has a catching test.
 The other targets are `make mutants-all` (the whole mutant table, equivalence
-proofs included), `make synth`, `make synth-units`, `make pnr`, the long
-acceptance runs in `dv/dv.mk` (`accept-ber`, `accept-phase`, `accept-timing`,
-`accept-switch`, `test-long`) and the PM-16-QAM loss study of the model
-(`make -f dv/model/model.mk loss-study`).
+proofs included), `make synth`, `make synth-units`, `make pnr`, the gate-level
+runs `make gls` and `make gls-xstart`, the long acceptance runs in `dv/dv.mk`
+(`accept-ber`, `accept-phase`, `accept-timing`, `accept-switch`,
+`test-long`), and two studies of the model, the PM-16-QAM loss study
+(`make -f dv/model/model.mk loss-study`) and the slip accounting beyond tr's
+tracking range (`make -f dv/model/model.mk track-study`). Everything that
+names the synthesis, layout, simulation and equivalence tools, with their
+versions, is in `tools/` (`tools/README.rst`).
 
 ## Results
 
 Every figure below names the make target that measured it. Simulation
-figures are from the fixed seeds of that target. The `make test` figures are
-from the landed version. The acceptance runs outside CI (`accept-ber`,
-`accept-timing`, `accept-switch`, `test-long`) ran once each on the merged
-units shortly before the last merge (ctl's framer-report and foe-lock rules
-and the last cpe and eq commits) and were not repeated on the landed version,
-except the two `inflight` runs and the N = 64 switch run with slips (seed 5).
-`accept-phase` ran on the previous version.
+figures are from the fixed seeds of that target. The figures of `make test`,
+`make coverage` and `make mutants` are from this version. `accept-timing`
+and the track runs ran on tr before its last two changes: registers moved to
+the receiving side of its tree ports, with the same cycle behaviour, and the
+on-time rule of the slide detector, which acts only until the detector's
+vector has first been on time after acquisition. `accept-phase` ran on this
+version's cpe. `accept-ber`, `accept-switch` and the other `test-long` runs
+were last run on the previous version (before the slide detector, the exact
+re-anchoring and this version's timing changes) and are marked so.
+
+### Traffic, switching and acquisition
 
 | figure | result | target | make target |
 |---|---|---|---|
 | double-precision model against closed-form AWGN BER at 3.8e-3, PM-QPSK | 9.33 against 9.23 dB | within 0.2 dB | `make test` (model, awgn ber) |
 | the same, PM-16-QAM | 15.84 against 15.75 dB | within 0.2 dB | `make test` (model, awgn ber) |
-| BER crossing of 3.8e-3 with every use-case impairment, fixed-point against double chain, N = 8, PM-QPSK | 10.13 against 10.13 dB, RTL at 10.1 dB bit exact (BER 3.9e-3) | within 0.3 dB | `make -f dv/dv.mk accept-ber` |
-| the same, PM-16-QAM | 17.28 against 17.23 dB, RTL at 17.3 dB bit exact (3.7e-3) | within 0.3 dB | `make -f dv/dv.mk accept-ber` |
-| the same, PS-QPSK (D = 16) | 8.05 against 8.05 dB, RTL at 8.1 dB bit exact (3.8e-3) | within 0.3 dB | `make -f dv/dv.mk accept-ber` |
-| the same, 128-SP-QAM | 15.41 against 15.39 dB, RTL at 15.4 dB bit exact (3.9e-3) | within 0.3 dB | `make -f dv/dv.mk accept-ber` |
-| the same, PM-2-PPM-QPSK | 7.71 against 7.76 dB, RTL at 7.7 dB bit exact (3.9e-3) | within 0.3 dB | `make -f dv/dv.mk accept-ber` |
+| BER crossing of 3.8e-3 with every use-case impairment, fixed-point against double chain, N = 8 (previous version): PM-QPSK, PM-16-QAM, PS-QPSK (D = 16), 128-SP-QAM, PM-2-PPM-QPSK | 10.13/10.13, 17.28/17.23, 8.05/8.05, 15.41/15.39 and 7.71/7.76 dB, the RTL bit exact at each crossing (BER 3.7e-3 to 3.9e-3) | within 0.3 dB | `make -f dv/dv.mk accept-ber` |
 | PM-QPSK at N = 8 with every use-case impairment, 12 dB | BER 3.7e-4, every output beat equal to the bit-exact model | bit exact | `make test` (top, traffic) |
 | the same at N = 64 | BER 3.5e-4, bit exact | bit exact | `make test` (smoke) |
 | PM-16-QAM at N = 8, use-case impairments, 18 dB | BER 2.6e-3, bit exact | bit exact, below 3.8e-3 | `make test` (qam16) |
-| PM-2-PPM-QPSK at N = 8, use-case impairments, 12 dB, D = 9, 0 and 16 | no bit error in 150,000 bits each, bit exact | bit exact | `make test` (formats) |
 | PS-QPSK at N = 8, use-case impairments, 12 dB, D = 16 and D = 9 | no bit error in 150,000 bits each, bit exact | bit exact | `make test` (formats) |
 | 128-SP-QAM at N = 8, use-case impairments, 18 dB, D = 0 and D = 16 | BER 8.9e-5 and 1.5e-4, bit exact | bit exact | `make test` (formats) |
-| N = 64 traffic, PM-16-QAM (18 dB), PS-QPSK (12 dB), 128-SP-QAM (18 dB), PPM (12 dB) | BER 2.0e-3, 8.0e-5, 1.1e-3 and 6.7e-6, bit exact | bit exact | `make -f dv/dv.mk test-long` |
-| PM-16-QAM decision-directed tracking at 2 GHz on a D = 32 link, 18 dB | BER 2.0e-3, bit exact | below 3.8e-3 | `make -f dv/dv.mk test-long` |
-| phase error of the PM-16-QAM two-stage estimator, RTL against the double model, windows of 20 and 200 symbols, 6 to 20 dB | every one of 16 points within 1% | within 10% | `make -f dv/dv.mk accept-phase` |
-| the same, fine stage against coarse stage at 16 dB | 0.0554 against 0.0659 rad (W = 20), 0.0342 against 0.0364 rad (W = 200) | fine better | `make -f dv/dv.mk accept-phase` |
+| PM-2-PPM-QPSK at N = 8, use-case impairments, 12 dB, D = 0, 9 and 16 | no bit error in 150,000 bits each, bit exact | bit exact | `make test` (formats) |
+| N = 64 traffic (previous version), PM-16-QAM (18 dB), PS-QPSK (12 dB), 128-SP-QAM (18 dB), PPM (12 dB) | BER 2.0e-3, 8.0e-5, 1.1e-3 and 6.7e-6, bit exact | bit exact | `make -f dv/dv.mk test-long` |
+| PM-16-QAM decision-directed tracking at 2 GHz on a D = 32 link, 18 dB (previous version) | BER 2.0e-3, bit exact | below 3.8e-3 | `make -f dv/dv.mk test-long` |
+| phase error of the PM-16-QAM two-stage estimator, RTL against the double model, windows of 20 and 200 symbols, 6 to 20 dB | every one of 16 points within 1%, and the fine stage better than the coarse one at 16 dB (0.0554 against 0.0659 rad at W = 20) | within 10%, fine better | `make -f dv/dv.mk accept-phase` |
 | pi/2 rotation of one polarization: PM-QPSK, PM-16-QAM, PS-QPSK, 128-SP-QAM, PPM | 1, 1, 2, 2 and 1 symbol errors, counted as a y slip in PS-QPSK and 128-SP-QAM | at most 4, counted where visible | `make test` (top, qam16, cases) |
-| four forced timing slips: PM-QPSK D = 16, PS-QPSK D = 8 and 32, 128-SP-QAM D = 0 and 8 | 3, 3, 1, 4 and 6 symbol errors, every frame mark kept | a few per slip | `make test` (top, cases) |
-| four forced slips in PPM on a D = 9 link | 7 symbol errors, pair phase right without a correction, no error after | bounded, counted | `make test` (cases, ppm_slips) |
-| PS-QPSK start at the CMA singularity | one rebuild of y, link up, no bit error after | link up | `make test` (cases, singularity) |
-| acquisition near a polarization swap, every format on D = 0 and D = 16 | link up in every case, bit exact | link up | `make test` (swap) |
+| two forced drops and two inserts: PM-QPSK D = 16, PS-QPSK D = 8 and 32, 128-SP-QAM D = 0 and 8 (24 dB) | 3, 3, 1, 4 and 6 symbol errors, every frame mark kept, bit exact; the same in the other format and D combinations, PM-16-QAM excepted (Known issues) | at most 8 per slip | `make test` (top, formats) |
+| four forced slips in PPM on a D = 9 link | pair phase right without a correction, no bit error after | bounded, counted | `make test` (cases, ppm_slips) |
+| PS-QPSK start at the CMA singularity | one rebuild of y, link up, no bit error in 600,000 bits after | link up | `make test` (cases, singularity) |
+| acquisition near a polarization swap, every format on D = 0 and D = 16, and PPM from a 45 degree mix | link up in every case, bit exact | link up | `make test` (swap) |
 | switch into PS-QPSK after a carrier step to 2 GHz | no bit error in the frame after the switch | within target | `make test` (cases, offset_switch) |
-| carrier offset drifting through the Rs/8 edge, N = 8 | tracked to -0.139 Rs, BER 5e-6 | no alias | `make test` (top, offset_edge) |
-| configuration commit at N = 8 on every start lane | first symbol of the armed frame, latency 143.997 to 144.004 clocks over 69 frames | exact, latency unchanged | `make test` (control, commit) |
-| switches among all five formats at N = 8 on a D = 9 link, into and out of PPM on odd lanes | each on the first symbol of its frame, latency 144.000 clocks, no bit error in the frame after | exact | `make test` (qam16, cases) |
-| format switches at N = 64, all 20 ordered pairs, D = 8 and 32, four lane offsets together reaching every lane | 20 of 20 exact in each of seeds 1 to 4, latency 114.000 clocks, no bit error in the frame after | all 20 exact | `make -f dv/dv.mk accept-switch` |
-| the same at N = 8 on a D = 9 link | 20 of 20, latency 144.000 clocks | all 20 exact | `make -f dv/dv.mk accept-switch` |
+| carrier offset drifting at 1e-6 Rs per symbol through the Rs/8 edge, N = 8 and N = 64 | every FREQ read within 642 and 833 units of the true offset (half the alias spacing is 8,192), BER 2.0e-5 at N = 64 | no alias | `make test` (top, offset_edge; readouts, offset_drift) |
+| configuration commit at N = 8 on every start lane | first symbol of the armed frame, latency 144 clocks within a few thousandths | exact, latency unchanged | `make test` (control, commit) |
+| switches among all five formats at N = 8 on a D = 9 link, into and out of PPM on odd lanes, and the ten pairs that complete the 20 | each on the first symbol of its frame, latency 144.000 clocks, no bit error in the frame after | exact | `make test` (qam16, cases) |
+| format switches at N = 64 (previous version), all 20 ordered pairs, D = 8 and 32, four lane offsets together reaching every lane, and with a forced slip between every arm and commit | 20 of 20 exact in each of seeds 1 to 5, latency 114.000 clocks, no bit error in the frame after | all 20 exact | `make -f dv/dv.mk accept-switch` |
 | switches armed across slips (drop and insert, before, in and after the boundary beat, inside D) | every commit exact | exact | `make test` (control, slip_switch) |
-| the 20 ordered pairs at N = 64 on a D = 8 link, each armed with a forced slip between arm and commit | 20 of 20 exact across 40 slip marks, latency 114.000 clocks within 0.006, no bit error in the frame after | all 20 exact | `make -f dv/dv.mk accept-switch` (seed 5) |
-| wrong framer reports (single, paired, lasting) and re-anchoring on a slipping link | one mismatch and no move for a single wrong report, two for a lasting shift, frames and beats equal to the model | as specified | `make test` (control, readouts) |
-| EVM windows, across a soft restart and under hold | equal to the model's sums | equal | `make test` (readouts, evm) |
-| capture of the cpe output at random indices off lane 0 | 4,095 and 255 captured symbols decided equal to the output stream | equal | `make test` (control, capture) |
-| outage of 1,000 clocks, and restart or loss of signal with the token in flight | link back, BER target met after reacquisition | below 3.8e-3 | `make test` (control, top), `make -f dv/dv.mk accept-switch` (inflight) |
-| timing at N = 64, random sampling phase, rate ramping across +/-50 ppm, 9.3 dB, 3 seeds (rerun with tr's slide detector) | within 0.15 symbol from the first readout (symbol 7,040) on, RMS error 0.0131, 0.0148 and 0.0129 symbol, no slip in 10^6 symbols | 16,384 symbols, 0.02 symbol, no slip | `make -f dv/dv.mk accept-timing` |
-| tr, eq, cpe and pal unit testbenches at N = 4, 8 and 64, pal with slip pairs 8 symbols apart on D = 32 and D = 8 links | bit exact with the model | bit exact | `make test` (unit) |
-| slip accounting of the fe and tr models beyond tr's follow range, N = 64, 18 dB: ramp of 0.05 ppm per symbol to 2,300 ppm, and 4,500 ppm | 62 and 1,040 drops counted (wraps and slides), distance sent to out within -1.00 to 1.21 symbols, track-lost flag high for 1,049 and 8,322 clocks | every symbol counted | `make -f dv/model/model.mk track-study` |
-| the same at 12 dB and 9.3 dB | up to 3 and 4 symbols missed on the ramp, up to 4 and 30 at 4,500 ppm, track-lost flag high throughout | every symbol counted (missed) | `make -f dv/model/model.mk track-study` |
+| outage of 1,000 clocks, and restart or loss of signal with the token in flight | link back, BER target met after reacquisition | below 3.8e-3 | `make test` (control, top) |
+
+### Timing recovery, frame tracking and readouts
+
+| figure | result | target | make target |
+|---|---|---|---|
+| timing at N = 64, random sampling phase, rate ramping across +/-50 ppm, 9.3 dB, 3 seeds | within 0.15 symbol from the first readout (symbol 7,040) on, RMS error 0.0131, 0.0148 and 0.0129 symbol, no slip in 10^6 symbols | 16,384 symbols, 0.02 symbol, no slip | `make -f dv/dv.mk accept-timing` |
+| rate ramp of 0.05 ppm per symbol to 1,500 ppm at N = 64, ten times steeper than tr's loop follows, 18 dB | 23 drops marked, every sent symbol accounted for by the marks (distance 0 to +2 symbols), TR_TRACK_LOST and its interrupt, state back to ACQ_TIMING only, link back 1,083 clocks after, no bit error, bit exact | every symbol counted, link back | `make test` (link, track_ramp) |
+| forcing at 4,500 ppm at N = 64, 18 dB | 1,663 drops and 46 inserts marked, distance -2 to +1 symbols, lock and track lost, link back after the forcing with BER 5.5e-5, bit exact | every symbol counted, link back | `make -f dv/dv.mk test-long` (track_force) |
+| slip accounting of the chain model beyond tr's follow range, N = 64, 18 dB, 12 dB and 9.3 dB | every symbol counted at 18 dB; at 12 and 9.3 dB up to 3 and 4 symbols missed on the ramp and up to 4 and 30 at 4,500 ppm | every symbol counted (missed below 18 dB) | `make -f dv/model/model.mk track-study` |
 | the +/-50 ppm use case at 9.3 dB, N = 64 (3 seeds) and N = 8 | no slip and no track loss in 10^6 symbols | no slip | `make -f dv/model/model.mk track-study` |
+| wrong framer reports (single, paired, lasting) and re-anchoring on a link dropping at 3,000 ppm | one mismatch and no move for a single wrong report, two for a lasting shift, frames and beats equal to the model | as specified | `make test` (control, wrong_report; link, report_anchor) |
+| first framer report made ambiguous by a drop on the frame's first symbol | no link-up on it, link up on the next report, the next frame marked on its exact symbol | exact | `make test` (link, report_ambiguous) |
+| tap snapshot read over APB against the model, every equalizer rule (PM-16-QAM, PS-QPSK D = 16, PPM D = 9), N = 8 and 64 | every one of the 36 words equal in 21 to 39 snapshots a run | equal | `make test` (readouts, tap_snapshot) |
+| capture of the equalizer and cpe outputs from a random lane with a random shift | 3 x 4,096 words equal to the model at N = 8, and two captures at N = 64 | equal | `make test` (readouts, capture_eq), `make -f dv/dv.mk test-long` |
+| interrupts: every cause set and cleared, and raised again in the clock of its clear where the bus can reach it | irq_o equal to the register mirror in every one of about 37,000 clocks | equal | `make test` (readouts, interrupts) |
+| EVM windows, across a soft restart and under hold | equal to the model's sums | equal | `make test` (readouts, evm) |
+
+### Verification
+
+| figure | result | target | make target |
+|---|---|---|---|
+| tr, eq, cpe and pal unit testbenches at N = 4, 8 and 64 | 64 runs bit exact with the model | bit exact | `make test` (unit) |
 | D4 decision: even parity and nearest point | proved at 3-bit components over all 256 points, parity and tie rule at 6 bits, bounded depth 3 (covers the two-stage pipeline) | proved | `make formal` |
 | PS-QPSK decision against the rotated polarization rule | proved for every input at 5-bit components | proved | `make formal` |
-| line and branch coverage of the CI runs at N = 8 | 92.8% of lines (1,358 of 1,464) and 94.6% of branches (764 of 808), no exclusion, 3 of 3 cover points | 90% | `make coverage` |
+| line and branch coverage of the CI runs at N = 8 | 93.2% of lines (1,433 of 1,538) and 94.5% of branches (807 of 854), no exclusion | 90% | `make coverage` |
+| cover points of the test plan | 245 of 259 reached in 79 runs. Not reached, with their reasons in the known-failures list: ten interrupt causes raised again in the clock of their clear (the test meets events with clears while the bit is already clear), three that the bus cannot reach that way (ARM_REFUSED, ARM_LATE, LOAD_DONE), and ACQ_UP to ACQ_CARRIER (a singularity rebuild with the link up) | every point | `make coverage` |
 | mutation table, 31 deliberate one-line test bugs, every one on a live line, 15 in control logic | 25 killed by their named tests, 4 proved equivalent, 2 waived | all caught | `make mutants`, and the proofs by `python3 dv/mutants/run_mutants.py run M04 M08 M11 M16` (part of `make mutants-all`) |
-| worst estimated setup slack at 400 MHz, N = 64, over every module of the unit | eq -7.6 ps and cpe -10.2 ps (both missed), pal +0.3 ps, det +3.0 ps, mon +11.8 ps (previous version) | 0 | `make synth-full-eq` (and `-cpe`, `-pal`, `-det`, `-mon`) |
-| the same for tr, with the inputs of its adder trees and the Farrow weights registered on the receiving side | -12.0 ps (missed) where the Gardner sum passes through the detector's output port; also missed: the Farrow phase into the weight lookup -7.0 ps, the preset's CORDIC valid -2.7 ps and flush -0.7 ps, each a port-to-port path; 1.20 million cells | 0 | `make synth-full-tr` |
-| the same for fe, foe, csr, dif and ctl, previous versions | every unit met, ctl with 201 ps | 0 | `make synth-full-fe` and the others |
-| cells at N = 64 | eq 3.74 million, cpe 3.00 million, det 251k, pal 65k, mon 60k | | `make synth-full-<unit>` |
-| unit synthesis at N = 8 of units changed in this version | tr +27.2 ps (163,116 cells), ctl +14 ps (7,384 cells) | 0 | `make synth-unit-tr`, `make synth-unit-ctl` |
-| layout of mon with the capture RAM at N = 8, previous version | 24,262 cells, every net routed, no DRC violation, setup +264.4 ps, hold +20.9 ps, routed netlist proved equal to its RTL | no violation | `make pnr-mon` |
-| layout at N = 8 of dif, csr, ctl, pal and det, earlier versions of those units | every net routed, no router DRC violation, setup slack +292 to +1667 ps, hold slack +6.9 to +28 ps, each routed netlist proved equal to its RTL | no violation | `make pnr` |
 
-`make pnr` lays out the units one at a time at N = 8 from one configuration
-(`syn/config.mk`) and one SDC (`syn/constraint.sdc`). It covers dif, csr, ctl,
-mon, pal and det. fe, tr, eq, foe and cpe were not laid out, and no layout was
-repeated on this version. `make synth` synthesizes each unit of the N = 64
-design alone and the top with the units as black boxes, because one run of the
-whole design went past 16 GB. The first line of each unit's summary gives the
-worst estimated slack over every kept module of that unit.
+### Synthesis and layout
 
-PM-16-QAM crosses 3.8e-3 1.5 dB behind ideal differential 16-QAM (15.75 dB).
-The model's loss study (`make -f dv/model/model.mk loss-study`, fixed point,
-one seed) replaces one unit at a time by an ideal one and finds where it goes:
-0.35 dB is the raised-cosine line seen without a matched filter, about 0.5 dB
-the span of nine T/2 taps in eq (the best fixed nine-tap filter gives 17.21 dB,
-a long filter 16.73 dB), about 0.35 dB cpe's phase jitter (a window of 64
-instead of the reset 32 buys back 0.14 dB), about 0.15 dB tr's timing jitter
-at N = 8, and under 0.1 dB the ADC, fe, det and the fixed point together.
-Phase noise, carrier offset and rate offset cost under 0.05 dB each. eq's taps
-start from a nine-tap lowpass of the line pulse, because from a centre spike
-they took the out-of-band noise rejection so slowly that a link without
-polarization mixing lost another 0.8 dB.
+`make synth` synthesizes each unit of the N = 64 design alone and the top
+with the units as black boxes, because one run of the whole design went past
+16 GB. The first line of each unit's summary gives the worst estimated setup
+slack over every kept module of that unit, with the buffers layout adds. The
+estimate gives each module border a share of the period, so a register that
+drives another kept module's port can miss while the unit as a whole meets.
+
+| unit | cells at N = 64 | worst estimated setup slack at 400 MHz, N = 64 (ps) | N = 8 (ps) | make target |
+|---|---|---|---|---|
+| fe | 1,496,557 | -14.5 (missed) | +15.4 | `make synth-full-fe`, `make synth-unit-fe` |
+| tr | 1,200,293 | -12.0 (missed) | +27.2 | `make synth-full-tr`, `make synth-unit-tr` |
+| eq | 3,743,669 | -7.8 (missed) | +3.0 | `make synth-full-eq`, `make synth-unit-eq` |
+| pal | 65,452 | +0.3 | | `make synth-full-pal` |
+| foe | 787,148 | -4.4 (missed) | +3.7 | `make synth-full-foe`, `make synth-unit-foe` |
+| cpe | 3,010,943 (previous version) | -11.9 (missed, previous version) | +6.3 | `make synth-full-cpe`, `make synth-unit-cpe` |
+| det | 251,318 | +3.0 | | `make synth-full-det` |
+| dif | 10,201 | +2.8 | | `make synth-full-dif` |
+| ctl | 9,226 | +1.7 | +50.0 | `make synth-full-ctl`, `make synth-unit-ctl` |
+| mon | 59,824 | +7.3 | | `make synth-full-mon` |
+| csr | 1,902 | +699.5 | | `make synth-full-csr` |
+| top, units as black boxes | 10,386 | +349.0 | | `make synth-top` |
+
+`make pnr` lays out all eleven units one at a time from one configuration
+(`syn/config.mk`) and one SDC (`syn/constraint.sdc`), then proves each routed
+netlist equal to its RTL. det, dif, pal, mon and ctl are laid out at N = 8
+(csr has no N). eq, cpe, fe, tr and foe are laid out at N = 4, because at
+N = 8 each passes 40,000 cells by far (719k, 308k, 173k, 135k and 100k cells
+in `make synth-unit-<unit>`). Timing is read at the slow (WC) and the fast
+(BC) corner on the routed design, and every input and output port has a
+minimum and a maximum delay. The run ends with `syn/pnr_summary.py`, which
+fails on a missing report or a line it cannot read, an unrouted net, a
+router DRC violation, negative slack at either corner or an equivalence
+verdict other than proved. Every row below has every net routed and no
+router DRC violation. The RTL column says which version was laid out.
+
+| unit | N | placed cells | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) | equivalence | RTL laid out | make target |
+|---|---|---|---|---|---|---|---|---|---|
+| det | 8 | 35,288 | +516.4 | +35.7 | +1,447.7 | +10.2 | proved | this version | `make pnr-det` |
+| dif | 8 | 1,861 | +1,663.1 | +10.1 | +1,818.0 | +14.3 | proved | this version | `make pnr-dif` |
+| pal | 8 | 25,966 | +675.2 | +31.6 | +1,474.6 | +11.0 | proved | this version | `make pnr-pal` |
+| mon | 8 | 23,872 | +474.2 | +48.7 | +1,454.1 | +27.1 | proved | this version | `make pnr-mon` |
+| ctl | 8 | 10,853 | +314.8 | +28.6 | +1,229.4 | +22.6 | proved | this version | `make pnr-ctl` |
+| csr | | 2,839 | +1,084.9 | +48.8 | +1,277.8 | +22.6 | proved | this version | `make pnr-csr` |
+| foe | 4 | 59,992 | +342.1 | +39.2 | +1,380.9 | +10.5 | proved | this version | `make pnr-foe` |
+| tr | 4 | 100,255 | +500.1 | +47.8 | +1,483.1 | +15.8 | proved | previous version | `make pnr-tr` |
+| eq | 4 | 611,294 | +389.3 | +28.7 | +1,208.4 | +5.3 | not finished | this version | `make pnr-eq` |
+| fe | 4 | 108,010 | +314.7 | +46.6 | +1,216.4 | +14.0 | proved | previous version | `make pnr-fe` |
+| cpe | 4 | 229,167 | +502.2 | +37.3 | +1,218.0 | +1.5 | proved | previous version | `make pnr-cpe` |
+
+Placed cells count the taps but not the fill. The layout at N = 4 has
+shorter paths than N = 64 (narrower prefix trees and sums), so it does not
+settle the N = 64 estimate above.
+
+`make gls` synthesizes the whole design at N = 8 in one run (1.5 million
+cells) and runs the top-level PM-QPSK traffic test on the netlist with the
+PDK's cell models, cut short to 7,401 clocks but past link-up, with every
+output beat checked against the model. `make gls-xstart` starts the same
+netlist with every flop unknown and checks the control outputs from reset
+on. Both ran on the previous version's RTL. The netlist stays in `build/`.
+
+| figure | result | target | make target |
+|---|---|---|---|
+| gate-level netlist of the whole design at N = 8 (previous version), PM-QPSK traffic with every use-case impairment | link up after 3,694 cycles as in RTL simulation, BER 4.75e-4 over 80,000 bits, each of 7,231 output beats equal to the bit-exact model | bit exact | `make gls` |
+| the same netlist started with every flop unknown, reset, then an ID read in the first cycle after reset | every control output (TVALID, TUSER, PREADY, PSLVERR, the interrupt, the synthesizer and LO words) known from the first clock after reset for 400 clocks, ID read right | known | `make gls-xstart` |
+
 
 ## Known issues
 
@@ -187,20 +249,24 @@ Checks outside CI and runs not repeated, with the reason:
 
 - `make mutants-all` (the 25 killing tests and the four equivalence proofs)
   takes over half an hour, so CI runs only the 25 rows that have a catching
-  test (`make mutants`, 3.2 minutes with `MUTANT_JOBS=2` on this version, and
-  12.4 minutes in an earlier run on a machine loaded far beyond its eight
-  cores). The four proofs were run
-  again on this version with `run_mutants.py run` and hold: M08, M11 and M16
-  in 2.6 to 5.5 minutes each, and M04 (2,255 partitions) in 7.6 minutes with
-  `--proof-jobs 3`. M17 and M23 are waived: each is equivalent by
-  the argument written in `dv/mutants/mutants.tsv`, but its proof did not
-  finish within 40 minutes.
-- The acceptance runs were each run once, on one seed per format or link, and
-  before the last merge (see Results). The RTL run of `accept-ber` draws its own channel, so it shows bit exactness
-  at the crossing. The crossing itself comes from the fixed-point sweep.
-- The tap snapshot's values are not compared with the model at the top level
-  (its mutant, M04, is proved equivalent instead), and the capture's
-  equalizer-output source is not compared with the model.
+  test (`make mutants`, 3.2 minutes with `MUTANT_JOBS=2` on this version).
+  The four proofs were run again on this version with `run_mutants.py run`
+  and hold: M08, M11 and M16 in 2.6 to 5.5 minutes each, and M04 (2,255
+  partitions) in 7.6 minutes with `--proof-jobs 3`. M17 and M23 are waived:
+  each is equivalent by the argument written in `dv/mutants/mutants.tsv`, but
+  its proof did not finish within 40 minutes.
+- `accept-ber`, `accept-switch`, `accept-phase` and the N = 64 format runs of
+  `test-long` were not repeated on this version, whose tr, ctl, fe, foe, eq
+  and cpe changed. Each ran once, on one seed per format or link. The RTL run
+  of `accept-ber` draws its own channel, so it shows bit exactness at the
+  crossing, and the crossing itself comes from the fixed-point sweep.
+- Layout on this version is complete for det, dif, pal, mon, ctl, csr and
+  foe. tr was laid out before its last two changes (the registers moved to
+  the receiving side of its tree ports and the slide detector's on-time
+  rule), fe and cpe before this version's timing changes, and eq's routed
+  netlist has not finished its equivalence check. A unit whose RTL changed
+  after its layout must be laid out again before a release. The gate-level
+  runs (`make gls`, `make gls-xstart`) ran on the previous version.
 
 Design and verification issues:
 
@@ -211,10 +277,11 @@ Design and verification issues:
   18 dB for a ramp ten times steeper than the loop follows and at 4,500 ppm,
   but a few slides are missed at 12 dB and below, because they come one
   every few dozen beats (`make -f dv/model/model.mk track-study`). At N = 8
-  the loop's quick slips escape the detector. Beyond twice the synthesizer
-  range the track-lost flag stays up there, but a steep ramp inside the
-  range (test `track_ramp` at N = 8) loses symbols without a report. The
-  use-case ramp is about 1e-4 ppm per symbol.
+  the loop's quick slips escape the detector's 64-beat average. Beyond twice
+  the synthesizer range the track-lost flag stays up there, but a steep ramp
+  inside the range loses symbols without a report (`track_ramp` and
+  `track_force` at N = 8, known failures). The use-case ramp is about 1e-4
+  ppm per symbol, where no slide occurs.
 - At N = 8 the steady RMS timing error is 0.030 symbol at 11 dB (0.037 at
   9.3 dB) against 0.02, which the use case sets at N = 64 and which is met
   there. A lower tracking bandwidth meets 0.02 at N = 8 but no longer follows
@@ -239,23 +306,20 @@ Design and verification issues:
   rule is checked in pal's unit testbench (slips 8 symbols apart on D = 32
   and D = 8 links) and against the specification's worked examples in the
   model's self-test.
-- Timing at 400 MHz rests on the synthesis estimate of layout, which moves by
-  tens of picoseconds from run to run. At N = 64 eq misses by 7.6 ps (from the
-  configuration selected at a commit into the adaptation's block setting) and
-  cpe by 10.2 ps (window pipe, prefix trees and the coarse table read), after
-  two attempts each. fe's new gain preset meets by 5.2 ps alone at N = 8 and
-  misses by 13.4 ps unbuffered. At N = 64 tr misses by 12.0 ps after the
-  inputs of its adder trees and the Farrow weights were registered on the
-  receiving side of their module borders. What is left are paths from one
-  port to another with no logic between: the Gardner sum out through the
-  detector's port (-12.0 ps), the Farrow phase into the weight lookup
-  (-7.0 ps) and the CORDIC's valid and flush through the preset (-2.7 and
-  -0.7 ps). No register sits on them to be moved, so they need a change of
-  hierarchy instead, such as the Gardner tree placed beside the loop. fe and
-  foe were not synthesized at N = 64 on this version, and fe, tr, eq, foe
-  and cpe have not been laid out.
-- At N = 64 a carrier offset drifting faster than the frequency estimator's
-  block rate near Rs/8 can lock foe on the Rs/4 alias.
+- Timing at 400 MHz at N = 64 rests on the synthesis estimate, which moves by
+  several picoseconds from run to run. Four units miss it after two attempts
+  (three for eq), each at module borders rather than inside a stage:
+  fe by 14.5 ps on the 52-bit add of the gain preset's search, which
+  synthesis built as a ripple chain (splitting it over two search phases is
+  the next step); tr by 12.0 ps on port-to-port paths with no register to
+  move (the Gardner sum out through the detector's port, the Farrow phase
+  into the weight lookup, the preset's CORDIC valid), which need a change of
+  hierarchy; eq by 7.8 ps, where segments between its kept modules (the
+  phase register into the derotation's table rotator, the lane outputs into
+  the lead pick) fall 3 to 8 ps short of their share while every
+  register-to-register path meets; and foe by 4.4 ps, its phase ramp into
+  the shared table rotator. cpe missed by 11.9 ps on the previous version, and this version, which
+  moves cpe's registers to the receiving side of its module borders, was not synthesized at N = 64 to the end, because the runs were stopped for memory on the shared machine.
 - The capture word has no spare bit, so erased lanes are not marked in the
   captured data.
 - ctl drops a slip history entry after 2^46 symbols, so that a very old slip
@@ -264,5 +328,20 @@ Design and verification issues:
   symbols) and was not run.
 - ctl's candidate rows in which the report is ambiguous (among them the one
   that anchors one symbol before the report's implied start) are checked in
-  the model's self-test but not yet against the RTL at the top level. The
-  rows with a plain report run in `report_ambiguous` and `report_anchor`.
+  the model's self-test but not against the RTL at the top level. The rows
+  with a plain report run in `report_ambiguous` and `report_anchor`.
+- Above about 3,000 ppm a framer report's window holds more than eight
+  slips, and ctl's slip history then keeps the newest eight, as specified, so
+  frame marks can move until the next pair of agreeing reports. Beyond the
+  follow range the link falls to ACQ_TIMING and no marks are placed.
+- In PM-16-QAM at 24 dB two drops and two inserts cost 52 to 176 symbol
+  errors on D = 0, 8, 16 and 32 (`slips` with `+format=1`, known failures),
+  against a bound of 8 per slip. The runs are bit exact with the model, and
+  a run at 30 dB made 12, so much of the count may be ordinary noise errors
+  rather than the cost of the slips. The two have not been separated.
+- Fourteen cover points are not reached (Results). The interrupt causes
+  raised again in the clock of their clear need a test that sets a bit and
+  then meets a new event with the W1C write of that bit. ARM_REFUSED,
+  ARM_LATE and LOAD_DONE can never meet a clear from the bus, because ctl
+  raises them in the clock after the CTRL write reaches it. ACQ_UP to
+  ACQ_CARRIER needs eq's singularity guard to fire with the link up.
