@@ -84,6 +84,7 @@ struct tdr_tr {
   int previous;
   int side;
   int armed;
+  int on_time;
   int slide;
   int slide_pending;
   int track_lost;
@@ -190,6 +191,7 @@ static void tr_clear_state(tdr_tr_t *tr)
   tr->previous = SECTOR_ON_TIME;
   tr->side = SIDE_NONE;
   tr->armed = 0;
+  tr->on_time = 0;
   tr->slide = SLIP_NONE;
   tr->slide_pending = SLIP_NONE;
   tr->track_lost = 0;
@@ -479,13 +481,14 @@ void tdr_tr_step(tdr_tr_t *tr, const tdr_tr_in_t *in, tdr_tr_out_t *out)
   int slide = SLIP_NONE;
   if (in->acquire) {
     side = SIDE_NONE;
-  } else if (tr->armed && !loop_held && (sector == SECTOR_LATE || sector == SECTOR_EARLY)) {
+  } else if (tr->armed && tr->on_time && !loop_held && (sector == SECTOR_LATE || sector == SECTOR_EARLY)) {
     if (tr->previous == SECTOR_HALF && tr->side != SIDE_NONE && tr->side != sector) {
       slide = sector == SECTOR_EARLY ? SLIP_DROP : SLIP_INSERT;
     }
     side = sector;
   }
   int armed = in->acquire ? 0 : (tr->armed || tr->locked);
+  int on_time = in->acquire ? 0 : (tr->on_time || (tr->armed && !loop_held && sector == SECTOR_ON_TIME));
 
   /* Track loss on a slide, a clipped Farrow step or the integrator at either
      end of its range, until 64 quiet cycles. The double build never
@@ -596,6 +599,7 @@ void tdr_tr_step(tdr_tr_t *tr, const tdr_tr_in_t *in, tdr_tr_out_t *out)
   tr->previous = sector;
   tr->side = side;
   tr->armed = armed;
+  tr->on_time = on_time;
   tr->slide = slide;
   tr->track_lost = track_lost;
   tr->quiet_count = quiet_count;
