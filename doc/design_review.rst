@@ -203,3 +203,34 @@ test covers the case, and the test plan says what exists.
      - ``accept-switch`` at N = 64 (all 20 ordered pairs on D = 8 and D = 32
        links, lane offsets reaching every lane, and a run with a slip between
        every arm and its commit)
+   * - R-7
+     - Beyond tr's follow range (at N = 64 a rate above about 3,906 ppm or a
+       ramp above about 0.005 ppm per symbol) the sampling phase slides
+       through whole symbols without a wrap, so symbols are lost with no
+       slip report while the lock flag stays set.
+     - high
+     - A slide detector on tr's output reports each slide as a slip and
+       kicks the integrator, and a track-lost flag clears the lock. ctl
+       then falls back to ACQ_TIMING without a clear and cancels a pending
+       arm. At N = 8 and below 18 dB some slides are still missed (README,
+       known issues).
+     - ``track_ramp`` (N = 64, ``make test``) and ``track_force`` (N = 64,
+       ``make -f dv/dv.mk test-long``), every sent symbol accounted for; the
+       N = 8 runs are known failures
+   * - R-8
+     - The slide detector's averages start from zero, which lies in sector
+       1, so a pull-in from half a symbol off passes for a slide and reports
+       a slip before the link is up.
+     - medium
+     - The detector takes its side only after its vector has been on time
+       since acquisition.
+     - ``traffic`` in PM-2-PPM-QPSK on D = 9 and D = 16 links and in PM-QPSK
+       (``make test``, formats and top), no slip mark from reset on
+   * - R-9
+     - More than eight slips inside one framer report's window (above about
+       3,000 ppm) overflow ctl's slip history, and the RTL and the model
+       counted the extra slips differently.
+     - medium
+     - The specification states which slips count: the newest eight held
+       in the clock after the report, plus those of the next three beats.
+     - ``track_force`` at N = 64, bit exact through the overflow
