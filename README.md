@@ -176,16 +176,18 @@ an equivalence verdict other than proved.
 | pal | 8 | 25,966 | +675.2 | +31.6 | +1,474.6 | +11.0 | this version |
 | mon | 8 | 23,872 | +474.2 | +48.7 | +1,454.1 | +27.1 | this version |
 | ctl | 8 | 9,289 | +209.2 | +9.8 | +1,253.8 | +21.4 | previous version |
-| csr | (none) | 2,792 | +1,050.6 | +39.9 | +1,284.4 | +25.1 | previous version |
+| csr | (none) | 2,839 | +1,084.9 | +48.8 | +1,277.8 | +22.6 | this version |
 | foe | 4 | 59,643 | +320.2 | +42.6 | +1,403.0 | +11.9 | previous version |
 | cpe | 4 | 229,167 | +502.2 | +37.3 | +1,218.0 | +1.5 | previous version |
 | fe | 4 | 108,010 | +314.7 | +46.6 | +1,216.4 | +14.0 | previous version |
-| tr | 4 | not finished | | | | | |
-| eq | 4 | not finished | | | | | |
+| tr | 4 | 100,255 | +500.1 | +47.8 | +1,483.1 | +15.8 | this version |
+| eq | 4 | not finished (521,857 cells from synthesis) | | | | | this version |
 
-Placed cells count the taps but not the fill. Every unit in the table has
-every net routed, no router DRC violation and its routed netlist proved equal
-to its RTL.
+Placed cells count the taps but not the fill. Every unit with figures in the
+table has every net routed, no router DRC violation and its routed netlist
+proved equal to its RTL. The previous-version rows are of the
+RTL before the last timing changes of ctl, foe, cpe and fe, whose layouts on
+this version had not finished when these figures were written.
 
 `make gls` synthesizes the whole design at N = 8 in one run (1.5 million
 cells) and runs the top-level PM-QPSK traffic test on the netlist with the
@@ -268,9 +270,12 @@ Design and verification issues:
   cpe by 10.2 ps (window pipe, prefix trees and the coarse table read), after
   two attempts each. fe's new gain preset meets by 5.2 ps alone at N = 8 and
   misses by 13.4 ps unbuffered. fe, tr and foe were not synthesized at N = 64
-  on this version. Layout at N = 4 meets with margin in eq, cpe, fe, tr and
-  foe, but its paths are shorter than at N = 64 (narrower prefix trees and
-  sums), so it does not settle the N = 64 estimate.
+  on this version. Layout at N = 4 meets with margin in cpe, fe, tr and foe,
+  but its paths are shorter than at N = 64 (narrower prefix trees and sums),
+  so it does not settle the N = 64 estimate.
+- eq's layout at N = 4 (521,857 cells) had not finished with its
+  equivalence check when these figures were written, so eq has no layout
+  figure. ctl, foe, cpe and fe were laid out on the previous version only.
 - At N = 64 a carrier offset drifting faster than the frequency estimator's
   block rate near Rs/8 can lock foe on the Rs/4 alias.
 - An ambiguous framer report that re-anchors the trackers puts the start one
