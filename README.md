@@ -175,7 +175,7 @@ an equivalence verdict other than proved.
 | dif | 8 | 1,861 | +1,663.1 | +10.1 | +1,818.0 | +14.3 | this version |
 | pal | 8 | 25,966 | +675.2 | +31.6 | +1,474.6 | +11.0 | this version |
 | mon | 8 | 23,872 | +474.2 | +48.7 | +1,454.1 | +27.1 | this version |
-| ctl | 8 | 9,289 | +209.2 | +9.8 | +1,253.8 | +21.4 | previous version |
+| ctl | 8 | 10,853 | +314.8 | +28.6 | +1,229.4 | +22.6 | this version |
 | csr | (none) | 2,839 | +1,084.9 | +48.8 | +1,277.8 | +22.6 | this version |
 | foe | 4 | 59,643 | +320.2 | +42.6 | +1,403.0 | +11.9 | previous version |
 | cpe | 4 | 229,167 | +502.2 | +37.3 | +1,218.0 | +1.5 | previous version |
@@ -186,8 +186,8 @@ an equivalence verdict other than proved.
 Placed cells count the taps but not the fill. Every unit with figures in the
 table has every net routed, no router DRC violation and its routed netlist
 proved equal to its RTL. The previous-version rows are of the
-RTL before the last timing changes of ctl, foe, cpe and fe, whose layouts on
-this version had not finished when these figures were written.
+RTL before the last timing changes of foe, cpe and fe, whose layouts on this
+version had not finished when these figures were written.
 
 `make gls` synthesizes the whole design at N = 8 in one run (1.5 million
 cells) and runs the top-level PM-QPSK traffic test on the netlist with the
@@ -275,7 +275,7 @@ Design and verification issues:
   so it does not settle the N = 64 estimate.
 - eq's layout at N = 4 (521,857 cells) had not finished with its
   equivalence check when these figures were written, so eq has no layout
-  figure. ctl, foe, cpe and fe were laid out on the previous version only.
+  figure. foe, cpe and fe were laid out on the previous version only.
 - At N = 64 a carrier offset drifting faster than the frequency estimator's
   block rate near Rs/8 can lock foe on the Rs/4 alias.
 - An ambiguous framer report that re-anchors the trackers puts the start one
