@@ -16,7 +16,7 @@ module tb;
   localparam int RESET_CLOCKS = 8;
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h5444_5201;
 
-  logic clk = 1'b0;
+  bit clk;
   logic rst_n;
   adc_t [SAMPLES-1:0] adc_xi;
   adc_t [SAMPLES-1:0] adc_xq;
