@@ -174,7 +174,7 @@ an equivalence verdict other than proved.
 | det | 8 | 35,288 | +516.4 | +35.7 | +1,447.7 | +10.2 | this version |
 | dif | 8 | 1,861 | +1,663.1 | +10.1 | +1,818.0 | +14.3 | this version |
 | pal | 8 | 25,966 | +675.2 | +31.6 | +1,474.6 | +11.0 | this version |
-| mon | 8 | 23,872 | +474.2 | +48.7 | +1,454.1 | +27.1 | this version |
+| mon | 8 | 23,872 | +474.2 | +48.7 | +1,454.1 | +27.1 | this version, before ctl's status record gained a bit that mon does not read |
 | ctl | 8 | 10,853 | +314.8 | +28.6 | +1,229.4 | +22.6 | this version |
 | csr | (none) | 2,839 | +1,084.9 | +48.8 | +1,277.8 | +22.6 | this version |
 | foe | 4 | 59,643 | +320.2 | +42.6 | +1,403.0 | +11.9 | previous version |
