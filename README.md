@@ -191,10 +191,12 @@ version had not finished when these figures were written.
 
 `make gls` synthesizes the whole design at N = 8 in one run (1.5 million
 cells) and runs the top-level PM-QPSK traffic test on the netlist with the
-PDK's cell models, cut short to 7,401 clocks (20,000 measured symbols) but past link-up and with every
-output beat checked against the model. `make gls-xstart` starts the same
-netlist with every flop unknown and checks the control outputs from reset
-on. The netlist stays in `build/`.
+PDK's cell models, cut short to 7,401 clocks (20,000 measured symbols) but
+past link-up and with every output beat checked against the model. `make
+gls-xstart` starts the same netlist with every flop unknown and checks the
+control outputs from reset on. The netlist stays in `build/`. Both ran on the
+previous version, before the last timing changes of eq, cpe, fe, foe, tr and
+ctl.
 
 `make synth` synthesizes each unit of the N = 64
 design alone and the top with the units as black boxes, because one run of the
