@@ -177,7 +177,7 @@ an equivalence verdict other than proved.
 | mon | 8 | 23,872 | +474.2 | +48.7 | +1,454.1 | +27.1 | this version, before ctl's status record gained a bit that mon does not read |
 | ctl | 8 | 10,853 | +314.8 | +28.6 | +1,229.4 | +22.6 | this version |
 | csr | (none) | 2,839 | +1,084.9 | +48.8 | +1,277.8 | +22.6 | this version |
-| foe | 4 | 59,643 | +320.2 | +42.6 | +1,403.0 | +11.9 | previous version |
+| foe | 4 | 59,992 | +342.1 | +39.2 | +1,380.9 | +10.5 | this version |
 | cpe | 4 | 229,167 | +502.2 | +37.3 | +1,218.0 | +1.5 | previous version |
 | fe | 4 | 108,010 | +314.7 | +46.6 | +1,216.4 | +14.0 | previous version |
 | tr | 4 | 100,255 | +500.1 | +47.8 | +1,483.1 | +15.8 | this version |
@@ -186,7 +186,7 @@ an equivalence verdict other than proved.
 Placed cells count the taps but not the fill. Every unit with figures in the
 table has every net routed, no router DRC violation and its routed netlist
 proved equal to its RTL. The previous-version rows are of the
-RTL before the last timing changes of foe, cpe and fe, whose layouts on this
+RTL before the last timing changes of cpe and fe, whose layouts on this
 version had not finished when these figures were written.
 
 `make gls` synthesizes the whole design at N = 8 in one run (1.5 million
@@ -277,7 +277,7 @@ Design and verification issues:
   so it does not settle the N = 64 estimate.
 - eq's layout at N = 4 (521,857 cells) had not finished with its
   equivalence check when these figures were written, so eq has no layout
-  figure. foe, cpe and fe were laid out on the previous version only.
+  figure. cpe and fe were laid out on the previous version only.
 - At N = 64 a carrier offset drifting faster than the frequency estimator's
   block rate near Rs/8 can lock foe on the Rs/4 alias.
 - An ambiguous framer report that re-anchors the trackers puts the start one
