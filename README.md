@@ -217,12 +217,12 @@ router DRC violation. The RTL column says which version was laid out.
 | det | 8 | 35,288 | +516.4 | +35.7 | +1,447.7 | +10.2 | proved | this version | `make pnr-det` |
 | dif | 8 | 1,861 | +1,663.1 | +10.1 | +1,818.0 | +14.3 | proved | this version | `make pnr-dif` |
 | pal | 8 | 25,966 | +675.2 | +31.6 | +1,474.6 | +11.0 | proved | this version | `make pnr-pal` |
-| mon | 8 | 23,872 | +474.2 | +48.7 | +1,454.1 | +27.1 | proved | this version | `make pnr-mon` |
+| mon | 8 | 23,872 | +474.2 | +48.7 | +1,454.1 | +27.1 | proved | this version but one unread status bit | `make pnr-mon` |
 | ctl | 8 | 10,853 | +314.8 | +28.6 | +1,229.4 | +22.6 | proved | this version | `make pnr-ctl` |
 | csr | | 2,839 | +1,084.9 | +48.8 | +1,277.8 | +22.6 | proved | this version | `make pnr-csr` |
 | foe | 4 | 59,992 | +342.1 | +39.2 | +1,380.9 | +10.5 | proved | this version | `make pnr-foe` |
-| tr | 4 | 100,255 | +500.1 | +47.8 | +1,483.1 | +15.8 | proved | previous version | `make pnr-tr` |
-| eq | 4 | 611,294 | +389.3 | +28.7 | +1,208.4 | +5.3 | not finished | this version | `make pnr-eq` |
+| tr | 4 | 101,001 | +521.6 | +49.6 | +1,446.7 | +16.2 | proved | this version without the slide detector's on-time register | `make pnr-tr` |
+| eq | 4 | 611,294 | +389.3 | +28.7 | +1,208.4 | +5.3 | proved | this version | `make pnr-eq` |
 | fe | 4 | 108,010 | +314.7 | +46.6 | +1,216.4 | +14.0 | proved | previous version | `make pnr-fe` |
 | cpe | 4 | 229,167 | +502.2 | +37.3 | +1,218.0 | +1.5 | proved | previous version | `make pnr-cpe` |
 
@@ -260,13 +260,13 @@ Checks outside CI and runs not repeated, with the reason:
   and cpe changed. Each ran once, on one seed per format or link. The RTL run
   of `accept-ber` draws its own channel, so it shows bit exactness at the
   crossing, and the crossing itself comes from the fixed-point sweep.
-- Layout on this version is complete for det, dif, pal, mon, ctl, csr and
-  foe. tr was laid out before its last two changes (the registers moved to
-  the receiving side of its tree ports and the slide detector's on-time
-  rule), fe and cpe before this version's timing changes, and eq's routed
-  netlist has not finished its equivalence check. A unit whose RTL changed
-  after its layout must be laid out again before a release. The gate-level
-  runs (`make gls`, `make gls-xstart`) ran on the previous version.
+- Layout on this version is complete for det, dif, pal, ctl, csr, foe and
+  eq. mon was laid out before ctl's status record gained its track-lost bit,
+  which mon does not read, tr before the slide detector's on-time register,
+  and fe and cpe before this version's timing changes. A unit whose RTL
+  changed after its layout must be laid out again before a release. The
+  gate-level runs (`make gls`, `make gls-xstart`) ran on the previous
+  version.
 
 Design and verification issues:
 
