@@ -191,7 +191,7 @@ drives another kept module's port can miss while the unit as a whole meets.
 | eq | 3,743,669 | -7.8 (missed) | +3.0 | `make synth-full-eq`, `make synth-unit-eq` |
 | pal | 65,452 | +0.3 | | `make synth-full-pal` |
 | foe | 787,148 | -4.4 (missed) | +3.7 | `make synth-full-foe`, `make synth-unit-foe` |
-| cpe | 3,010,943 (previous version) | -11.9 (missed, previous version) | +6.3 | `make synth-full-cpe`, `make synth-unit-cpe` |
+| cpe | 3,019,312 | -10.9 (missed) | +6.3 | `make synth-full-cpe`, `make synth-unit-cpe` |
 | det | 251,318 | +3.0 | | `make synth-full-det` |
 | dif | 10,201 | +2.8 | | `make synth-full-dif` |
 | ctl | 9,226 | +1.7 | +50.0 | `make synth-full-ctl`, `make synth-unit-ctl` |
@@ -307,19 +307,22 @@ Design and verification issues:
   and D = 8 links) and against the specification's worked examples in the
   model's self-test.
 - Timing at 400 MHz at N = 64 rests on the synthesis estimate, which moves by
-  several picoseconds from run to run. Four units miss it after two attempts
-  (three for eq), each at module borders rather than inside a stage:
+  several picoseconds from run to run. Five units miss it, eq and cpe after
+  three attempts and the others after two, mostly on paths that cross a
+  border between kept modules, where the estimate gives each side a share of
+  the period:
   fe by 14.5 ps on the 52-bit add of the gain preset's search, which
   synthesis built as a ripple chain (splitting it over two search phases is
   the next step); tr by 12.0 ps on port-to-port paths with no register to
   move (the Gardner sum out through the detector's port, the Farrow phase
   into the weight lookup, the preset's CORDIC valid), which need a change of
-  hierarchy; eq by 7.8 ps, where segments between its kept modules (the
-  phase register into the derotation's table rotator, the lane outputs into
-  the lead pick) fall 3 to 8 ps short of their share while every
-  register-to-register path meets; and foe by 4.4 ps, its phase ramp into
-  the shared table rotator. cpe missed by 11.9 ps on the previous version, and this version, which
-  moves cpe's registers to the receiving side of its module borders, was not synthesized at N = 64 to the end, because the runs were stopped for memory on the shared machine.
+  hierarchy; cpe by 10.9 ps (11.9 before its registers moved to the
+  receiving side of its borders) on a window's lane-valid register driving
+  out through the window's port; eq by 7.8 ps, where segments between its
+  kept modules (the phase register into the derotation's table rotator, the
+  lane outputs into the lead pick) fall 3 to 8 ps short of their share while
+  every register-to-register path meets; and foe by 4.4 ps, its phase ramp
+  into the shared table rotator.
 - The capture word has no spare bit, so erased lanes are not marked in the
   captured data.
 - ctl drops a slip history entry after 2^46 symbols, so that a very old slip
