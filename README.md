@@ -171,7 +171,7 @@ re-anchoring and this version's timing changes) and are marked so.
 | tr, eq, cpe and pal unit testbenches at N = 4, 8 and 64 | 64 runs bit exact with the model | bit exact | `make test` (unit) |
 | D4 decision: even parity and nearest point | proved at 3-bit components over all 256 points, parity and tie rule at 6 bits, bounded depth 3 (covers the two-stage pipeline) | proved | `make formal` |
 | PS-QPSK decision against the rotated polarization rule | proved for every input at 5-bit components | proved | `make formal` |
-| line and branch coverage of the CI runs at N = 8 | 93.2% of lines (1,433 of 1,538) and 94.5% of branches (807 of 854), no exclusion | 90% | `make coverage` |
+| line and branch coverage of the CI runs at N = 8 | 93.2% of lines (1,432 of 1,537) and 94.4% of branches (806 of 854), no exclusion | 90% | `make coverage` |
 | cover points of the test plan | 245 of 259 reached in 79 runs. Not reached, with their reasons in the known-failures list: ten interrupt causes raised again in the clock of their clear (the test meets events with clears while the bit is already clear), three that the bus cannot reach that way (ARM_REFUSED, ARM_LATE, LOAD_DONE), and ACQ_UP to ACQ_CARRIER (a singularity rebuild with the link up) | every point | `make coverage` |
 | mutation table, 31 deliberate one-line test bugs, every one on a live line, 15 in control logic | 25 killed by their named tests, 4 proved equivalent, 2 waived | all caught | `make mutants`, and the proofs by `python3 dv/mutants/run_mutants.py run M04 M08 M11 M16` (part of `make mutants-all`) |
 
