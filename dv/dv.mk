@@ -404,9 +404,9 @@ ci-coverage:
 	@{ $(call leaf,whole,coverage,$(TDR_ROOT)/dv/dv.mk,coverage); } | $(call known_filter,coverage)
 
 # Mutants of the listed units that have a catching test in the table, each
-# applied to a copy and run against that test, one at a time. Any survivor
-# fails the target. The equivalence proofs take minutes each, so only make
-# mutants, which runs the whole table, proves them again.
+# applied to a copy and run against that test, MUTANT_JOBS at a time. Any
+# survivor fails the target. The equivalence proofs take minutes each, so only
+# make mutants-all, which runs the whole table, proves them again.
 MUTANT_UNITS ?= fe tr eq pal foe cpe det dif ctl mon csr
 MUTANT_JOBS ?= 2
 
