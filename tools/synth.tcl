@@ -63,7 +63,7 @@ read_rtl {*}$read_options $sources
 
 # Kept modules are built once for all their places, which saves time and
 # memory where lanes repeat the same modules
-set keep [env_or TDR_KEEP {}]
+set keep [concat [env_or TDR_KEEP {}] [env_or TDR_KEEP_MODULES {}]]
 if {[env_or TDR_KEEP_ALL 0]} {
   set_keep_hierarchy -all -ports
 } elseif {$keep ne ""} {

@@ -30,12 +30,13 @@ endef
 # Synthesis at the slow corner
 # $(1) top, $(2) parameters, $(3) result folder, $(4) units kept as modules,
 # $(5) 1 to write the reference for the equivalence check, $(6) 1 to keep
-# every module, $(7) modules left as black boxes
+# every module, $(7) modules left as black boxes, $(8) further modules kept
+# by name
 define run_synthesis
 	mkdir -p $(3)
 	TDR_TOP='$(1)' TDR_PARAMS='$(2)' TDR_OUT='$(3)' TDR_KEEP='$(addprefix tdr_,$(4))' \
 	TDR_INSTANCES='$(addprefix u_,$(4))' \
-	TDR_REFERENCE='$(5)' TDR_KEEP_ALL='$(6)' TDR_BLACKBOXES='$(7)' \
+	TDR_REFERENCE='$(5)' TDR_KEEP_ALL='$(6)' TDR_BLACKBOXES='$(7)' TDR_KEEP_MODULES='$(8)' \
 	TDR_THREADS='$(THREADS)' \
 	TDR_FILE_LIST='$(TDR_ROOT)/rtl/tdr.f' TDR_SDC='$(TDR_ROOT)/syn/constraint.sdc' \
 	TDR_LIBS='$(ASAP7_WC_LIBS)' TDR_MACRO_LIBS='$(ASAP7_MACRO_LIBS)' \
