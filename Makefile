@@ -112,8 +112,13 @@ synth: synth-top $(addprefix synth-full-,$(SYNTH_ORDER))
 synth-top:
 	$(call run_synthesis,tdr_top,SYM_PER_CLK=$(SYNTH_SIZE),$(BUILD)/synth/top,,0,0,$(addprefix tdr_,$(UNITS)))
 
+# A unit with a SYNTH_KEEP_<unit> list keeps only those modules whole and
+# flattens the rest into their parents, so that paths through small modules
+# with combinational ports are timed from register to register. Every other
+# unit keeps all of its modules.
 synth-full-%:
-	$(call run_synthesis,tdr_$*,$(call unit_params,$*,$(SYNTH_SIZE)),$(BUILD)/synth/$*,,0,1)
+	$(call run_synthesis,tdr_$*,$(call unit_params,$*,$(SYNTH_SIZE)),$(BUILD)/synth/$*,,0,$(if \
+	  $(SYNTH_KEEP_$*),0,1),,$(SYNTH_KEEP_$*))
 
 # Each unit alone at the layout size
 synth-units: $(addprefix synth-unit-,$(UNITS))
