@@ -29,7 +29,7 @@ ${TDR_ROOT}/rtl/tdr_cpe_status.sv
 ${TDR_ROOT}/rtl/tdr_cpe_fine.sv
 ${TDR_ROOT}/rtl/tdr_cpe_joint.sv
 ${TDR_ROOT}/rtl/tdr_foe_sum.sv
-${TDR_ROOT}/rtl/tdr_fe_sum.sv
+${TDR_ROOT}/rtl/tdr_sum_tree.sv
 ${TDR_ROOT}/rtl/tdr_fe_lagrange.sv
 ${TDR_ROOT}/rtl/tdr_fe_preset.sv
 ${TDR_ROOT}/rtl/tdr_fe.sv
@@ -37,7 +37,6 @@ ${TDR_ROOT}/rtl/tdr_tr_farrow.sv
 ${TDR_ROOT}/rtl/tdr_tr_gardner.sv
 ${TDR_ROOT}/rtl/tdr_tr_cordic.sv
 ${TDR_ROOT}/rtl/tdr_tr_preset.sv
-${TDR_ROOT}/rtl/tdr_tr_sum.sv
 ${TDR_ROOT}/rtl/tdr_tr_slide.sv
 ${TDR_ROOT}/rtl/tdr_tr.sv
 ${TDR_ROOT}/rtl/tdr_eq_lane.sv

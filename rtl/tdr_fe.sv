@@ -161,10 +161,10 @@ module tdr_fe
     logic signed [  DC_W:0] error;
 
     // The sum keeps its own copy of the input register
-    tdr_fe_sum #(
+    tdr_sum_tree #(
         .COUNT(SAMPLES),
         .IN_W(ADC_W),
-        .REGISTER_INPUT(1'b1)
+        .FIRST_LEVELS(2)
     ) u_dc_sum (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
@@ -448,10 +448,10 @@ module tdr_fe
   end
 
   for (genvar l = 0; l < LANES; l++) begin : g_power_out
-    tdr_fe_sum #(
+    tdr_sum_tree #(
         .COUNT(SAMPLES),
         .IN_W(SQUARE_W),
-        .REGISTER_INPUT(1'b1)
+        .FIRST_LEVELS(2)
     ) u_sum (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
@@ -462,10 +462,10 @@ module tdr_fe
   end
 
   for (genvar p = 0; p < POLS; p++) begin : g_cross
-    tdr_fe_sum #(
+    tdr_sum_tree #(
         .COUNT(SAMPLES),
         .IN_W(SQUARE_W),
-        .REGISTER_INPUT(1'b1)
+        .FIRST_LEVELS(2)
     ) u_sum (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
@@ -557,10 +557,10 @@ module tdr_fe
   end
 
   for (genvar l = 0; l < LANES; l++) begin : g_power_in
-    tdr_fe_sum #(
+    tdr_sum_tree #(
         .COUNT(SAMPLES),
         .IN_W(VSQUARE_W),
-        .REGISTER_INPUT(1'b1)
+        .FIRST_LEVELS(2)
     ) u_sum (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),

@@ -81,9 +81,10 @@ module tdr_tr_gardner
     end
   end
 
-  tdr_tr_sum #(
+  tdr_sum_tree #(
       .COUNT(TERMS),
-      .IN_W (TERM_W)
+      .IN_W(TERM_W),
+      .FIRST_LEVELS(1)
   ) u_sum (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

@@ -81,9 +81,10 @@ module tdr_tr_preset
 
   // The trees register the products at their inputs
   for (genvar parity = 0; parity < 2; parity++) begin : g_parity
-    tdr_tr_sum #(
+    tdr_sum_tree #(
         .COUNT(HALF),
-        .IN_W (PRODUCT_W)
+        .IN_W(PRODUCT_W),
+        .FIRST_LEVELS(1)
     ) u_power_sum (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
@@ -92,9 +93,10 @@ module tdr_tr_preset
         .sum_o  (power_sum[parity])
     );
 
-    tdr_tr_sum #(
+    tdr_sum_tree #(
         .COUNT(HALF),
-        .IN_W (PRODUCT_W)
+        .IN_W(PRODUCT_W),
+        .FIRST_LEVELS(1)
     ) u_cross_sum (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),

@@ -114,9 +114,10 @@ module tdr_tr_slide
   logic signed [TREE_W-1:0] power_sum;
   logic signed [TREE_W-1:0] cross_sum;
 
-  tdr_tr_sum #(
+  tdr_sum_tree #(
       .COUNT(SAMPLES),
-      .IN_W (TERM_W)
+      .IN_W(TERM_W),
+      .FIRST_LEVELS(1)
   ) u_power_sum (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -125,9 +126,10 @@ module tdr_tr_slide
       .sum_o  (power_sum)
   );
 
-  tdr_tr_sum #(
+  tdr_sum_tree #(
       .COUNT(SAMPLES),
-      .IN_W (TERM_W)
+      .IN_W(TERM_W),
+      .FIRST_LEVELS(1)
   ) u_cross_sum (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

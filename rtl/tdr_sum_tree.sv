@@ -1,13 +1,16 @@
-// Pipelined adder tree of timing recovery, five clocks, widths grown by level
+// Pipelined adder tree, five clocks from the input register to the sum
 //
 // The inputs are registered here rather than in the caller, so a path into
-// the tree starts at this register instead of ending at the port. Each adder
-// is only as wide as its level needs. Two adder levels sit between the
-// following registers, so up to 256 inputs fit the four adder stages.
-module tdr_tr_sum #(
+// the tree starts at this register instead of ending at the port. Four
+// register stages follow it, with two adder levels between them, and the
+// first stage holds FIRST_LEVELS adder levels (one or two). One level there
+// leaves most of the clock to the logic that feeds the tree, and 256 inputs
+// always take two. Each adder is only as wide as its level needs.
+module tdr_sum_tree #(
     parameter int COUNT = 16,
-    parameter int IN_W  = 8,
-    parameter int SUM_W = IN_W + $clog2(COUNT)
+    parameter int IN_W = 8,
+    parameter int SUM_W = IN_W + $clog2(COUNT),
+    parameter int FIRST_LEVELS = 2
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
@@ -20,13 +23,12 @@ module tdr_tr_sum #(
 
   localparam int STAGES = 4;
   localparam int LEVELS = $clog2(COUNT);
-  localparam int FIRST = (LEVELS < 2 * STAGES) ? 1 : 2;
+  localparam int LEAST_FIRST = LEVELS - 2 * (STAGES - 1);
+  localparam int FIRST = (FIRST_LEVELS > LEAST_FIRST) ? FIRST_LEVELS : LEAST_FIRST;
   localparam int LAST = FIRST + 2 * (STAGES - 1);
 
   // Level l holds COUNT >> l values of IN_W + l bits. A register follows
-  // level FIRST and every second level after it. Up to 128 inputs the first
-  // stage holds a single adder level, which leaves the register that feeds
-  // the tree most of the clock.
+  // level FIRST and every second level after it.
   for (genvar l = 0; l <= LAST; l++) begin : g_level
     localparam int NODES = (l >= LEVELS) ? 1 : (COUNT >> l);
     localparam int WIDTH = IN_W + ((l >= LEVELS) ? LEVELS : l);
@@ -86,7 +88,11 @@ module tdr_tr_sum #(
   assign sum_o = SUM_W'($signed(g_level[LAST].g_register.node_q[0]));
 
   if (COUNT > 256 || COUNT != (1 << LEVELS)) begin : g_bad_count
-    $error("tdr_tr_sum: COUNT must be a power of two up to 256");
+    $error("tdr_sum_tree: COUNT must be a power of two up to 256");
+  end
+
+  if (FIRST_LEVELS < 1 || FIRST_LEVELS > 2) begin : g_bad_first
+    $error("tdr_sum_tree: FIRST_LEVELS must be 1 or 2");
   end
 
   `TDR_ASSERT_KNOWN(sum_known, sum_o, clk_i, rst_ni)
