@@ -100,6 +100,36 @@ module tdr_fe_preset #(
   //   psum * (g + 2^k)^2 = psum * g^2 + (psum * g << (k + 1)) + (psum << 2k)
   // and we keep the three terms in kept_q, cross_q and corner_q. Every shift
   // right below drops only zero bits, so the sum stays exact.
+  //
+  // The 52-bit adds are split in halves. The sum phase registers the low
+  // half with its carry and the upper half for either carry, the compare
+  // phase picks the upper half and compares half by half, and the update
+  // takes the picked sums, so no phase has a carry chain longer than a half.
+  localparam int LOW_W = PRODUCT_W / 2;
+  localparam int HIGH_W = PRODUCT_W - LOW_W;
+
+  typedef struct packed {
+    logic [1:0][HIGH_W-1:0] high;
+    logic carry;
+    logic [LOW_W-1:0] low;
+  } split_sum_t;
+
+  function automatic split_sum_t split_add(logic [PRODUCT_W-1:0] left, logic [PRODUCT_W-1:0] right);
+    split_sum_t result;
+    logic [LOW_W:0] low;
+    low = {1'b0, left[LOW_W-1:0]} + {1'b0, right[LOW_W-1:0]};
+    result.low = low[LOW_W-1:0];
+    result.carry = low[LOW_W];
+    for (int c = 0; c < 2; c++) begin
+      result.high[c] = left[PRODUCT_W-1:LOW_W] + right[PRODUCT_W-1:LOW_W] + HIGH_W'(c);
+    end
+    return result;
+  endfunction
+
+  function automatic logic [PRODUCT_W-1:0] split_result(split_sum_t sum);
+    return {sum.high[sum.carry], sum.low};
+  endfunction
+
   logic [GAIN_W-1:0] gain_q;
   logic [GAIN_W-1:0] bit_q;
   logic [1:0] phase_q;
@@ -107,10 +137,29 @@ module tdr_fe_preset #(
   logic [PRODUCT_W-1:0] kept_q;
   logic [PRODUCT_W-1:0] cross_q;
   logic [PRODUCT_W-1:0] corner_q;
-  logic [PRODUCT_W-1:0] product_q;
+  logic [PRODUCT_W-1:0] save;
+  logic [PRODUCT_W-1:0] spill;
+  split_sum_t product_q;
+  split_sum_t cross_next_q;
+  logic [PRODUCT_W-1:0] product;
+  logic [1:0] high_below;
+  logic [1:0] high_equal;
+  logic low_fits;
   logic fits_q;
 
   assign trial = gain_q | bit_q;
+
+  // Three terms to two by a carry-save step
+  assign save = kept_q ^ cross_q ^ corner_q;
+  assign spill = ((kept_q & cross_q) | (kept_q & corner_q) | (cross_q & corner_q)) << 1;
+
+  assign product = split_result(product_q);
+  assign low_fits = product_q.low <= limit_q[LOW_W-1:0];
+
+  for (genvar c = 0; c < 2; c++) begin : g_high_compare
+    assign high_below[c] = product_q.high[c] < limit_q[PRODUCT_W-1:LOW_W];
+    assign high_equal[c] = product_q.high[c] == limit_q[PRODUCT_W-1:LOW_W];
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -121,6 +170,7 @@ module tdr_fe_preset #(
       cross_q <= '0;
       corner_q <= '0;
       product_q <= '0;
+      cross_next_q <= '0;
       fits_q <= 1'b0;
     end else if (count_q == COUNT_W'(READINGS)) begin
       gain_q <= '0;
@@ -132,18 +182,19 @@ module tdr_fe_preset #(
     end else if (searching) begin
       case (phase_q)
         2'(PHASE_SUM): begin
-          product_q <= kept_q + cross_q + corner_q;
-          phase_q   <= 2'(PHASE_COMPARE);
+          product_q <= split_add(save, spill);
+          cross_next_q <= split_add(cross_q >> 1, corner_q);
+          phase_q <= 2'(PHASE_COMPARE);
         end
         2'(PHASE_COMPARE): begin
-          fits_q  <= product_q <= limit_q;
+          fits_q  <= high_below[product_q.carry] || (high_equal[product_q.carry] && low_fits);
           phase_q <= 2'(PHASE_UPDATE);
         end
         default: begin
           if (fits_q) begin
             gain_q  <= trial;
-            kept_q  <= product_q;
-            cross_q <= (cross_q >> 1) + corner_q;
+            kept_q  <= product;
+            cross_q <= split_result(cross_next_q);
           end else begin
             cross_q <= cross_q >> 1;
           end
