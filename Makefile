@@ -117,11 +117,12 @@ synth-top:
 # with combinational ports are timed from register to register. Every other
 # unit keeps all of its modules.
 #
-# tr keeps the Farrow interpolator, the slide detector and the adder trees,
-# which hold most of its cells, and flattens the Gardner detector, the
-# preset with its CORDIC and the weight table, whose ports carry the loop's
-# sum, the preset's valid and the Farrow phase without a register.
-SYNTH_KEEP_tr := tdr_tr_farrow tdr_tr_slide tdr_sum_tree
+# tr keeps its Farrow interpolator and the adder trees, which hold most of
+# its cells, and flattens the rest. The Gardner detector, the preset with
+# its CORDIC and the weight table pass the loop's sum, the preset's valid
+# and the Farrow phase between their ports without a register, and the slide
+# detector reads the Farrow output on the same wires as the detector.
+SYNTH_KEEP_tr := tdr_tr_farrow tdr_sum_tree
 
 synth-full-%:
 	$(call run_synthesis,tdr_$*,$(call unit_params,$*,$(SYNTH_SIZE)),$(BUILD)/synth/$*,,0,$(if \
