@@ -183,11 +183,17 @@ with the units as black boxes, because one run of the whole design went past
 slack over every kept module of that unit, with the buffers layout adds. The
 estimate gives each module border a share of the period, so a register that
 drives another kept module's port can miss while the unit as a whole meets.
+tr keeps only its Farrow interpolator and the adder trees whole
+(`SYNTH_KEEP_tr` in the `Makefile`) and flattens the rest. The Gardner
+detector, the preset with its CORDIC and the weight table pass the loop's
+sum, the preset's valid and the Farrow phase between their ports without a
+register, so those paths, and the Farrow output into the slide detector,
+are now timed within one module.
 
 | unit | cells at N = 64 | worst estimated setup slack at 400 MHz, N = 64 (ps) | N = 8 (ps) | make target |
 |---|---|---|---|---|
-| fe | 1,496,557 | -14.5 (missed) | +15.4 | `make synth-full-fe`, `make synth-unit-fe` |
-| tr | 1,200,293 | -12.0 (missed) | +27.2 | `make synth-full-tr`, `make synth-unit-tr` |
+| fe | 1,495,928 | +9.0 | +24.0 | `make synth-full-fe`, `make synth-unit-fe` |
+| tr | 1,104,084 | +0.7 | +17.7 | `make synth-full-tr`, `make synth-unit-tr` |
 | eq | 3,743,669 | -7.8 (missed) | +3.0 | `make synth-full-eq`, `make synth-unit-eq` |
 | pal | 65,452 | +0.3 | | `make synth-full-pal` |
 | foe | 787,148 | -4.4 (missed) | +3.7 | `make synth-full-foe`, `make synth-unit-foe` |
@@ -307,16 +313,12 @@ Design and verification issues:
   and D = 8 links) and against the specification's worked examples in the
   model's self-test.
 - Timing at 400 MHz at N = 64 rests on the synthesis estimate, which moves by
-  several picoseconds from run to run. Five units miss it, eq and cpe after
-  three attempts and the others after two, mostly on paths that cross a
+  several picoseconds from run to run. tr meets it by only 0.7 ps, on the
+  Farrow output into the slide detector's neighbour products, where the
+  Farrow's border takes its share of the period. Three units miss it, eq and
+  cpe after three attempts and foe after two, mostly on paths that cross a
   border between kept modules, where the estimate gives each side a share of
-  the period:
-  fe by 14.5 ps on the 52-bit add of the gain preset's search, which
-  synthesis built as a ripple chain (splitting it over two search phases is
-  the next step); tr by 12.0 ps on port-to-port paths with no register to
-  move (the Gardner sum out through the detector's port, the Farrow phase
-  into the weight lookup, the preset's CORDIC valid), which need a change of
-  hierarchy; cpe by 10.9 ps (11.9 before its registers moved to the
+  the period: cpe by 10.9 ps (11.9 before its registers moved to the
   receiving side of its borders) on a window's lane-valid register driving
   out through the window's port; eq by 7.8 ps, where segments between its
   kept modules (the phase register into the derotation's table rotator, the
