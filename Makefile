@@ -112,6 +112,12 @@ synth: synth-top $(addprefix synth-full-,$(SYNTH_ORDER))
 synth-top:
 	$(call run_synthesis,tdr_top,SYM_PER_CLK=$(SYNTH_SIZE),$(BUILD)/synth/top,,0,0,$(addprefix tdr_,$(UNITS)))
 
+# eq keeps its butterfly lanes (83% of its cells at N = 64) and its error
+# lanes, each built once for all its places, and both drive every output from
+# a register. The rotators, the lead pick, the history, the adaptation and the
+# delay lines are flattened, because their ports are combinational.
+SYNTH_KEEP_eq := tdr_eq_lane tdr_eq_error
+
 # A unit with a SYNTH_KEEP_<unit> list keeps only those modules whole and
 # flattens the rest into their parents, so that paths through small modules
 # with combinational ports are timed from register to register. Every other
