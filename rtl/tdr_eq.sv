@@ -51,6 +51,7 @@ module tdr_eq
   localparam int LATENCY = eq_latency(N);
   localparam int RETURN_DELAY = return_delay(N);
   localparam int TAIL = CENTRE_TAP;
+  localparam int HEAD = CENTRE_TAP - 1;
   localparam int COPIES = N / TAP_GROUP;
   localparam int WINDOW_TO_OUTPUT = 5;
   localparam int ERROR_DELAY = 10;
@@ -61,6 +62,7 @@ module tdr_eq
 
   typedef smp_t [SAMPLES-1:0] beat_t;
   typedef smp_t [TAIL-1:0] tail_t;
+  typedef smp_t [HEAD-1:0] head_t;
 
   typedef struct packed {
     side_t side;
@@ -111,7 +113,7 @@ module tdr_eq
   endfunction
 
   // Beat regressor: sample 2k + 4 - j of the beat, reaching into its neighbours
-  function automatic regressor_t window(beat_t current, tail_t previous, beat_t following,
+  function automatic regressor_t window(beat_t current, tail_t previous, head_t following,
                                         int lane);
     regressor_t regressor;
     for (int j = 0; j < TAPS; j++) begin
@@ -272,10 +274,19 @@ module tdr_eq
   tail_t tail_x_q;
   tail_t tail_y_q;
 
+  // The last lanes read the first samples of the following beat, which the
+  // first lanes read a clock later from the other end of the row. They get
+  // their own copy of those samples, kept apart from the equal bits of the
+  // current beat, so that no flop is pulled between the two ends.
+  (* keep *)head_t following_x_q;
+  (* keep *)head_t following_y_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       current_x_q <= '0;
       current_y_q <= '0;
+      following_x_q <= '0;
+      following_y_q <= '0;
       last_x_q <= '0;
       last_y_q <= '0;
       tail_x_q <= '0;
@@ -283,6 +294,8 @@ module tdr_eq
     end else if (clear_i) begin
       current_x_q <= '0;
       current_y_q <= '0;
+      following_x_q <= '0;
+      following_y_q <= '0;
       last_x_q <= '0;
       last_y_q <= '0;
       tail_x_q <= '0;
@@ -290,6 +303,8 @@ module tdr_eq
     end else begin
       current_x_q <= x_i;
       current_y_q <= y_i;
+      following_x_q <= x_i[HEAD-1:0];
+      following_y_q <= y_i[HEAD-1:0];
       last_x_q <= current_x_q;
       last_y_q <= current_y_q;
       tail_x_q <= last_x_q[SAMPLES-1-:TAIL];
@@ -297,9 +312,10 @@ module tdr_eq
     end
   end
 
-  // Tap copies, one per group of lanes
+  // Tap copies, one per group of lanes. The copies are equal, so an attribute
+  // keeps them apart, because joined they would drive every lane from one flop.
   master_set_t master;
-  tap_set_t [COPIES-1:0] copy_q;
+  (* keep *) tap_set_t [COPIES-1:0] copy_q;
 
   always_ff @(posedge clk_i) begin
     for (int g = 0; g < COPIES; g++) begin
@@ -312,8 +328,8 @@ module tdr_eq
   regressor_t [N-1:0] regressor_y;
 
   for (genvar lane = 0; lane < N; lane++) begin : g_lane
-    assign regressor_x[lane] = window(last_x_q, tail_x_q, current_x_q, lane);
-    assign regressor_y[lane] = window(last_y_q, tail_y_q, current_y_q, lane);
+    assign regressor_x[lane] = window(last_x_q, tail_x_q, following_x_q, lane);
+    assign regressor_y[lane] = window(last_y_q, tail_y_q, following_y_q, lane);
 
     tdr_eq_lane u_lane (
         .clk_i        (clk_i),

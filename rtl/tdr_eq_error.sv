@@ -31,6 +31,8 @@ module tdr_eq_error
   `include "tdr_assert.svh"
 
   localparam int ERROR_ALIGN = 2;
+  localparam int TAP_GROUPS = 3;
+  localparam int GROUP_TAPS = TAPS / TAP_GROUPS;
   localparam int REGRESSOR_ALIGN = 5;
   localparam int SAMPLE_ALIGN = 3;
   localparam int BASIS_W = SYM_W + 2;
@@ -364,9 +366,11 @@ module tdr_eq_error
   logic [OUTPUTS-1:0] active_late;
   logic [OUTPUTS-1:0] decided_late;
 
-  // The error is copied per filter and the regressors per output, which
-  // halves the load on each flop of the product stage
-  error_t [FILTERS-1:0] error_q;
+  // The error is copied per filter and per group of taps, and the regressors
+  // per output, to keep the load on each flop of the product stage low. The
+  // error copies are equal, so an attribute keeps them apart.
+  error_t [FILTERS-1:0] error_d;
+  (* keep *) error_t [TAP_GROUPS-1:0][FILTERS-1:0] error_q;
   regressor_t [OUTPUTS-1:0][OUTPUTS-1:0] regressor_late_q;
   product_t [FILTERS-1:0][TAPS-1:0] product_q;
   grad_set_t grad_q;
@@ -810,22 +814,28 @@ module tdr_eq_error
 
   // Rule select. Under PS-CMA the leading output's filters take the
   // regressors of its own position, D symbols before the row's.
+  always_comb begin
+    for (int f = 0; f < FILTERS; f++) begin
+      if (!active_late[f/2]) begin
+        error_d[f] = '0;
+      end else if (pscma_q[PS_STAGES-1][f/2]) begin
+        error_d[f] = (lead_q[PS_STAGES-1] == 1'(f / 2)) ? lead_error_q : lag_error_q;
+      end else if (decided_late[f/2]) begin
+        error_d[f].re = ERROR_W'(line_error[f/2].re) <<< DD_SHIFT;
+        error_d[f].im = ERROR_W'(line_error[f/2].im) <<< DD_SHIFT;
+      end else begin
+        error_d[f] = modulus_error_late[f/2];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     for (int o = 0; o < OUTPUTS; o++) begin
       regressor_late_q[o] <= (pscma_q[PS_STAGES-1][o] && (lead_q[PS_STAGES-1] == 1'(o)))
           ? lead_regressor_late : regressor_late;
     end
-    for (int f = 0; f < FILTERS; f++) begin
-      if (!active_late[f/2]) begin
-        error_q[f] <= '0;
-      end else if (pscma_q[PS_STAGES-1][f/2]) begin
-        error_q[f] <= (lead_q[PS_STAGES-1] == 1'(f / 2)) ? lead_error_q : lag_error_q;
-      end else if (decided_late[f/2]) begin
-        error_q[f].re <= ERROR_W'(line_error[f/2].re) <<< DD_SHIFT;
-        error_q[f].im <= ERROR_W'(line_error[f/2].im) <<< DD_SHIFT;
-      end else begin
-        error_q[f] <= modulus_error_late[f/2];
-      end
+    for (int g = 0; g < TAP_GROUPS; g++) begin
+      error_q[g] <= error_d;
     end
   end
 
@@ -839,7 +849,8 @@ module tdr_eq_error
   always_ff @(posedge clk_i) begin
     for (int f = 0; f < FILTERS; f++) begin
       for (int j = 0; j < TAPS; j++) begin
-        product_q[f][j] <= gradient_product(error_q[f], regressor_late_q[f/2][f%2][j]);
+        product_q[f][j] <=
+            gradient_product(error_q[j/GROUP_TAPS][f], regressor_late_q[f/2][f%2][j]);
       end
     end
   end

@@ -846,7 +846,10 @@ error stages.
 The values follow the latencies of pal, foe and cpe in the package as they
 stand now, and change with them. Flops hold the two row registers, the master
 taps (1,728 bits), the accumulators (72 x 44 bits), N/4 registered tap copies
-(1,152 bits each), the lead delay lines and the pipeline. The lead regressors
+(1,152 bits each), the lead delay lines and the pipeline. The first three
+samples of each input beat are registered twice (120 more bits), once for the
+beat shift and once for the last two lanes, which read them as the following
+beat, so that no flop serves both ends of the row. The lead regressors
 wait in one delay line per update lane and input polarization, ceil(32/N) + 5
 entries of 180 bits (2,340 bits at N = 4), and the lead symbols in ceil(32/N)
 entries of 48 bits per update lane.
