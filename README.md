@@ -117,7 +117,12 @@ on-time rule of the slide detector, which acts only until the detector's
 vector has first been on time after acquisition. `accept-phase` ran on this
 version's cpe. `accept-ber`, `accept-switch` and the other `test-long` runs
 were last run on the previous version (before the slide detector, the exact
-re-anchoring and this version's timing changes) and are marked so.
+re-anchoring and this version's timing changes) and are marked so. eq's
+last change (register copies for timing, with the same cycle behaviour) was
+checked with the eq unit runs, the N = 8 PM-QPSK traffic run, `test-qam16`,
+one PS-QPSK and one PPM traffic run, the tap snapshots at N = 8 and 64 and
+the smoke run, all bit exact, but not with the rest of `make test`,
+`make coverage` or `make mutants`.
 
 ### Traffic, switching and acquisition
 
@@ -183,12 +188,14 @@ with the units as black boxes, because one run of the whole design went past
 slack over every kept module of that unit, with the buffers layout adds. The
 estimate gives each module border a share of the period, so a register that
 drives another kept module's port can miss while the unit as a whole meets.
+eq keeps only its butterfly and error lanes (`SYNTH_KEEP_eq` in the
+Makefile) and flattens the rest, so its other paths are timed whole.
 
 | unit | cells at N = 64 | worst estimated setup slack at 400 MHz, N = 64 (ps) | N = 8 (ps) | make target |
 |---|---|---|---|---|
 | fe | 1,496,557 | -14.5 (missed) | +15.4 | `make synth-full-fe`, `make synth-unit-fe` |
 | tr | 1,200,293 | -12.0 (missed) | +27.2 | `make synth-full-tr`, `make synth-unit-tr` |
-| eq | 3,743,669 | -7.8 (missed) | +3.0 | `make synth-full-eq`, `make synth-unit-eq` |
+| eq | 3,905,639 | +1.2 | +44.8 | `make synth-full-eq`, `make synth-unit-eq` |
 | pal | 65,452 | +0.3 | | `make synth-full-pal` |
 | foe | 787,148 | -4.4 (missed) | +3.7 | `make synth-full-foe`, `make synth-unit-foe` |
 | cpe | 3,019,312 | -10.9 (missed) | +6.3 | `make synth-full-cpe`, `make synth-unit-cpe` |
@@ -222,7 +229,7 @@ router DRC violation. The RTL column says which version was laid out.
 | csr | | 2,839 | +1,084.9 | +48.8 | +1,277.8 | +22.6 | proved | this version | `make pnr-csr` |
 | foe | 4 | 59,992 | +342.1 | +39.2 | +1,380.9 | +10.5 | proved | this version | `make pnr-foe` |
 | tr | 4 | 101,001 | +521.6 | +49.6 | +1,446.7 | +16.2 | proved | this version without the slide detector's on-time register | `make pnr-tr` |
-| eq | 4 | 611,294 | +389.3 | +28.7 | +1,208.4 | +5.3 | proved | this version | `make pnr-eq` |
+| eq | 4 | 611,294 | +389.3 | +28.7 | +1,208.4 | +5.3 | proved | this version without the register copies | `make pnr-eq` |
 | fe | 4 | 108,010 | +314.7 | +46.6 | +1,216.4 | +14.0 | proved | previous version | `make pnr-fe` |
 | cpe | 4 | 229,167 | +502.2 | +37.3 | +1,218.0 | +1.5 | proved | previous version | `make pnr-cpe` |
 
@@ -260,10 +267,11 @@ Checks outside CI and runs not repeated, with the reason:
   and cpe changed. Each ran once, on one seed per format or link. The RTL run
   of `accept-ber` draws its own channel, so it shows bit exactness at the
   crossing, and the crossing itself comes from the fixed-point sweep.
-- Layout on this version is complete for det, dif, pal, ctl, csr, foe and
-  eq. mon was laid out before ctl's status record gained its track-lost bit,
+- Layout on this version is complete for det, dif, pal, ctl, csr and foe.
+  mon was laid out before ctl's status record gained its track-lost bit,
   which mon does not read, tr before the slide detector's on-time register,
-  and fe and cpe before this version's timing changes. A unit whose RTL
+  eq before its register copies for timing, and fe and cpe before this
+  version's timing changes. A unit whose RTL
   changed after its layout must be laid out again before a release. The
   gate-level runs (`make gls`, `make gls-xstart`) ran on the previous
   version.
@@ -307,10 +315,11 @@ Design and verification issues:
   and D = 8 links) and against the specification's worked examples in the
   model's self-test.
 - Timing at 400 MHz at N = 64 rests on the synthesis estimate, which moves by
-  several picoseconds from run to run. Five units miss it, eq and cpe after
-  three attempts and the others after two, mostly on paths that cross a
-  border between kept modules, where the estimate gives each side a share of
-  the period:
+  several picoseconds from run to run. eq meets it by 1.2 ps, within that
+  spread, on a lane's regressor input into its products. Four units miss it,
+  cpe after three attempts and the others after two, mostly on paths that
+  cross a border between kept modules, where the estimate gives each side a
+  share of the period:
   fe by 14.5 ps on the 52-bit add of the gain preset's search, which
   synthesis built as a ripple chain (splitting it over two search phases is
   the next step); tr by 12.0 ps on port-to-port paths with no register to
@@ -318,11 +327,8 @@ Design and verification issues:
   into the weight lookup, the preset's CORDIC valid), which need a change of
   hierarchy; cpe by 10.9 ps (11.9 before its registers moved to the
   receiving side of its borders) on a window's lane-valid register driving
-  out through the window's port; eq by 7.8 ps, where segments between its
-  kept modules (the phase register into the derotation's table rotator, the
-  lane outputs into the lead pick) fall 3 to 8 ps short of their share while
-  every register-to-register path meets; and foe by 4.4 ps, its phase ramp
-  into the shared table rotator.
+  out through the window's port; and foe by 4.4 ps, its phase ramp into the
+  shared table rotator.
 - The capture word has no spare bit, so erased lanes are not marked in the
   captured data.
 - ctl drops a slip history entry after 2^46 symbols, so that a very old slip
