@@ -119,10 +119,11 @@ version's cpe. `accept-ber`, `accept-switch` and the other `test-long` runs
 were last run on the previous version (before the slide detector, the exact
 re-anchoring and this version's timing changes) and are marked so. eq's
 last change (register copies for timing, with the same cycle behaviour) was
-checked with the eq unit runs, the N = 8 PM-QPSK traffic run, `test-qam16`,
-one PS-QPSK and one PPM traffic run, the tap snapshots at N = 8 and 64 and
-the smoke run, all bit exact, but not with the rest of `make test`,
-`make coverage` or `make mutants`.
+checked with the eq unit runs, the N = 8 PM-QPSK traffic run, the qam16,
+formats and cases runs, the random-start run, the tap snapshots at N = 8 and
+64 and the smoke run, all bit exact, with the four PM-16-QAM slip runs
+failing on the same counts as before (Known issues). The rest of `make test`,
+`make coverage` and `make mutants` did not run on it.
 
 ### Traffic, switching and acquisition
 
