@@ -260,14 +260,19 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
        nothing from link-up on). Model match
      - CI in every format
    * - slips
-     - D = 16 link (or ``+pol_delay``) at Es/N0 18 dB, a drop and then an
-       insert forced by a rate offset beyond the synthesizer range
+     - D = 16 link (or ``+pol_delay``) at Es/N0 18 dB, drops and then
+       inserts forced by a rate offset beyond the synthesizer range (usually
+       two of each). With ``+no_slips`` the rate is held for as long as
+       each forcing takes instead
      - slips counted both ways, one overrun beat per drop, an erased symbol
-       per insert, at most 8 symbol errors per slip, frame marks on every
-       found frame, model match
+       per insert, at most 8 symbol errors per slip above the background in
+       each slip's window and over the whole run (see Slip cost), the link
+       up throughout, frame marks on every found frame, model match. With
+       ``+no_slips``, no slip
      - CI. The formats group repeats it in every format on D = 0, 8, 16
        and 32 wherever no other run slips that pair (PS-QPSK only on a
-       delayed link), at 24 dB in PM-16-QAM and 128-SP-QAM
+       delayed link), at 24 dB in PM-16-QAM and 128-SP-QAM. The PM-16-QAM
+       links run again with ``+no_slips`` in ``test-long``
    * - registers
      - every register of the map, read in reset, after reset and after
        writes, with strobes, holes, reserved regions and the interrupt
@@ -583,6 +588,32 @@ carries only one. The testbench also finds the offset at which the model read
 each y half and fails a run in which no pair was read two positions away
 (one for drop_insert, far and short), so a schedule that stops exercising the
 rule cannot pass unnoticed.
+
+Slip cost
+~~~~~~~~~
+
+The slips test charges symbol errors to its slips by where they fall. The
+bit checker logs the output index of every symbol error. Each slip mark
+opens a window from 256 symbols before it to 2,048 after it. That holds the
+pair that pal erases D symbols before a drop, the differential references on
+both sides and the equalizer's span, with room to spare. Windows that
+overlap merge and share their slips. The stretches between the forcings and
+after the last one, where the line rate is back where it started, give the
+background: the errors per compared symbol there outside every window. They
+must hold at least 40,000 symbols (about 51,000 at N = 8). Then:
+
+* each window may hold at most 8 errors per slip above its symbols times the
+  background rate, and
+* so may the whole measured span (windows, quiet stretches and the forcing
+  between).
+
+The second rule charges to the slips any error that the forcing causes away
+from a mark, so a window that misses part of a slip's cost cannot hide it.
+Compared symbols are the indices of a range less its erased ones. For
+example, a PM-16-QAM run at 24 dB on D = 0 has a background of 0 in 51,016
+quiet symbols and 4, 3, 1 and 2 errors in its four windows, and fails the
+second rule with 176 errors over the run, because the loop's recovery from
+the forcing costs a burst away from the marks (README, known issues).
 
 BER acceptance
 --------------

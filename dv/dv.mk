@@ -120,6 +120,11 @@ LONG_RUNS := traffic:$(TOP_SIZE):1:+format=1,+pol_delay=32,+esn0_db=18 $(QAM16_S
   slip_switch:$(TOP_SIZE):4:+all_slips,+max_slips=40,+slip_direction=-1 capture:64:2:+captures=1
 LONG_RUNS += $(MONITOR_LONG_RUNS)
 
+# The PM-16-QAM slip links of the formats group without the forcing, which
+# gives their background on its own
+SLIP_BACKGROUND_RUNS := $(foreach delay,0 8 16 32,slips:$(TOP_SIZE):1:+format=1,+pol_delay=$(delay),+esn0_db=24,+no_slips)
+LONG_RUNS += $(SLIP_BACKGROUND_RUNS)
+
 # A run that fails and is listed in the known-failures file is reported with
 # its reason and does not fail the target. A listed run that passes fails
 # it, so that its line gets removed.

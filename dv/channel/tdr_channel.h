@@ -197,6 +197,7 @@ void chan_line_record_free(chan_line_t *line);
 /* FEC framer model and bit checker */
 #define CHAN_FRAMER_RING 512
 #define CHAN_REPORT_QUEUE 64
+#define CHAN_ERROR_LOG 4096
 
 typedef struct {
   uint16_t tdata;
@@ -252,6 +253,10 @@ typedef struct {
   int last_commit_frame;
   uint64_t commit_frames;
   uint64_t cur_index;
+
+  /* Output beat and lane of the first symbol errors since the counts were cleared */
+  uint64_t error_cycle[CHAN_ERROR_LOG];
+  int error_lane[CHAN_ERROR_LOG];
 } chan_framer_t;
 
 void chan_framer_init(chan_framer_t *framer, int sym_per_clk, int report_delay, const chan_tx_t *tx);

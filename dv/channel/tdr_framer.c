@@ -59,7 +59,13 @@ static void compare(chan_framer_t *framer, const chan_out_sym_t *sym, int anchor
   framer->symbols++;
   framer->bits += (uint64_t)count;
   if (format != sym->format) framer->format_mismatches++;
-  if (diff != 0 || format != sym->format) framer->symbol_errors++;
+  if (diff != 0 || format != sym->format) {
+    if (framer->symbol_errors < CHAN_ERROR_LOG) {
+      framer->error_cycle[framer->symbol_errors] = sym->cycle;
+      framer->error_lane[framer->symbol_errors] = sym->lane;
+    }
+    framer->symbol_errors++;
+  }
   framer->bit_errors += (uint64_t)__builtin_popcount(diff);
 }
 

@@ -414,6 +414,13 @@ int tb_link_report(long long cycle, int *frame, int *lane) {
 
 void tb_link_reset_counts(void) { chan_framer_reset_counts(&tb.framer); }
 
+/* Output index of symbol error number i since the counts were cleared, or -1
+   past the log. The index counts from lane 0 of the beat in clock first_cycle. */
+long long tb_link_error_index(int i, long long first_cycle) {
+  if (i < 0 || (uint64_t)i >= tb.framer.symbol_errors || i >= CHAN_ERROR_LOG) return -1;
+  return ((long long)tb.framer.error_cycle[i] - first_cycle) * tb.sym_per_clk + tb.framer.error_lane[i];
+}
+
 /*
  * Captured words decided by the reference demapper of the link models, so
  * that a capture of the cpe output can be compared with the output stream
@@ -529,6 +536,7 @@ double tb_link_stat(const char *name) {
   if (!strcmp(name, "ber")) return f->bits ? (double)f->bit_errors / (double)f->bits : 1.0;
   if (!strcmp(name, "symbols")) return (double)f->symbols;
   if (!strcmp(name, "symbol_errors")) return (double)f->symbol_errors;
+  if (!strcmp(name, "error_log")) return (double)CHAN_ERROR_LOG;
   if (!strcmp(name, "format_mismatches")) return (double)f->format_mismatches;
   if (!strcmp(name, "frames_found")) return (double)f->frames_found;
   if (!strcmp(name, "frames_tagged")) return (double)f->frames_tagged;

@@ -42,6 +42,14 @@ module tb;
   localparam real SLIP_RAMP_PPM = 6.0 / (N * N) < 0.05 ? 6.0 / (N * N) : 0.05;
   localparam longint SLIP_TIMEOUT = 40000;
 
+  // Error window of the slips test around each slip mark and the least
+  // background span, in symbols, and the clocks that a run without slips
+  // holds in place of each forced one
+  localparam longint SLIP_WINDOW_BEFORE = 256;
+  localparam longint SLIP_WINDOW_AFTER = 2048;
+  localparam longint SLIP_QUIET_SYMBOLS = 40000;
+  localparam int FORCE_HOLD = 9600;
+
   // Clocks from the ADC input to the output, and the longest wait for a soft
   // restart to reach the output
   localparam longint LATENCY = longint'(total_latency(SYM_PER_CLK));
@@ -99,6 +107,10 @@ module tb;
     output int     lane
   );
   import "DPI-C" function void tb_link_reset_counts();
+  import "DPI-C" function longint tb_link_error_index(
+    input int     error,
+    input longint first_cycle
+  );
   import "DPI-C" function real tb_timing_error(
     input longint first_cycle,
     input longint position
@@ -297,6 +309,9 @@ module tb;
   longint last_slip_index;
   longint last_commit_index;
 
+  // Output index of every erased symbol since reset or soft restart
+  longint erased_log[$];
+
   // Output symbols kept for a capture window, by index
   longint keep_from;
   longint keep_to;
@@ -403,7 +418,10 @@ module tb;
         $display("%s: slip mark at cycle %0d lane %0d%s", test_name, cycle, lane,
                  m_axis_tuser[USER_OVERRUN] ? ", drop" : "");
       end
-      if (m_axis_tdata[AXIS_SYM_W*lane+SYM_ERASED]) erased_symbols++;
+      if (m_axis_tdata[AXIS_SYM_W*lane+SYM_ERASED]) begin
+        erased_symbols++;
+        erased_log.push_back(index);
+      end
       if (m_axis_tdata[AXIS_SYM_W*lane+SYM_COMMIT]) begin
         commit_marks++;
         last_commit_index = N * (cycle - stream_start) + longint'(lane);
@@ -733,8 +751,9 @@ module tb;
   // phase drift until it wraps. After the counted slip the drift goes on for
   // half a slip period, which brings the phase back to mid-window. Stopping
   // at once would leave it on the window edge, where noise makes it wrap to
-  // and fro. The rate then jumps to what the saturated synthesizer follows
-  // and slews back to where it was.
+  // and fro. The rate then slews back to where it was at the same ramp. It
+  // stays beyond the synthesizer range for a while on the way, so the phase
+  // usually wraps once more in the same direction.
   task automatic force_slip(input int direction);
     longint start;
     real rate;
@@ -875,41 +894,213 @@ module tb;
     check_model();
   endtask
 
-  // Slips both ways on a D = 16 link, or the link of +pol_delay
+  // Slips both ways on a D = 16 link, or the link of +pol_delay. With
+  // +no_slips the run holds the rate for as long as forcing takes instead,
+  // which gives the background error count of the same link.
   task automatic test_slips();
     int  drops;
     int  inserts;
     real errors;
+    longint first_cycle;
+    longint unlocked_before;
+    longint marks_before;
+    longint quiet_from[$];
+    longint quiet_to[$];
+    bit  quiet;
+    quiet = $test$plusargs("no_slips");
     if (!$test$plusargs("pol_delay=")) pol_delay = 16;
     set("esn0_db", esn0_or(18.0));
     start_link();
     bring_up(link_timeout);
     wait_cycles(int'(4 * tb_link_stat("frame_len")) / N);
 
+    // The rate is back at its start between and after the forced slips, and
+    // those stretches give the background
     tb_link_reset_counts();
-    force_slip(1);
+    first_cycle = cycle;
+    marks_before = slip_marks;
+    unlocked_before = beats_valid - beats_locked;
+    if (quiet) begin
+      quiet_from.push_back(cycle);
+      wait_cycles(FORCE_HOLD);
+    end else begin
+      force_slip(1);
+      quiet_from.push_back(cycle);
+    end
     wait_cycles(3000);
-    force_slip(-1);
+    if (quiet) begin
+      wait_cycles(FORCE_HOLD);
+    end else begin
+      quiet_to.push_back(cycle);
+      force_slip(-1);
+      quiet_from.push_back(cycle);
+    end
     wait_cycles(3000 + int'(2 * tb_link_stat("frame_len")) / N);
+    quiet_to.push_back(cycle);
     errors = tb_link_stat("symbol_errors");
     reg_read("CNT_SLIP_DROP", drops);
     reg_read("CNT_SLIP_INSERT", inserts);
     $display(
-        "%s: drops %0d inserts %0d, slip marks %0d, overrun beats %0d, erased %0d, %0.0f symbol errors",
-        test_name, drops, inserts, slip_marks, drop_beats, erased_symbols, errors);
-
-    // Noise can make the Farrow phase wrap more than once near the window edge,
-    // so every slip is checked for its marks and its cost rather than a count of one
-    check(drops >= 1 && inserts >= 1, "slips counted in both directions");
-    check(drop_beats == longint'(drops), $sformatf(
-          "%0d overrun beats for %0d drops", drop_beats, drops));
-    check(erased_symbols >= longint'(inserts), $sformatf(
-          "%0d erased symbols for %0d inserts", erased_symbols, inserts));
-    check(errors <= 8 * (drops + inserts), $sformatf(
-          "%0.0f symbol errors for %0d slips, at most 8 each", errors, drops + inserts));
+        "%s: drops %0d inserts %0d, slip marks %0d, overrun beats %0d, erased %0d, %0.0f symbol errors in %0.0f symbols over %0d clocks",
+        test_name, drops, inserts, slip_marks, drop_beats, erased_symbols, errors,
+        tb_link_stat("symbols"), cycle - first_cycle);
+    check(beats_valid - beats_locked == unlocked_before, "the link stays up through the run");
+    if (quiet) begin
+      check(drops == 0 && inserts == 0 && slip_marks == marks_before, $sformatf(
+            "no slip without forcing, %0d drops and %0d inserts", drops, inserts));
+    end else begin
+      // Noise can make the Farrow phase wrap more than once near the window
+      // edge, so every slip is checked for its marks and its cost rather
+      // than a count of one
+      check(drops >= 1 && inserts >= 1, "slips counted in both directions");
+      check(drop_beats == longint'(drops), $sformatf(
+            "%0d overrun beats for %0d drops", drop_beats, drops));
+      check(erased_symbols >= longint'(inserts), $sformatf(
+            "%0d erased symbols for %0d inserts", erased_symbols, inserts));
+    end
+    check_slip_cost(marks_before, quiet_from, quiet_to);
     check_frames();
     check_model();
   endtask
+
+  // Output index of the symbol that the ADC beat of a clock becomes, or of
+  // the next beat out where that one has not left yet
+  function automatic longint output_index(input longint input_cycle);
+    longint index;
+    longint next;
+    index = N * (input_cycle + LATENCY - stream_start);
+    next  = N * (cycle + 1 - stream_start);
+    return index < next ? index : next;
+  endfunction
+
+  // Symbol errors of the slips test, split into a window around each slip
+  // mark, the quiet stretches (given as input clocks) outside every window,
+  // and the rest. The background rate comes from the quiet stretches, and
+  // every error above it is charged to the slips, those in a slip's window
+  // to that slip. Marks whose windows overlap share one window.
+  task automatic check_slip_cost(input longint marks_before, input longint quiet_from[$],
+                                 input longint quiet_to[$]);
+    longint window_first[$];
+    longint window_last[$];
+    int     window_slips[$];
+    longint window_errors[$];
+    longint window_symbols[$];
+    longint quiet_symbols;
+    longint quiet_errors;
+    longint inside_errors;
+    longint logged;
+    longint slips;
+    real    symbols;
+    real    rate;
+    real    net;
+
+    // Windows in output indices, merged where they overlap
+    for (longint mark = marks_before; mark < slip_marks; mark++) begin
+      longint from;
+      longint to;
+      from = slip_log[mark] - SLIP_WINDOW_BEFORE;
+      to   = slip_log[mark] + SLIP_WINDOW_AFTER;
+      if (window_last.size() > 0 && from <= window_last[$]) begin
+        window_last[$] = to;
+        window_slips[$]++;
+      end else begin
+        window_first.push_back(from);
+        window_last.push_back(to);
+        window_slips.push_back(1);
+        window_errors.push_back(0);
+      end
+    end
+    slips = slip_marks - marks_before;
+
+    // Compared symbols: every index that is not erased
+    foreach (window_first[w]) begin
+      longint count;
+      count = window_last[w] - window_first[w];
+      foreach (erased_log[e]) begin
+        if (erased_log[e] >= window_first[w] && erased_log[e] < window_last[w]) count--;
+      end
+      window_symbols.push_back(count);
+    end
+    quiet_symbols = 0;
+    foreach (quiet_from[q]) begin
+      longint from;
+      longint to;
+      from = output_index(quiet_from[q]);
+      to   = output_index(quiet_to[q]);
+      quiet_symbols += to - from;
+      foreach (window_first[w]) begin
+        longint low;
+        longint high;
+        low  = window_first[w] > from ? window_first[w] : from;
+        high = window_last[w] < to ? window_last[w] : to;
+        if (high > low) quiet_symbols -= high - low;
+      end
+      foreach (erased_log[e]) begin
+        if (erased_log[e] >= from && erased_log[e] < to && !in_window(
+                erased_log[e], window_first, window_last))
+          quiet_symbols--;
+      end
+    end
+
+    logged = longint'(tb_link_stat("symbol_errors"));
+    check(logged <= longint'(tb_link_stat("error_log")), $sformatf(
+          "%0d symbol errors fit the log of %0.0f", logged, tb_link_stat("error_log")));
+    quiet_errors  = 0;
+    inside_errors = 0;
+    for (int i = 0; i < int'(logged) && i < int'(tb_link_stat("error_log")); i++) begin
+      longint index;
+      bit     counted;
+      index   = tb_link_error_index(i, stream_start);
+      counted = 1'b0;
+      foreach (window_first[w]) begin
+        if (index >= window_first[w] && index < window_last[w]) begin
+          window_errors[w]++;
+          inside_errors++;
+          counted = 1'b1;
+        end
+      end
+      foreach (quiet_from[q]) begin
+        if (!counted && index >= output_index(quiet_from[q]) && index < output_index(quiet_to[q]))
+          quiet_errors++;
+      end
+    end
+
+    check(quiet_symbols >= SLIP_QUIET_SYMBOLS, $sformatf(
+          "%0d symbols in the quiet stretches, at least %0d", quiet_symbols, SLIP_QUIET_SYMBOLS));
+    rate = quiet_symbols > 0 ? real'(quiet_errors) / real'(quiet_symbols) : 1.0;
+    symbols = tb_link_stat("symbols");
+    $display(
+        "%s: background %0d symbol errors in %0d quiet symbols (rate %0.2e), %0d in the slip windows, %0d elsewhere",
+        test_name, quiet_errors, quiet_symbols, rate, inside_errors,
+        logged - inside_errors - quiet_errors);
+    foreach (window_first[w]) begin
+      net = real'(window_errors[w]) - rate * real'(window_symbols[w]);
+      $display("%s: window %0d to %0d, %0d slips, %0d symbol errors in %0d symbols, %0.1f net",
+               test_name, window_first[w], window_last[w], window_slips[w], window_errors[w],
+               window_symbols[w], net);
+      check(net <= 8.0 * window_slips[w], $sformatf(
+            "%0.1f symbol errors net of the background in the window of %0d slips at %0d, at most 8 each",
+            net,
+            window_slips[w],
+            window_first[w] + SLIP_WINDOW_BEFORE
+            ));
+    end
+    net = real'(logged) - rate * symbols;
+    $display("%s: %0.1f symbol errors net of the background for %0d slips", test_name, net, slips);
+    check(net <= 8.0 * real'(slips), $sformatf(
+          "%0.1f symbol errors net of the background over the run for %0d slips, at most 8 each",
+          net,
+          slips
+          ));
+  endtask
+
+  function automatic bit in_window(input longint index, input longint first[$],
+                                   input longint last[$]);
+    foreach (first[w]) begin
+      if (index >= first[w] && index < last[w]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   // Every register's reset value, access type and error cases
   task automatic test_registers();

@@ -136,7 +136,8 @@ re-anchoring and this version's timing changes) and are marked so.
 | PM-16-QAM decision-directed tracking at 2 GHz on a D = 32 link, 18 dB (previous version) | BER 2.0e-3, bit exact | below 3.8e-3 | `make -f dv/dv.mk test-long` |
 | phase error of the PM-16-QAM two-stage estimator, RTL against the double model, windows of 20 and 200 symbols, 6 to 20 dB | every one of 16 points within 1%, and the fine stage better than the coarse one at 16 dB (0.0554 against 0.0659 rad at W = 20) | within 10%, fine better | `make -f dv/dv.mk accept-phase` |
 | pi/2 rotation of one polarization: PM-QPSK, PM-16-QAM, PS-QPSK, 128-SP-QAM, PPM | 1, 1, 2, 2 and 1 symbol errors, counted as a y slip in PS-QPSK and 128-SP-QAM | at most 4, counted where visible | `make test` (top, qam16, cases) |
-| two forced drops and two inserts: PM-QPSK D = 16, PS-QPSK D = 8 and 32, 128-SP-QAM D = 0 and 8 (24 dB) | 3, 3, 1, 4 and 6 symbol errors, every frame mark kept, bit exact; the same in the other format and D combinations, PM-16-QAM excepted (Known issues) | at most 8 per slip | `make test` (top, formats) |
+| two forced drops and two inserts: PM-QPSK D = 16, PS-QPSK D = 8 and 32, 128-SP-QAM D = 0 and 8 (24 dB) | 3, 3, 1, 4 and 6 symbol errors over the run against a background of 0, at most 2 in any slip's window, every frame mark kept, bit exact; the other format and D combinations within the target too, PM-16-QAM excepted (Known issues) | at most 8 per slip above the background, in each slip's window and over the run | `make test` (top, formats) |
+| PM-16-QAM slip links without the forcing, D = 0, 8, 16 and 32 (24 dB) | no symbol error in 205,760 symbols each | background | `make -f dv/dv.mk test-long` |
 | four forced slips in PPM on a D = 9 link | pair phase right without a correction, no bit error after | bounded, counted | `make test` (cases, ppm_slips) |
 | PS-QPSK start at the CMA singularity | one rebuild of y, link up, no bit error in 600,000 bits after | link up | `make test` (cases, singularity) |
 | acquisition near a polarization swap, every format on D = 0 and D = 16, and PPM from a 45 degree mix | link up in every case, bit exact | link up | `make test` (swap) |
@@ -300,6 +301,18 @@ Design and verification issues:
   a wrong first polarization assignment is flipped on cpe's random-pair test
   after a hold-off of the total latency plus 512 clocks, which was checked
   only at N = 8.
+- In PM-16-QAM at 24 dB the forced slips themselves cost 1 to 7 symbol
+  errors each (the windows around the marks) against a background of 0, but
+  each run also makes 43 to 166 errors away from the marks, most of them in
+  one burst when the forcing slews the rate back inside the synthesizer
+  range after the drops. While the word is saturated, tr's recentring term
+  winds the integrator up past the line rate, and the loop then
+  holds the Farrow phase near the window edge with a standing timing error,
+  which the other formats ride through. The four `slips +format=1` runs fail
+  the whole-run rule for this (known failures, `make test`, formats).
+  Holding the recentring term while the integrator lies beyond the word's
+  range, except while the track is lost, is the candidate fix. It changes
+  tr's specification, model and RTL together.
 - pal moves the y read point by at most four positions either way, so slip
   marks closer than tr ever makes them (five beats) would erase the pairs
   concerned. Two slips closer than D cannot be made at the top level, so the
