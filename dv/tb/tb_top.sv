@@ -271,6 +271,9 @@ module tb;
 
   // Run state
   string test_name;
+  bit test_start;
+  bit test_found;
+  bit test_done;
   longint seed;
   longint cycle;
   longint max_cycles;
@@ -2544,44 +2547,61 @@ module tb;
     adc_yq = '0;
     check(tb_link_open(N, seed) == 0, "link models open");
 
-    case (test_name)
-      "traffic": test_traffic();
-      "offset_edge": test_offset_edge();
-      "rotation": test_rotation();
-      "slips": test_slips();
-      "registers": test_registers();
-      "restart": test_restart();
-      "los": test_los();
-      "switch": test_switch();
-      "ber_point": test_ber_point();
-      "timing_lock": test_timing_lock();
-      "inflight": test_inflight();
-      "late_report": test_late_report();
-      "rearm": test_rearm();
-      "commit": test_commit();
-      "arm_rules": test_arm_rules();
-      "outage": test_outage();
-      "slip_switch": test_slip_switch();
-      "capture": test_capture();
-      "singularity": test_singularity();
-      "swap_acquire": test_swap_acquire();
-      "offset_switch": test_offset_switch();
-      "ppm_slips": test_ppm_slips();
-      "search_restart": test_search_restart();
-      "wrong_report": test_wrong_report();
-      "track_force": test_track_force();
-      "track_ramp": test_track_ramp();
-      "report_ambiguous": test_report_ambiguous();
-      "evm": test_evm();
-      "length_switch": test_length_switch();
-      "report_anchor": test_report_anchor();
-      "tap_snapshot": test_tap_snapshot();
-      "capture_eq": test_capture_eq();
-      "interrupts": test_interrupts();
-      "offset_drift": test_offset_drift();
-      default: check(1'b0, $sformatf("unknown test %s", test_name));
-    endcase
+    test_start = 1'b1;
+    @(posedge clk);
+    check(test_found, $sformatf("unknown test %s", test_name));
+    if (test_found) wait (test_done);
     finish_test();
   end
+
+  // One process per test. Every task a test calls is expanded into the
+  // process that calls it, so one process for all tests would compile as a
+  // single function of some hundred thousand lines in the coverage build.
+`define TB_TEST(name) \
+  initial begin \
+    wait (test_start); \
+    if (test_name == `"name`") begin \
+      test_found = 1'b1; \
+      test_``name(); \
+      test_done = 1'b1; \
+    end \
+  end
+
+  `TB_TEST(traffic)
+  `TB_TEST(offset_edge)
+  `TB_TEST(rotation)
+  `TB_TEST(slips)
+  `TB_TEST(registers)
+  `TB_TEST(restart)
+  `TB_TEST(los)
+  `TB_TEST(switch)
+  `TB_TEST(ber_point)
+  `TB_TEST(timing_lock)
+  `TB_TEST(inflight)
+  `TB_TEST(late_report)
+  `TB_TEST(rearm)
+  `TB_TEST(commit)
+  `TB_TEST(arm_rules)
+  `TB_TEST(outage)
+  `TB_TEST(slip_switch)
+  `TB_TEST(capture)
+  `TB_TEST(singularity)
+  `TB_TEST(swap_acquire)
+  `TB_TEST(offset_switch)
+  `TB_TEST(ppm_slips)
+  `TB_TEST(search_restart)
+  `TB_TEST(wrong_report)
+  `TB_TEST(track_force)
+  `TB_TEST(track_ramp)
+  `TB_TEST(report_ambiguous)
+  `TB_TEST(evm)
+  `TB_TEST(length_switch)
+  `TB_TEST(report_anchor)
+  `TB_TEST(tap_snapshot)
+  `TB_TEST(capture_eq)
+  `TB_TEST(interrupts)
+  `TB_TEST(offset_drift)
+
+  `undef TB_TEST
 
 endmodule
