@@ -116,6 +116,13 @@ synth-top:
 # flattens the rest into their parents, so that paths through small modules
 # with combinational ports are timed from register to register. Every other
 # unit keeps all of its modules.
+
+# foe keeps the fourth powers, the beat sums, the CORDIC and the rotator's
+# multipliers, whose outputs are registers. The table rotator's fold, table
+# read and signs are flattened, so the phase ramp is timed whole from its
+# register to the coefficient register.
+SYNTH_KEEP_foe := tdr_cpe_fourth tdr_foe_sum tdr_cpe_angle tdr_rotate_mult
+
 synth-full-%:
 	$(call run_synthesis,tdr_$*,$(call unit_params,$*,$(SYNTH_SIZE)),$(BUILD)/synth/$*,,0,$(if \
 	  $(SYNTH_KEEP_$*),0,1),,$(SYNTH_KEEP_$*))
