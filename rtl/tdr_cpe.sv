@@ -211,28 +211,6 @@ module tdr_cpe
     end
   end
 
-  // The fresh flag of the coarse estimates reaches every lane, so it has a
-  // copy of its register for each group of lanes rather than a buffer tree
-  localparam int GROUP_LANES = 8;
-  localparam int GROUPS = (LANES + GROUP_LANES - 1) / GROUP_LANES;
-
-  logic [GROUPS-1:0] fresh_angle_q;
-  logic [ LANES-1:0] fresh_angle;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fresh_angle_q <= '0;
-    end else if (clear_i) begin
-      fresh_angle_q <= '0;
-    end else begin
-      fresh_angle_q <= {GROUPS{fresh_q[AT_ANGLE-1]}};
-    end
-  end
-
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_fresh_angle
-    assign fresh_angle[lane] = fresh_angle_q[lane/GROUP_LANES];
-  end
-
   // Lane formats and flags
   sym_t [LANES-1:0] symbols;
   format_e [LANES-1:0] lane_format;
@@ -293,7 +271,7 @@ module tdr_cpe
       .format_i(lane_format),
       .keep_i  (keep),
       .gate_i  (fresh_q[AT_GATE-1]),
-      .fresh_i (fresh_angle),
+      .fresh_i (fresh_q[AT_ANGLE]),
       .window_i(cfg_new.window),
       .coarse_o(coarse_q),
       .valid_o (coarse_valid_q),
@@ -364,8 +342,6 @@ module tdr_cpe
   cpe_cfg_t fine_cfg_new;
   mark_t fine_cfg_bound;
   phase_t [LANES-1:0] fine_angle;
-  logic [LANES-1:0] fine_nonzero;
-  logic [LANES-1:0] fine_on;
   logic [LANES-1:0] fine_valid;
 
   tdr_gen_track #(
@@ -385,19 +361,16 @@ module tdr_cpe
       .N(N),
       .WINDOW_W(WINDOW_W)
   ) u_fine (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .clear_i  (clear_i),
-      .data_i   (derotated),
-      .use_i    (partition_q[ROTATE_LATENCY-1]),
-      .gate_i   (fresh_q[AT_FINE_GATE-1]),
-      .window_i (fine_cfg_new.window_fine),
-      .angle_o  (fine_angle),
-      .nonzero_o(fine_nonzero),
-      .on_o     (fine_on)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .clear_i (clear_i),
+      .data_i  (derotated),
+      .use_i   (partition_q[ROTATE_LATENCY-1]),
+      .gate_i  (fresh_q[AT_FINE_GATE-1]),
+      .window_i(fine_cfg_new.window_fine),
+      .angle_o (fine_angle),
+      .valid_o (fine_valid)
   );
-
-  assign fine_valid = fine_nonzero & fine_on;
 
   // Coarse estimates wait for the fine correction
   lane_coarse_t [N-1:0] coarse_in;

@@ -19,7 +19,7 @@ module tdr_cpe_coarse
     input  format_e       [     2*N-1:0]              format_i,
     input  logic          [     2*N-1:0]              keep_i,
     input  logic                                      gate_i,
-    input  logic          [     2*N-1:0]              fresh_i,
+    input  logic                                      fresh_i,
     input  logic          [WINDOW_W-1:0]              window_i,
     output logic signed   [     2*N-1:0][PHASE_W-3:0] coarse_o,
     output logic          [     2*N-1:0]              valid_o,
@@ -89,21 +89,10 @@ module tdr_cpe_coarse
   localparam int FOLD_STEP_W = 10;
   localparam int FOLD_QUARTER = 1 << (ROTATE_INDEX_W - 1);
 
-  // Table value of a zero phase, a cosine of 16384 clipped and a sine of 0
-  localparam rotate_value_t ZERO_VALUE = '{
-      cos_value: ROTATE_TABLE_W'(1 << (ROTATE_TABLE_W - 1)),
-      sin_value: '0,
-      cos_negate: 1'b0,
-      sin_negate: 1'b0,
-      cos_clip: 1'b1,
-      sin_clip: 1'b0
-  };
-
   // Coarse estimate: half a turn removes the pi of the QPSK fourth power
   logic signed [LANES-1:0][COARSE_W-1:0] coarse_d;
   logic [LANES-1:0] valid_d;
   rotate_index_t [LANES-1:0] index_d;
-  rotate_value_t [LANES-1:0] table_d;
   rotate_value_t [LANES-1:0] value_d;
   logic signed [LANES-1:0][COARSE_W-1:0] coarse_q;
   logic [LANES-1:0] valid_q;
@@ -115,19 +104,19 @@ module tdr_cpe_coarse
 
     assign centred = $signed(angle[lane] + phase_t'(1 << (PHASE_W - 1)));
     assign quarter = COARSE_W'(centred >>> 2);
-    assign valid_d[lane] = nonzero[lane] && fresh_i[lane];
+    assign valid_d[lane] = nonzero[lane] && fresh_i;
     assign coarse_d[lane] = valid_d[lane] ? quarter : '0;
 
     // Quadrant fold and table read of the estimate, as tdr_rotate_index and
-    // tdr_rotate_read do them. The table is read from the ungated estimate
-    // and an invalid lane takes the value of a zero phase after the read, so
-    // that the lane valid only drives the last multiplexer.
+    // tdr_rotate_read do them. They are written out here so that the path from
+    // the window's angle to the value register crosses no border but the
+    // table's.
     logic [FOLD_STEP_W-1:0] step;
     logic [1:0] quadrant;
     logic [ROTATE_INDEX_W-1:0] near_index;
     logic [ROTATE_INDEX_W-1:0] far_index;
 
-    assign step = FOLD_STEP_W'(phase_t'($signed(quarter)) >> (PHASE_W - FOLD_STEP_W));
+    assign step = FOLD_STEP_W'(phase_t'($signed(coarse_d[lane])) >> (PHASE_W - FOLD_STEP_W));
     assign quadrant = step[FOLD_STEP_W-1-:2];
     assign near_index = {1'b0, step[ROTATE_INDEX_W-2:0]};
     assign far_index = ROTATE_INDEX_W'(FOLD_QUARTER) - near_index;
@@ -143,19 +132,18 @@ module tdr_cpe_coarse
 
     tdr_rotate_table u_cos (
         .index_i(index_d[lane].cos_index),
-        .value_o(table_d[lane].cos_value)
+        .value_o(value_d[lane].cos_value)
     );
 
     tdr_rotate_table u_sin (
         .index_i(index_d[lane].sin_index),
-        .value_o(table_d[lane].sin_value)
+        .value_o(value_d[lane].sin_value)
     );
 
-    assign table_d[lane].cos_negate = index_d[lane].cos_negate;
-    assign table_d[lane].sin_negate = index_d[lane].sin_negate;
-    assign table_d[lane].cos_clip   = index_d[lane].cos_clip;
-    assign table_d[lane].sin_clip   = index_d[lane].sin_clip;
-    assign value_d[lane]            = valid_d[lane] ? table_d[lane] : ZERO_VALUE;
+    assign value_d[lane].cos_negate = index_d[lane].cos_negate;
+    assign value_d[lane].sin_negate = index_d[lane].sin_negate;
+    assign value_d[lane].cos_clip   = index_d[lane].cos_clip;
+    assign value_d[lane].sin_clip   = index_d[lane].sin_clip;
   end
 
   always_ff @(posedge clk_i) begin

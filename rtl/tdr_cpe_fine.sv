@@ -21,8 +21,7 @@ module tdr_cpe_fine
     input  logic                  gate_i,
     input  logic   [WINDOW_W-1:0] window_i,
     output phase_t [     2*N-1:0] angle_o,
-    output logic   [     2*N-1:0] nonzero_o,
-    output logic   [     2*N-1:0] on_o
+    output logic   [     2*N-1:0] valid_o
 );
 
   `include "tdr_assert.svh"
@@ -40,11 +39,6 @@ module tdr_cpe_fine
   localparam int COMPONENTS = 4;
   localparam int ANGLE_LATENCY = 16;
   localparam int ON_DELAY = ANGLE_LATENCY + 3;
-
-  // The last on flag reaches every lane, so each group of lanes has its own
-  // copy of it
-  localparam int GROUP_LANES = 8;
-  localparam int GROUPS = (LANES + GROUP_LANES - 1) / GROUP_LANES;
 
   typedef struct packed {
     logic [MAGNITUDE_W-1:0] re;
@@ -132,8 +126,8 @@ module tdr_cpe_fine
 
   // Window sums of the products and their angles
   logic signed [COMPONENTS-1:0][N-1:0][PRODUCT_W-1:0] window_in;
-  logic [ON_DELAY-2:0] on_q;
-  logic [GROUPS-1:0] on_late_q;
+  logic [LANES-1:0] nonzero;
+  logic [ON_DELAY-1:0] on_q;
 
   for (genvar lane = 0; lane < N; lane++) begin : g_window_in
     assign window_in[0][lane] = product[lane].re;
@@ -155,24 +149,19 @@ module tdr_cpe_fine
       .gate_i   (gate_i),
       .window_i (window_i),
       .angle_o  (angle_o),
-      .nonzero_o(nonzero_o)
+      .nonzero_o(nonzero)
   );
 
-  // A window of 0 turns the stage off. The on and nonzero flags leave from
-  // their registers and cpe combines them next to the sum that reads them.
+  // A window of 0 turns the stage off
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       on_q <= '0;
-      on_late_q <= '0;
     end else begin
-      on_q <= {on_q[ON_DELAY-3:0], window_i != '0};
-      on_late_q <= {GROUPS{on_q[ON_DELAY-2]}};
+      on_q <= {on_q[ON_DELAY-2:0], window_i != '0};
     end
   end
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_on
-    assign on_o[lane] = on_late_q[lane/GROUP_LANES];
-  end
+  assign valid_o = on_q[ON_DELAY-1] ? nonzero : '0;
 
   // The real part of z*conj(d) is never negative
   for (genvar lane = 0; lane < LANES; lane++) begin : g_check
