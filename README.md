@@ -183,6 +183,9 @@ with the units as black boxes, because one run of the whole design went past
 slack over every kept module of that unit, with the buffers layout adds. The
 estimate gives each module border a share of the period, so a register that
 drives another kept module's port can miss while the unit as a whole meets.
+A unit with a `SYNTH_KEEP_<unit>` list in the Makefile keeps only the modules
+named there and flattens the rest. foe has one, so the path from its phase
+ramp register through the table rotator is timed whole.
 
 | unit | cells at N = 64 | worst estimated setup slack at 400 MHz, N = 64 (ps) | N = 8 (ps) | make target |
 |---|---|---|---|---|
@@ -190,7 +193,7 @@ drives another kept module's port can miss while the unit as a whole meets.
 | tr | 1,200,293 | -12.0 (missed) | +27.2 | `make synth-full-tr`, `make synth-unit-tr` |
 | eq | 3,743,669 | -7.8 (missed) | +3.0 | `make synth-full-eq`, `make synth-unit-eq` |
 | pal | 65,452 | +0.3 | | `make synth-full-pal` |
-| foe | 787,148 | -4.4 (missed) | +3.7 | `make synth-full-foe`, `make synth-unit-foe` |
+| foe | 751,128 | +4.4 | +3.7 | `make synth-full-foe`, `make synth-unit-foe` |
 | cpe | 3,019,312 | -10.9 (missed) | +6.3 | `make synth-full-cpe`, `make synth-unit-cpe` |
 | det | 251,318 | +3.0 | | `make synth-full-det` |
 | dif | 10,201 | +2.8 | | `make synth-full-dif` |
@@ -307,10 +310,10 @@ Design and verification issues:
   and D = 8 links) and against the specification's worked examples in the
   model's self-test.
 - Timing at 400 MHz at N = 64 rests on the synthesis estimate, which moves by
-  several picoseconds from run to run. Five units miss it, eq and cpe after
-  three attempts and the others after two, mostly on paths that cross a
-  border between kept modules, where the estimate gives each side a share of
-  the period:
+  several picoseconds from run to run. Four units miss it, eq after three
+  attempts, cpe after five and the others after two, mostly on paths that
+  cross a border between kept modules, where the estimate gives each side a
+  share of the period:
   fe by 14.5 ps on the 52-bit add of the gain preset's search, which
   synthesis built as a ripple chain (splitting it over two search phases is
   the next step); tr by 12.0 ps on port-to-port paths with no register to
@@ -321,8 +324,21 @@ Design and verification issues:
   out through the window's port; eq by 7.8 ps, where segments between its
   kept modules (the phase register into the derotation's table rotator, the
   lane outputs into the lead pick) fall 3 to 8 ps short of their share while
-  every register-to-register path meets; and foe by 4.4 ps, its phase ramp
-  into the shared table rotator.
+  every register-to-register path meets.
+- cpe's full-size run peaks at 9.9 GB with every module kept (`make
+  synth-full-cpe`), more than the 8 GB budget of a unit run. There the next
+  misses after the lane valid are the window length passing through the coarse
+  stage into its window (7.4 ps) and the coarse table values into the
+  rotator's sign stage (2.5 ps). A keep list that flattened the stages around
+  the windows, the table rotators and the RAM histories into cpe ran out of
+  memory at about 10 GB. One that kept the stages, windows, CORDICs and delay
+  lines, with the fine stage's flags sent out from their registers, peaked at
+  10.4 GB and missed by 28.0 ps on those flags, so both were dropped. In that
+  run the other misses were again on kept borders that a path only passes
+  through: the window length into each window (5 to 7 ps) and the CORDIC
+  angles out through the window's port (8.7 ps). A register that drives a kept
+  module's port gets only about 110 ps of the period there, so cpe needs far
+  fewer kept borders than these runs could afford in memory.
 - The capture word has no spare bit, so erased lanes are not marked in the
   captured data.
 - ctl drops a slip history entry after 2^46 symbols, so that a very old slip
