@@ -112,23 +112,29 @@ synth: synth-top $(addprefix synth-full-,$(SYNTH_ORDER))
 synth-top:
 	$(call run_synthesis,tdr_top,SYM_PER_CLK=$(SYNTH_SIZE),$(BUILD)/synth/top,,0,0,$(addprefix tdr_,$(UNITS)))
 
+# A unit with a SYNTH_KEEP_<unit> list keeps only those modules whole and
+# flattens the rest into their parents, so that paths through small modules
+# with combinational ports are timed from register to register. Every other
+# unit keeps all of its modules.
+
 # eq keeps its butterfly lanes (83% of its cells at N = 64) and its error
 # lanes, each built once for all its places, and both drive every output from
 # a register. The rotators, the lead pick, the history, the adaptation and the
 # delay lines are flattened, because their ports are combinational.
 SYNTH_KEEP_eq := tdr_eq_lane tdr_eq_error
 
-# A unit with a SYNTH_KEEP_<unit> list keeps only those modules whole and
-# flattens the rest into their parents, so that paths through small modules
-# with combinational ports are timed from register to register. Every other
-# unit keeps all of its modules.
-#
 # tr keeps its Farrow interpolator and the adder trees, which hold most of
 # its cells, and flattens the rest. The Gardner detector, the preset with
 # its CORDIC and the weight table pass the loop's sum, the preset's valid
 # and the Farrow phase between their ports without a register, and the slide
 # detector reads the Farrow output on the same wires as the detector.
 SYNTH_KEEP_tr := tdr_tr_farrow tdr_sum_tree
+
+# foe keeps the fourth powers, the beat sums, the CORDIC and the rotator's
+# multipliers, whose outputs are registers. The table rotator's fold, table
+# read and signs are flattened, so the phase ramp is timed whole from its
+# register to the coefficient register.
+SYNTH_KEEP_foe := tdr_cpe_fourth tdr_foe_sum tdr_cpe_angle tdr_rotate_mult
 
 synth-full-%:
 	$(call run_synthesis,tdr_$*,$(call unit_params,$*,$(SYNTH_SIZE)),$(BUILD)/synth/$*,,0,$(if \

@@ -190,13 +190,16 @@ with the units as black boxes, because one run of the whole design went past
 slack over every kept module of that unit, with the buffers layout adds. The
 estimate gives each module border a share of the period, so a register that
 drives another kept module's port can miss while the unit as a whole meets.
-tr keeps only its Farrow interpolator and the adder trees whole, and eq
-only its butterfly and error lanes (`SYNTH_KEEP_tr` and `SYNTH_KEEP_eq` in
-the `Makefile`), and the rest of each is flattened. In tr the Gardner
+tr keeps only its Farrow interpolator and the adder trees whole, eq
+only its butterfly and error lanes, and foe its fourth powers, beat sums,
+CORDIC and the rotator's multipliers (`SYNTH_KEEP_<unit>` in the
+`Makefile`). The rest of each is flattened. In tr the Gardner
 detector, the preset with its CORDIC and the weight table pass the loop's
 sum, the preset's valid and the Farrow phase between their ports without a
-register, so those paths, and the Farrow output into the slide detector,
-are now timed within one module.
+register, and in foe the phase ramp reaches the table rotator's
+coefficient register through the fold, table read and signs, so these
+paths are now timed within one module. Every other unit keeps all of its
+modules.
 
 | unit | cells at N = 64 | worst estimated setup slack at 400 MHz, N = 64 (ps) | N = 8 (ps) | make target |
 |---|---|---|---|---|
@@ -204,7 +207,7 @@ are now timed within one module.
 | tr | 1,104,084 | +0.7 | +17.7 | `make synth-full-tr`, `make synth-unit-tr` |
 | eq | 3,905,639 | +1.2 | +44.8 | `make synth-full-eq`, `make synth-unit-eq` |
 | pal | 65,452 | +0.3 | | `make synth-full-pal` |
-| foe | 787,148 | -4.4 (missed) | +3.7 | `make synth-full-foe`, `make synth-unit-foe` |
+| foe | 751,128 | +4.4 | +3.7 | `make synth-full-foe`, `make synth-unit-foe` |
 | cpe | 3,019,312 | -10.9 (missed) | +6.3 | `make synth-full-cpe`, `make synth-unit-cpe` |
 | det | 251,318 | +3.0 | | `make synth-full-det` |
 | dif | 10,201 | +2.8 | | `make synth-full-dif` |
@@ -335,14 +338,26 @@ Design and verification issues:
   model's self-test.
 - Timing at 400 MHz at N = 64 rests on the synthesis estimate, which moves by
   several picoseconds from run to run. tr meets it by only 0.7 ps, on the
-  Farrow output into the slide detector's neighbour products, and eq by
-  1.2 ps, on a lane's regressor input into its products. Two units miss it,
-  cpe after three attempts and foe after two, on paths that cross a border
-  between kept modules, where the estimate gives each side a share of the
-  period: cpe by 10.9 ps (11.9 before its registers moved to the
-  receiving side of its borders) on a window's lane-valid register driving
-  out through the window's port; and foe by 4.4 ps, its phase ramp into the
-  shared table rotator.
+  Farrow output into the slide detector's neighbour products, eq by 1.2 ps,
+  on a lane's regressor input into its products, and foe by 4.4 ps, on its
+  rounded pair sums into the beat-sum register. cpe misses it by 10.9 ps
+  after three attempts, on a window's lane-valid register driving out
+  through the window's port, where the estimate gives each side of a kept
+  border a share of the period.
+- cpe's full-size run peaks at 9.9 GB with every module kept (`make
+  synth-full-cpe`), more than the 8 GB budget of a unit run. There the next
+  misses after the lane valid are the window length passing through the coarse
+  stage into its window (7.4 ps) and the coarse table values into the
+  rotator's sign stage (2.5 ps). A keep list that flattened the stages around
+  the windows, the table rotators and the RAM histories into cpe ran out of
+  memory at about 10 GB. One that kept the stages, windows, CORDICs and delay
+  lines, with the fine stage's flags sent out from their registers, peaked at
+  10.4 GB and missed by 28.0 ps on those flags, so both were dropped. In that
+  run the other misses were again on kept borders that a path only passes
+  through: the window length into each window (5 to 7 ps) and the CORDIC
+  angles out through the window's port (8.7 ps). A register that drives a kept
+  module's port gets only about 110 ps of the period there, so cpe needs far
+  fewer kept borders than these runs could afford in memory.
 - The capture word has no spare bit, so erased lanes are not marked in the
   captured data.
 - ctl drops a slip history entry after 2^46 symbols, so that a very old slip
