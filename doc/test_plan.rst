@@ -525,6 +525,24 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
        in the clock that a CTRL write reaches ctl, so the earliest clear on
        the same bus acts one clock after the event. Model match
      - CI (readouts)
+   * - irq_again
+     - PM-QPSK at 14 dB. Each cause that the link raises is set by one event
+       and met by a second: LINK_UP from bring-up, an arm cancelled by
+       DISARM and a second one by a loss of signal, a loss with the signal
+       back for 64 clocks in the middle (LOS rises twice), two same-format
+       commits, two wrong framer reports in a row, a search timeout of 24
+       clocks, drops at 2,300 ppm, and 4,500 ppm reached and left at 0.05
+       ppm per symbol (TRACK_LOST, and LINK_DOWN again). The bus stays idle
+       while the test waits. ctl's status of the next clock is a register of
+       the model, so the testbench sees an event one clock ahead and starts a
+       W1C of that bit at once, whose first access clock is then the event
+       clock
+     - for each of the ten causes (all but ARM_REFUSED, ARM_LATE and
+       LOAD_DONE) a W1C of its set bit meets a new event, IRQ_STATUS reads
+       the bit set after it, irq_o is high in the clock after and equals the
+       register mirror in every clock, the mirror counts the meeting with the
+       bit set, model match
+     - CI (readouts)
    * - offset_drift
      - as offset_edge, with FREQ read every few clocks from the start of the
        drift to its end. ``+foe_block_log2`` loads another foe block length at
@@ -657,13 +675,11 @@ coverage must stay at 90% or above on their own.
      - ``irq_NAME_set``, ``irq_NAME_cleared``, ``irq_NAME_again`` for the
        thirteen causes of IRQ_STATUS
      - interrupts (every cause set and cleared), registers, arm_rules,
-       outage. No ``irq_NAME_again`` point is reached. The interrupts test
-       meets events with clears, but the bit is already clear in that clock,
-       and the point needs a second event since the last clear.
-       ARM_REFUSED, ARM_LATE and LOAD_DONE cannot be raised in a clearing
-       clock at all, because ctl raises them in the clock after the CTRL
-       write's second access clock, before any later transfer reaches its
-       first access clock
+       outage, and irq_again for ``irq_NAME_again`` of the ten causes that
+       the link raises. ARM_REFUSED, ARM_LATE and LOAD_DONE cannot be raised
+       in a clearing clock at all, because ctl raises them in the clock after
+       the CTRL write's second access clock, before any later transfer
+       reaches its first access clock
    * - every register read and written, with each strobe pattern
      - ``register_cg.read``, ``register_cg.write``, ``register_cg.strobe``,
        ``register_read_only_write``

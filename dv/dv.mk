@@ -102,12 +102,13 @@ FORMAT_SMOKE_RUNS := traffic:$(SMOKE_SIZE):1:+format=2,+pol_delay=16,$(SMOKE_LIM
 READOUT_RUNS ?= evm:$(TOP_SIZE):1: length_switch:$(TOP_SIZE):1: report_anchor:$(TOP_SIZE):1:
 
 # Tap snapshots through every equalizer rule, captures of the eq output, the
-# interrupt causes and foe through the Rs/8 edge at N = 8, and the snapshots
-# and the drift at N = 64 (about 100 s each). The N = 64 capture takes
-# minutes and runs outside CI.
+# interrupt causes, each link cause raised again in the clock of its clear,
+# and foe through the Rs/8 edge at N = 8, and the snapshots and the drift at
+# N = 64 (about 100 s each). The N = 64 capture takes minutes and runs
+# outside CI.
 MONITOR_RUNS ?= tap_snapshot:$(TOP_SIZE):1:+format=1,+esn0_db=20 \
   tap_snapshot:$(TOP_SIZE):1:+format=2,+pol_delay=16 tap_snapshot:$(TOP_SIZE):1:+format=4,+pol_delay=9 \
-  capture_eq:$(TOP_SIZE):1: interrupts:$(TOP_SIZE):1: offset_drift:$(TOP_SIZE):1: \
+  capture_eq:$(TOP_SIZE):1: interrupts:$(TOP_SIZE):1: irq_again:$(TOP_SIZE):1: offset_drift:$(TOP_SIZE):1: \
   tap_snapshot:64:1:+format=1,+esn0_db=20 tap_snapshot:64:1:+format=2,+pol_delay=16 \
   tap_snapshot:64:1:+format=4,+pol_delay=9 offset_drift:64:1:
 MONITOR_LONG_RUNS := capture_eq:64:1:+captures=2

@@ -373,10 +373,12 @@ typedef struct {
   long long cycle[IRQ_HISTORY];
   uint32_t held[IRQ_HISTORY];
   uint32_t enabled[IRQ_HISTORY];
-  /* Per cause: events, clears of a set bit with no event, and events that met a clear */
+  /* Per cause: events, clears of a set bit with no event, events that met a
+     clear, and those of them that met it while the bit was set */
   long set_count[32];
   long clear_count[32];
   long meet_count[32];
+  long again_count[32];
 } irq_mirror_t;
 
 static irq_mirror_t irq;
@@ -390,6 +392,19 @@ static int status_field(const tdr_model_status_t *status, size_t field) {
   return *(const int *)((const char *)status + field);
 }
 
+static uint32_t events_between(const tdr_model_status_t *status, const tdr_model_status_t *last) {
+  uint32_t events = 0;
+  for (int i = 0; i < IRQ_CAUSES; i++) {
+    int now = status_field(status, irq_causes[i].field);
+    int was = status_field(last, irq_causes[i].field);
+    int event = irq_causes[i].kind == EVENT_PULSE ? now != 0
+                : irq_causes[i].kind == EVENT_RISE ? now && !was
+                                                   : !now && was;
+    if (event) events |= 1u << irq_causes[i].bit;
+  }
+  return events;
+}
+
 /*
  * Called for clock cycle before the model steps it, with ctl_status as it
  * is in that clock. The status register of this clock follows from the
@@ -401,6 +416,7 @@ void tb_irq_clock(long long cycle, const tdr_model_status_t *status) {
     uint32_t bit = 1u << irq_causes[i].bit;
     if (irq.events & bit) irq.set_count[irq_causes[i].bit]++;
     if ((irq.events & bit) && (irq.clears & bit)) irq.meet_count[irq_causes[i].bit]++;
+    if ((before & bit) && (irq.events & bit) && (irq.clears & bit)) irq.again_count[irq_causes[i].bit]++;
     if ((before & bit) && (irq.clears & bit) && !(irq.events & bit)) irq.clear_count[irq_causes[i].bit]++;
   }
   irq.status = (before & ~irq.clears) | irq.events;
@@ -410,15 +426,7 @@ void tb_irq_clock(long long cycle, const tdr_model_status_t *status) {
   irq.held[at] = irq.status;
   irq.enabled[at] = irq.enable;
 
-  irq.events = 0;
-  for (int i = 0; i < IRQ_CAUSES; i++) {
-    int now = status_field(status, irq_causes[i].field);
-    int was = status_field(&irq.last, irq_causes[i].field);
-    int event = irq_causes[i].kind == EVENT_PULSE ? now != 0
-                : irq_causes[i].kind == EVENT_RISE ? now && !was
-                                                   : !now && was;
-    if (event) irq.events |= 1u << irq_causes[i].bit;
-  }
+  irq.events = events_between(status, &irq.last);
   irq.last = *status;
 }
 
@@ -444,15 +452,37 @@ void tb_irq_cause(int row, const char **name, int *bit, int *trigger, int *bus_l
   *bus_locked = irq_causes[row].bus_locked;
 }
 
-/* Events, clears of a set bit and events met by a clear, so far for a bit */
+/*
+ * Events, clears of a set bit, events met by a clear, and events met by a
+ * clear of the set bit, so far for a bit
+ */
 long long tb_irq_tally(int bit, int which) {
   if (bit < 0 || bit >= 32) return -1;
   switch (which) {
     case 0: return irq.set_count[bit];
     case 1: return irq.clear_count[bit];
-    default: return irq.meet_count[bit];
+    case 2: return irq.meet_count[bit];
+    default: return irq.again_count[bit];
   }
 }
+
+const tdr_model_t *tb_link_model(void);
+
+/*
+ * Causes that the model raises in the next clock, and IRQ_STATUS as that
+ * clock will hold it unless a clear acts now. ctl's status of the next clock
+ * is a register of the model stepped this clock, so the testbench learns of
+ * an event one clock ahead, in time for a transfer's setup clock.
+ */
+int tb_irq_upcoming(void) {
+  const tdr_model_t *model = tb_link_model();
+  if (!model) return 0;
+  tdr_model_status_t next;
+  tdr_model_status(model, &next);
+  return (int)events_between(&next, &irq.last);
+}
+
+int tb_irq_next_status(void) { return (int)((irq.status & ~irq.clears) | irq.events); }
 
 /* IRQ_STATUS and IRQ_ENABLE writes act at the edge that ends the first access clock */
 static void irq_write(const char *name, uint32_t written, uint32_t value) {

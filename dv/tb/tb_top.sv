@@ -2387,6 +2387,7 @@ module tb;
       "tap_snapshot": test_tap_snapshot();
       "capture_eq": test_capture_eq();
       "interrupts": test_interrupts();
+      "irq_again": test_irq_again();
       "offset_drift": test_offset_drift();
       default: check(1'b0, $sformatf("unknown test %s", test_name));
     endcase

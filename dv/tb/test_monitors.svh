@@ -27,6 +27,8 @@
     input int bit_index,
     input int which
   );
+  import "DPI-C" function int tb_irq_upcoming();
+  import "DPI-C" function int tb_irq_next_status();
 
   localparam int TAP_WORDS = 36;
   localparam int TAP_BASE = 'h600;
@@ -521,6 +523,228 @@
         check(tb_irq_tally(bit_index, 2) > 0, $sformatf(
               "%s is raised by an event in the clock of its clear", name));
       end
+    end
+    $display("%s: irq_o checked in %0d clocks, %0d differ from the mirror", test_name, irq_checked,
+             irq_mismatches);
+    check(irq_checked > 0, "irq_o was compared with the mirror");
+    check(irq_mismatches == 0, $sformatf("irq_o differs from the mirror in %0d clocks",
+                                         irq_mismatches));
+    check_model();
+  endtask
+
+  // Tallies of the interrupt mirror
+  localparam int TALLY_AGAIN = 3;
+
+  // Bits of IRQ_STATUS
+  localparam int IRQ_ARM_CANCELLED = 2;
+  localparam int IRQ_COMMITTED = 3;
+  localparam int IRQ_COMMIT_DONE = 4;
+  localparam int IRQ_LINK_UP = 6;
+  localparam int IRQ_LINK_DOWN = 7;
+  localparam int IRQ_LOS = 8;
+  localparam int IRQ_REPORT_MISMATCH = 9;
+  localparam int IRQ_ASSIGN_FLIP = 10;
+  localparam int IRQ_OVERRUN = 11;
+
+  // Clocks of signal between the two parts of a loss
+  localparam int LOS_GAP = 64;
+
+  // Causes met again so far, and the enabled ones
+  int irq_met;
+  int irq_enabled;
+
+  // W1C write whose setup clock is this one, so that it clears in the next
+  task automatic irq_clear_next(input int mask);
+    // The read data of a write is not used
+    /* verilator lint_off UNUSEDSIGNAL */
+    int rdata;
+    /* verilator lint_on UNUSEDSIGNAL */
+    bit error;
+    bit expected;
+    fork
+      apb_transfer(1'b1, tb_reg_addr("IRQ_STATUS"), mask, 4'hf, rdata, error);
+      begin
+        @(clock_done);
+        expected = bit'(tb_reg_write(tb_reg_addr("IRQ_STATUS"), mask, 15));
+      end
+    join
+    check(!error && !expected, "W1C of IRQ_STATUS ends without PSLVERR");
+  endtask
+
+  // Waits with the bus idle for a new event of a wanted cause whose bit is
+  // still set from an earlier one. The model says so one clock ahead, and a
+  // W1C of that bit then has its first access clock on the event. Each bit
+  // met must read back set, and irq_o is held to the mirror by irq_watch.
+  task automatic irq_meet(input int wanted, input longint timeout);
+    longint start;
+    longint again[int];
+    int due;
+    int data;
+    start = cycle;
+    while ((wanted & ~irq_met) != 0 && cycle - start < timeout) begin
+      @(clock_done);
+      due = tb_irq_upcoming() & tb_irq_next_status() & wanted & ~irq_met;
+      if (due == 0) continue;
+      for (int b = 0; b < 13; b++) if (due[b]) again[b] = tb_irq_tally(b, TALLY_AGAIN);
+      irq_clear_next(due);
+      check((due & irq_enabled) == 0 || irq === 1'b1, $sformatf(
+            "irq_o stays high after a clear of 0x%03x met its events", due));
+      reg_read("IRQ_STATUS", data);
+      check((data & due) == due, $sformatf(
+            "IRQ_STATUS 0x%03x keeps 0x%03x, whose clear met a new event in cycle %0d", data, due,
+            cycle));
+      for (int b = 0; b < 13; b++) begin
+        if (!due[b]) continue;
+        check(tb_irq_tally(b, TALLY_AGAIN) == again[b] + 1, $sformatf(
+              "the mirror saw the event of bit %0d meet its clear with the bit set", b));
+      end
+      $display("%s: clear of 0x%03x met its events in cycle %0d", test_name, due, cycle);
+      irq_met |= due;
+    end
+  endtask
+
+  task automatic irq_enable_only(input int mask);
+    reg_write("IRQ_ENABLE", mask);
+    irq_enabled = mask;
+  endtask
+
+  // Link up again, with the bus reading STATUS only
+  task automatic irq_link_back(input string what);
+    // STATUS is read whole for LINK_UP
+    /* verilator lint_off UNUSEDSIGNAL */
+    int status;
+    /* verilator lint_on UNUSEDSIGNAL */
+    longint start;
+    start  = cycle;
+    status = 0;
+    while (!status[3] && cycle - start < link_timeout) reg_read("STATUS", status);
+    check(status[3], $sformatf("link up again %s within %0d clocks", what, link_timeout));
+  endtask
+
+  task automatic irq_arm_ahead();
+    int data;
+    reg_read("FRAME", data);
+    reg_write("ARM_FRAME", ((data & 'hffff) + 64) & 'hffff);
+    reg_write("CTRL", 32'h1);
+    reg_read("STATUS", data);
+    check(data[5], "an arm far ahead is pending");
+  endtask
+
+  task automatic irq_wait_bits(input int mask, input longint timeout, input string what);
+    int data;
+    longint start;
+    start = cycle;
+    data  = 0;
+    while ((data & mask) != mask && cycle - start < timeout) reg_read("IRQ_STATUS", data);
+    check((data & mask) == mask, $sformatf("%s sets 0x%03x, IRQ_STATUS 0x%03x", what, mask, data));
+  endtask
+
+  // Every cause that the link raises set by one event and raised again by a
+  // second event in the first access clock of the W1C write that clears it,
+  // where the bit must stay set and irq_o high
+  task automatic test_irq_again();
+    string name;
+    int bit_index;
+    int bus_locked;
+    // The armed frame and the cause's trigger are not needed, and STATUS is
+    // read whole for LINK_UP
+    /* verilator lint_off UNUSEDSIGNAL */
+    int trigger;
+    int frame;
+    int data;
+    /* verilator lint_on UNUSEDSIGNAL */
+    longint start;
+    set("esn0_db", esn0_or(14.0));
+    start_link();
+    bring_up(link_timeout);
+    wait_cycles(4 * frame_len / N);
+    irq_checked = 0;
+    irq_mismatches = 0;
+    irq_met = 0;
+    irq_watch();
+
+    // LINK_UP stays set from bring-up. A disarm cancels the first arm and a
+    // loss of signal the second. The signal comes back for a few beats in
+    // the loss, so that LOS rises twice, and the link comes up after it.
+    irq_wait_bits(1 << IRQ_LINK_UP, 64, "bring-up");
+    reg_write("IRQ_STATUS", 32'h1fff & ~(1 << IRQ_LINK_UP));
+    irq_enable_only((1 << IRQ_ARM_CANCELLED) | (1 << IRQ_LINK_UP) | (1 << IRQ_LINK_DOWN) |
+                    (1 << IRQ_LOS));
+    irq_arm_ahead();
+    reg_write("CTRL", 32'h2);
+    irq_wait_bits(1 << IRQ_ARM_CANCELLED, 64, "a disarm");
+    irq_arm_ahead();
+    set("los", 1);
+    irq_meet(1 << IRQ_ARM_CANCELLED, 1000);
+    irq_wait_bits((1 << IRQ_LOS) | (1 << IRQ_LINK_DOWN), 1000, "a loss of signal");
+    set("los", 0);
+    wait_cycles(LOS_GAP);
+    set("los", 1);
+    irq_meet(1 << IRQ_LOS, 1500);
+    set("los", 0);
+    irq_meet(1 << IRQ_LINK_UP, link_timeout);
+    irq_link_back("after a loss of signal");
+
+    // Two commits
+    irq_enable_only((1 << IRQ_COMMITTED) | (1 << IRQ_COMMIT_DONE));
+    arm_switch(link_format, frame);
+    irq_wait_bits((1 << IRQ_COMMITTED) | (1 << IRQ_COMMIT_DONE), longint'(6 * frame_len) / SYM_L, "a commit");
+    arm_switch(link_format, frame);
+    irq_meet((1 << IRQ_COMMITTED) | (1 << IRQ_COMMIT_DONE), longint'(6 * frame_len) / SYM_L);
+
+    // Two wrong framer reports in a row, which disagree with each other
+    irq_enable_only(1 << IRQ_REPORT_MISMATCH);
+    set("report_fault", 5);
+    set("report_fault", 9);
+    irq_meet(1 << IRQ_REPORT_MISMATCH, longint'(4 * frame_len) / SYM_L);
+    wait_cycles(2 * frame_len / N);
+
+    // A search of a few clocks flips the assignment over and over
+    irq_enable_only(1 << IRQ_ASSIGN_FLIP);
+    reg_write("LINK_FLIP_TIMEOUT", 24);
+    soft_restart();
+    irq_meet(1 << IRQ_ASSIGN_FLIP, link_timeout);
+    reg_write("LINK_FLIP_TIMEOUT", 8 * frame_len / N);
+    soft_restart();
+    irq_link_back("after the flips");
+
+    // Beyond the synthesizer's range tr drops a symbol every few hundred clocks
+    irq_enable_only(1 << IRQ_OVERRUN);
+    set("rate_target_ppm", SLIP_RATE_PPM);
+    set("rate_slew_ppm", SLIP_RAMP_PPM);
+    irq_meet(1 << IRQ_OVERRUN, 2 * SLIP_TIMEOUT);
+    set("rate_target_ppm", 0.0);
+    start = cycle;
+    while (tb_link_stat("rate_ppm") != 0.0 && cycle - start < 2 * SLIP_TIMEOUT) @(clock_done);
+    wait_cycles(2000);
+    reg_read("STATUS", data);
+    if (!data[3]) irq_link_back("after the drops");
+
+    // Twice the synthesizer range raises the track-lost flag, which rises
+    // again while the rate stays there or on the way back
+    irq_enable_only((1 << IRQ_TRACK_LOST) | (1 << IRQ_LINK_DOWN));
+    set("rate_target_ppm", TRACK_FORCE_PPM);
+    set("rate_slew_ppm", TRACK_FORCE_RAMP_PPM);
+    irq_meet((1 << IRQ_TRACK_LOST) | (1 << IRQ_LINK_DOWN),
+             longint'(TRACK_FORCE_PPM / TRACK_FORCE_RAMP_PPM / N + 8000.0));
+    set("rate_target_ppm", 0.0);
+    irq_meet((1 << IRQ_TRACK_LOST) | (1 << IRQ_LINK_DOWN),
+             longint'(TRACK_FORCE_PPM / TRACK_FORCE_RAMP_PPM / N));
+    start = cycle;
+    while (tb_link_stat("rate_ppm") != 0.0 && cycle - start < 4 * SLIP_TIMEOUT) @(clock_done);
+    wait_cycles(2000);
+    reg_read("STATUS", data);
+    if (!data[3]) irq_link_back("after the track loss");
+    irq_enable_only(0);
+    wait_cycles(4);
+
+    for (int row = 0; row < tb_irq_cause_count(); row++) begin
+      tb_irq_cause(row, name, bit_index, trigger, bus_locked);
+      if (bus_locked != 0) continue;
+      $display("%s: %s bit %0d: %0d events, %0d met by a clear of the set bit", test_name, name,
+               bit_index, tb_irq_tally(bit_index, 0), tb_irq_tally(bit_index, TALLY_AGAIN));
+      check(irq_met[bit_index] && tb_irq_tally(bit_index, TALLY_AGAIN) > 0, $sformatf(
+            "%s is raised again in the clock of its clear", name));
     end
     $display("%s: irq_o checked in %0d clocks, %0d differ from the mirror", test_name, irq_checked,
              irq_mismatches);

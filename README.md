@@ -162,6 +162,7 @@ re-anchoring and this version's timing changes) and are marked so.
 | tap snapshot read over APB against the model, every equalizer rule (PM-16-QAM, PS-QPSK D = 16, PPM D = 9), N = 8 and 64 | every one of the 36 words equal in 21 to 39 snapshots a run | equal | `make test` (readouts, tap_snapshot) |
 | capture of the equalizer and cpe outputs from a random lane with a random shift | 3 x 4,096 words equal to the model at N = 8, and two captures at N = 64 | equal | `make test` (readouts, capture_eq), `make -f dv/dv.mk test-long` |
 | interrupts: every cause set and cleared, and raised again in the clock of its clear where the bus can reach it | irq_o equal to the register mirror in every one of about 37,000 clocks | equal | `make test` (readouts, interrupts) |
+| each of the ten causes that the link raises set, then raised again by an event in the first access clock of the W1C that clears it | the bit read back set and irq_o high after all ten meetings, irq_o equal to the register mirror in all 114,666 clocks, bit exact | bit stays set | `make test` (readouts, irq_again) |
 | EVM windows, across a soft restart and under hold | equal to the model's sums | equal | `make test` (readouts, evm) |
 
 ### Verification
@@ -342,9 +343,10 @@ Design and verification issues:
   against a bound of 8 per slip. The runs are bit exact with the model, and
   a run at 30 dB made 12, so much of the count may be ordinary noise errors
   rather than the cost of the slips. The two have not been separated.
-- Fourteen cover points are not reached (Results). The interrupt causes
-  raised again in the clock of their clear need a test that sets a bit and
-  then meets a new event with the W1C write of that bit. ARM_REFUSED,
-  ARM_LATE and LOAD_DONE can never meet a clear from the bus, because ctl
-  raises them in the clock after the CTRL write reaches it. ACQ_UP to
-  ACQ_CARRIER needs eq's singularity guard to fire with the link up.
+- Fourteen cover points were not reached in the coverage run of the
+  Results. Ten of them, the causes that the link raises again in the clock
+  of their clear, are met by `irq_again` (`make test`, readouts), which was
+  added after that run. ARM_REFUSED, ARM_LATE and LOAD_DONE can never meet a
+  clear from the bus, because ctl raises them in the clock after the CTRL
+  write reaches it. ACQ_UP to ACQ_CARRIER needs eq's singularity guard to
+  fire with the link up.
