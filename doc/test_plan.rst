@@ -434,6 +434,30 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
        neighbour, two mismatches to return to the framer's frames, every
        frame found after that marked, model match
      - CI (link group)
+   * - report_rows
+     - PM-QPSK at Es/N0 18 dB, with the symbol rate set to drop one symbol
+       (always on lane 0) about every frame and a half beat. The framer's
+       reports are muted and the testbench drives its own, with numbers
+       1,000 ahead of the framer's. Report A names a start on a drop, or a
+       few symbols after it, and becomes the candidate. Report B names the
+       next frame where the row of ctl's candidate table needs it, taken
+       from the first drop that lies at the right distance after A's (each
+       other drop starts a new A). ``+row=0``: B on a drop on the
+       candidate's start (ambiguous report, candidate one symbol earlier).
+       ``+row=1``: B on a drop a symbol before the candidate's start
+       (ambiguous report, equal). ``+row=2``: A and B both on drops, B on
+       the candidate's start (two ambiguous reports). ``+row=3``: A on a
+       drop and B off any drop on the candidate's start (ambiguous
+       candidate, equal). Then the framer's reports return
+     - the row reached within 400 drops, one mismatch per driven report,
+       equal to the model's count of ``report_mismatch`` events. Rows 0, 1
+       and 3: the frame after B's marked on the start that the table gives
+       (the candidate's for row 0, B's implied start otherwise, moved by the
+       drops before it) and on neither neighbour, two mismatches to return
+       to the framer's frames. Row 2: no mark on either start, every frame
+       found still marked, no mismatch on return. Every frame found after
+       the return marked, model match
+     - CI (link group)
    * - track_ramp
      - N = 64, PM-QPSK at Es/N0 18 dB. After link-up the symbol rate ramps
        to +1,500 ppm at 0.05 ppm per symbol, ten times the ramp that tr's
@@ -560,8 +584,8 @@ spans a symbol and a half either way and a slide is reported some beats after
 its symbol left, so this distance may move by up to three symbols from its
 first value. A symbol lost or repeated without a slip report moves it for
 good, and at 4,500 ppm a design that does not count slides moves it by
-thousands. The link tests (report_ambiguous, track_ramp and track_force) sit
-in ``dv/tb/test_link.svh`` and take ``+slip_rate_ppm``, ``+ramp_target``,
+thousands. The link tests (report_ambiguous, report_rows, track_ramp and
+track_force) sit in ``dv/tb/test_link.svh`` and take ``+row``, ``+slip_rate_ppm``, ``+ramp_target``,
 ``+ramp_slope``, ``+ramp_hold``, ``+force_ppm``, ``+force_ramp`` and
 ``+force_hold``.
 

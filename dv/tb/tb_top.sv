@@ -2381,6 +2381,7 @@ module tb;
       "track_force": test_track_force();
       "track_ramp": test_track_ramp();
       "report_ambiguous": test_report_ambiguous();
+      "report_rows": test_report_rows();
       "evm": test_evm();
       "length_switch": test_length_switch();
       "report_anchor": test_report_anchor();

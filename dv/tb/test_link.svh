@@ -6,6 +6,7 @@
   localparam int UNIT_TR_LOCKED = 1;
   localparam int UNIT_TR_TRACK_LOST = 5;
   localparam int IRQ_TRACK_LOST = 12;
+  localparam int IRQ_REPORT_MISMATCH = 9;
   localparam int ACQ_UP_CODE = 5;
 
   // The Farrow window spans a symbol and a half either way, the ADC beat
@@ -431,6 +432,175 @@
     reg_read("CNT_REPORT_MISMATCH", restored);
     check(restored - counted_pair == 2, $sformatf("two mismatches to return to the framer's frames, counted %0d",
                                            restored - counted_pair));
+    untagged = tb_link_stat("frames_untagged");
+    found = tb_link_stat("frames_found");
+    wait_cycles(3 * frame_len / N);
+    marks_running = 1'b0;
+    check(tb_link_stat("frames_found") > found, "frames found after the return");
+    check(tb_link_stat("frames_untagged") == untagged, "every frame found after the return is marked");
+    check(tb_link_stat("format_mismatches") == 0, "output format matches the transmitter");
+    check_model();
+  endtask
+
+  // Drops that a row may pass over before it counts as not reached
+  localparam int ROW_DROPS = 400;
+
+  // The rows of ctl's candidate table in which a report or the candidate is
+  // ambiguous (+row). The framer's reports are muted, and the test drives
+  // its own on a link that drops a symbol on lane 0 about once a frame.
+  // Report A names a start on a drop, or delta symbols after it, and becomes
+  // the candidate. Report B names the next frame where the row needs it,
+  // which rows 0 to 2 take from the first drop at the right distance after
+  // A's, each other drop starting a new A:
+  //   row 0: B on a drop on the candidate's start, so the candidate lies one
+  //          symbol before B's implied start and the anchor is the candidate's
+  //   row 1: B on a drop a symbol before the candidate's start, so the two
+  //          are equal and the anchor is B's implied start
+  //   row 2: A on a drop too, and B on a drop on its start, which never agree
+  //   row 3: A on a drop, and B off any drop exactly on the candidate's
+  //          start, which agree and anchor on B's implied start
+  task automatic test_report_rows();
+    int row;
+    int delta;
+    int number;
+    int reports;
+    int counted_first;
+    int counted_pair;
+    int restored;
+    int seen_slips;
+    int data;
+    longint spacing;
+    longint model_first;
+    longint model_counted;
+    longint drop;
+    longint last_drop;
+    longint start_a;
+    longint start_b;
+    longint expected;
+    longint start;
+    real synth_ppm;
+    real untagged;
+    real found;
+    bit reached;
+    if (!$value$plusargs("row=%d", row)) row = 0;
+    case (row)
+      0: delta = N;
+      1: delta = 1;
+      default: delta = 0;
+    endcase
+    spacing = row == 0 ? longint'(frame_len) + SYM_L : longint'(frame_len);
+    set("esn0_db", esn0_or(18.0));
+    start_link();
+    bring_up(link_timeout);
+    wait_cycles(4 * frame_len / N);
+
+    // Into the synthesizer's limit, then one drop per frame and half a beat
+    set("rate_target_ppm", SLIP_RATE_PPM);
+    set("rate_slew_ppm", 0.2);
+    start = cycle;
+    while (tb_link_stat("rate_ppm") != SLIP_RATE_PPM && cycle - start < 4 * SLIP_TIMEOUT) @(clock_done);
+    wait_cycles(4000);
+    reg_read("SYNTH_WORD", data);
+    synth_ppm = (real'(data) - 8388608.0) * 1e6 / 4294967296.0;
+    set("rate_ppm", synth_ppm + 1e6 / (real'(frame_len) + 0.5 * real'(N)));
+    wait_cycles(4 * frame_len / N);
+
+    marks_start();
+    set("report_mute", 1);
+    reg_read("CNT_REPORT_MISMATCH", counted_first);
+    model_first = tb_irq_tally(IRQ_REPORT_MISMATCH, 0);
+    untagged = tb_link_stat("frames_untagged");
+    reg_read("FRAME", data);
+    number = ((data & 'hffff) + 1000) & 'hffff;
+    reports = 0;
+    reached = 1'b0;
+    last_drop = -1;
+    start_b = -1;
+    seen_slips = slip_at.size();
+    for (int drops = 0; drops < ROW_DROPS && !reached; drops++) begin
+      drop = -1;
+      start = cycle;
+      while (drop < 0 && cycle - start < 4 * SLIP_TIMEOUT) begin
+        @(clock_done);
+        for (; seen_slips < slip_at.size(); seen_slips++) begin
+          if (slip_drop_log[seen_slips] && slip_at[seen_slips] % SYM_L == 0) drop = slip_at[seen_slips];
+        end
+      end
+      if (drop < 0) break;
+
+      // B on this drop, if it lies where the row needs it
+      if (row != 3 && last_drop >= 0 && drop - last_drop == spacing) begin
+        start_b = drop;
+        void'(tb_link_inject_report(stream_start + drop / SYM_L + longint'(report_delay),
+                                    number + 1, 0));
+        reports++;
+        reached = 1'b1;
+        break;
+      end
+
+      // Otherwise a new A on it
+      number = (number + 4) & 'hffff;
+      start_a = drop + longint'(delta);
+      void'(tb_link_inject_report(stream_start + start_a / SYM_L + longint'(report_delay), number,
+                                  int'(start_a % SYM_L)));
+      reports++;
+      last_drop = drop;
+
+      // Row 3: B on the candidate's start, a length after A's moved by the
+      // drops between, unless a drop fell on it
+      if (row == 3) begin
+        while (SYM_L * (cycle - stream_start) < start_a + longint'(frame_len) + 2 * SYM_L) begin
+          @(clock_done);
+        end
+        start_b = moved_start(start_a + longint'(frame_len), start_a);
+        seen_slips = slip_at.size();
+        if (!drop_at(start_b)) begin
+          void'(tb_link_inject_report(stream_start + start_b / SYM_L + longint'(report_delay),
+                                      number + 1, int'(start_b % SYM_L)));
+          reports++;
+          reached = 1'b1;
+        end
+      end
+    end
+    check(reached, $sformatf("row %0d reached within %0d drops", row, ROW_DROPS));
+    if (!reached) begin
+      check_model();
+      finish_test();
+    end
+
+    // The start of the frame after B's, moved by the drops before it, once
+    // its beat has left
+    while (SYM_L * (cycle - stream_start) < start_b + longint'(frame_len) + 4 * SYM_L) @(clock_done);
+    expected = moved_start(start_b + longint'(frame_len) - (row == 0 ? 1 : 0), start_b);
+    while (SYM_L * (cycle - stream_start) < expected + 4 * SYM_L) @(clock_done);
+    reg_read("CNT_REPORT_MISMATCH", counted_pair);
+    $display("%s: row %0d, %0d reports, A at %0d (drop %0d), B as frame %0d at %0d, next start %0d, marked %0d, a symbol early %0d, late %0d",
+             test_name, row, reports, start_a, last_drop, number + 1, start_b, expected,
+             marked(expected), marked(expected - 1), marked(expected + 1));
+    check(counted_pair - counted_first == reports, $sformatf(
+          "%0d mismatches for %0d reports off the framer's numbers", counted_pair - counted_first,
+          reports));
+    model_counted = tb_irq_tally(IRQ_REPORT_MISMATCH, 0) - model_first;
+    check(longint'(counted_pair) - longint'(counted_first) == model_counted, $sformatf(
+          "%0d mismatches, the model %0d", counted_pair - counted_first, model_counted));
+    if (row == 2) begin
+      check(!marked(expected) && !marked(expected - 1),
+            "two ambiguous reports move no mark onto B's grid");
+      check(tb_link_stat("frames_untagged") == untagged,
+            "every frame found is still marked after two ambiguous reports");
+    end else begin
+      check(marked(expected), $sformatf("frame %0d marked on its exact start %0d", number + 2,
+                                        expected));
+      check(!marked(expected - 1) && !marked(expected + 1), "no mark a symbol off that start");
+    end
+
+    // The framer's own reports put the trackers back, with two mismatches
+    // where they moved
+    set("report_mute", 0);
+    wait_reports(4);
+    reg_read("CNT_REPORT_MISMATCH", restored);
+    check(restored - counted_pair == (row == 2 ? 0 : 2), $sformatf(
+          "%0d mismatches to return to the framer's frames", restored - counted_pair));
     untagged = tb_link_stat("frames_untagged");
     found = tb_link_stat("frames_found");
     wait_cycles(3 * frame_len / N);

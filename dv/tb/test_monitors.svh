@@ -542,7 +542,6 @@
   localparam int IRQ_LINK_UP = 6;
   localparam int IRQ_LINK_DOWN = 7;
   localparam int IRQ_LOS = 8;
-  localparam int IRQ_REPORT_MISMATCH = 9;
   localparam int IRQ_ASSIGN_FLIP = 10;
   localparam int IRQ_OVERRUN = 11;
 
