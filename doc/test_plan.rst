@@ -375,6 +375,19 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
        after it, frames, model match
      - CI (seed 1, whose start goes singular, with a link timeout of 60,000
        clocks)
+   * - pdl_step
+     - PM-QPSK at 16 dB. With the link up, a polarization-dependent loss of
+       ``+pdl_db`` (30 dB unless given) is stepped in on the y axis after
+       the Jones matrix, with an optional rotation of the state of
+       polarization after it (``+sop_rate`` in radians per symbol, 0 unless
+       given). The weak polarization sinks into the noise and CMA draws the
+       y output onto the x source. STATUS is read back to back until the
+       state leaves ACQ_UP, then the loss ends
+     - the state leaves ACQ_UP within 40,000 clocks and straight for
+       ACQ_CARRIER, CNT_EQ_SINGULAR counts a rebuild, LINK_DOWN is set, link
+       up again within the link timeout, BER within the target over 200,000
+       symbols after, frames, model match
+     - CI (cases)
    * - search_restart
      - PM-QPSK at 14 dB, three soft restarts each a few clocks after STATUS
        first reads ACQ_SEARCH, while the link waits for its first framer
@@ -666,10 +679,9 @@ coverage must stay at 90% or above on their own.
      - reached by
    * - each acquisition state, and every exit of each
      - ``acquisition_cg.state``, ``acquisition_cg.exit``
-     - traffic, restart, los, outage, swap_acquire, singularity, and
-       search_restart for ACQ_SEARCH to ACQ_RESET. No run leaves ACQ_UP for
-       ACQ_CARRIER, because eq's singularity guard does not fire once the
-       link is up
+     - traffic, restart, los, outage, swap_acquire, singularity,
+       search_restart for ACQ_SEARCH to ACQ_RESET, and pdl_step for ACQ_UP
+       to ACQ_CARRIER
    * - slip drop and insert, in each format, on D = 0, 8, 16 and 32
        (PS-QPSK not on D = 0)
      - ``slip_cg.slip``, 38 bins

@@ -200,6 +200,7 @@ void chan_line_beat(chan_line_t *line, int sym_per_clk, uint32_t synth_word, int
   double carrier = line->carrier_offset - (double)lo_applied * line->lo_step;
   double sigma = sqrt(0.5 * noise_variance(line));
   double phase_sigma = sqrt(2.0 * M_PI * line->linewidth * sample_period);
+  double pdl_gain = pow(10.0, -line->pdl_db / 20.0);
   line->last_sample_period = sample_period;
 
   for (int n = 0; n < 2 * sym_per_clk; n++) {
@@ -227,6 +228,15 @@ void chan_line_beat(chan_line_t *line, int sym_per_clk, uint32_t synth_word, int
     double complex rotation = cexp(I * (line->carrier_phase + line->noise_phase));
     double complex rx = rotation * (line->jones[0][0] * sx + line->jones[0][1] * sy);
     double complex ry = rotation * (line->jones[1][0] * sx + line->jones[1][1] * sy);
+    if (line->pdl_db != 0.0 || line->sop_rate != 0.0) {
+      double c = cos(line->sop_angle);
+      double s = sin(line->sop_angle);
+      ry *= pdl_gain;
+      double complex turned = c * rx - s * ry;
+      ry = s * rx + c * ry;
+      rx = turned;
+      line->sop_angle = fmod(line->sop_angle + line->sop_rate * sample_period, 2.0 * M_PI);
+    }
     /* Optical noise leaves with the signal, so a lost signal keeps only the receiver floor */
     if (line->los) {
       double floor = line->los_floor_rms / line->adc_gain;

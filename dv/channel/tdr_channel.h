@@ -138,6 +138,11 @@ typedef struct {
   double rate_target_ppm;
   double rate_slew_ppm;
   double complex jones[2][2];
+  /* Polarization-dependent loss in dB on the y axis after the Jones matrix,
+     followed by a rotation of the state of polarization at sop_rate radians
+     per symbol */
+  double pdl_db;
+  double sop_rate;
   double adc_rms;
   double start_phase;
 
@@ -167,6 +172,7 @@ typedef struct {
   double sample_time;
   double carrier_phase;
   double noise_phase;
+  double sop_angle;
   double adc_gain;
   uint32_t synth_queue[64];
   int lo_queue[64];

@@ -2374,6 +2374,7 @@ module tb;
       "capture": test_capture();
       "singularity": test_singularity();
       "swap_acquire": test_swap_acquire();
+      "pdl_step": test_pdl_step();
       "offset_switch": test_offset_switch();
       "ppm_slips": test_ppm_slips();
       "search_restart": test_search_restart();

@@ -7,6 +7,7 @@
   localparam int UNIT_TR_TRACK_LOST = 5;
   localparam int IRQ_TRACK_LOST = 12;
   localparam int IRQ_REPORT_MISMATCH = 9;
+  localparam int ACQ_CARRIER_CODE = 3;
   localparam int ACQ_UP_CODE = 5;
 
   // The Farrow window spans a symbol and a half either way, the ADC beat
@@ -608,5 +609,74 @@
     check(tb_link_stat("frames_found") > found, "frames found after the return");
     check(tb_link_stat("frames_untagged") == untagged, "every frame found after the return is marked");
     check(tb_link_stat("format_mismatches") == 0, "output format matches the transmitter");
+    check_model();
+  endtask
+
+  // A step of polarization-dependent loss on the y axis of a live PM-QPSK
+  // link (+pdl_db, with +sop_rate radians per symbol of rotation after it),
+  // until eq's singularity guard fires or +event_clocks pass. The weak
+  // polarization sinks into the noise, so CMA draws the y output onto the x
+  // source. The guard must take the state from ACQ_UP straight to
+  // ACQ_CARRIER, and once the loss is gone the link must come back.
+  task automatic test_pdl_step();
+    real pdl;
+    real rate;
+    real ber;
+    real bits;
+    int hold;
+    int singular_before;
+    int singular;
+    int acq;
+    // STATUS and IRQ_STATUS are read whole for a few bits
+    /* verilator lint_off UNUSEDSIGNAL */
+    int status;
+    int data;
+    /* verilator lint_on UNUSEDSIGNAL */
+    longint start;
+    longint left_up;
+    if (!$value$plusargs("pdl_db=%f", pdl)) pdl = 30.0;
+    if (!$value$plusargs("sop_rate=%f", rate)) rate = 0.0;
+    if (!$value$plusargs("event_clocks=%d", hold)) hold = 40000;
+    set("esn0_db", esn0_or(16.0));
+    start_link();
+    bring_up(link_timeout);
+    wait_cycles(4 * frame_len / N);
+    reg_write("IRQ_STATUS", 32'h1fff);
+    reg_read("CNT_EQ_SINGULAR", singular_before);
+
+    // STATUS read back to back, so that no state between ACQ_UP and the next
+    // one can pass unseen
+    set("pdl_db", pdl);
+    set("sop_rate", rate);
+    start = cycle;
+    acq = ACQ_UP_CODE;
+    while (acq == ACQ_UP_CODE && cycle - start < longint'(hold)) begin
+      reg_read("STATUS", status);
+      acq = status & 7;
+    end
+    left_up = acq == ACQ_UP_CODE ? -1 : cycle;
+    reg_read("CNT_EQ_SINGULAR", singular);
+    $display("%s: %0.1f dB loss, %0.1e rad per symbol: %0d singularity rebuilds, state %0d after %0d clocks",
+             test_name, pdl, rate, singular - singular_before, acq, left_up < 0 ? -1 : left_up - start);
+    check(left_up >= 0, $sformatf("the link leaves ACQ_UP within %0d clocks of the loss", hold));
+    check(acq == ACQ_CARRIER_CODE, $sformatf("ACQ_UP is left for ACQ_CARRIER, STATUS.ACQ %0d", acq));
+    check(singular - singular_before >= 1, "the singularity guard fired");
+    reg_read("IRQ_STATUS", data);
+    check(data[7], "LINK_DOWN is set");
+
+    // The loss and the rotation end, and the link comes back
+    set("pdl_db", 0.0);
+    set("sop_rate", 0.0);
+    start = cycle;
+    status = 0;
+    while (!status[3] && cycle - start < link_timeout) reg_read("STATUS", status);
+    check(status[3], $sformatf("link up again within %0d clocks of the loss's end", link_timeout));
+    $display("%s: link up again %0d clocks after the loss ended", test_name, cycle - start);
+    wait_cycles(4 * frame_len / N);
+    measure(measure_symbols, ber, bits);
+    $display("%s: BER %0.3e over %0.0f bits after the loss", test_name, ber, bits);
+    check(bits >= measure_symbols, "bits compared after frame sync");
+    check(ber <= BER_TARGET, $sformatf("BER %0.3e within %0.1e", ber, BER_TARGET));
+    check_frames();
     check_model();
   endtask

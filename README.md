@@ -139,6 +139,7 @@ re-anchoring and this version's timing changes) and are marked so.
 | two forced drops and two inserts: PM-QPSK D = 16, PS-QPSK D = 8 and 32, 128-SP-QAM D = 0 and 8 (24 dB) | 3, 3, 1, 4 and 6 symbol errors, every frame mark kept, bit exact; the same in the other format and D combinations, PM-16-QAM excepted (Known issues) | at most 8 per slip | `make test` (top, formats) |
 | four forced slips in PPM on a D = 9 link | pair phase right without a correction, no bit error after | bounded, counted | `make test` (cases, ppm_slips) |
 | PS-QPSK start at the CMA singularity | one rebuild of y, link up, no bit error in 600,000 bits after | link up | `make test` (cases, singularity) |
+| polarization-dependent loss of 30 dB stepped in on a live PM-QPSK link, 16 dB | one rebuild of y 12,508 clocks after the step, ACQ_UP left for ACQ_CARRIER, link up again 920 clocks after the loss ends, no bit error in 800,000 bits after, bit exact | link back | `make test` (cases, pdl_step) |
 | acquisition near a polarization swap, every format on D = 0 and D = 16, and PPM from a 45 degree mix | link up in every case, bit exact | link up | `make test` (swap) |
 | switch into PS-QPSK after a carrier step to 2 GHz | no bit error in the frame after the switch | within target | `make test` (cases, offset_switch) |
 | carrier offset drifting at 1e-6 Rs per symbol through the Rs/8 edge, N = 8 and N = 64 | every FREQ read within 642 and 833 units of the true offset (half the alias spacing is 8,192), BER 2.0e-5 at N = 64 | no alias | `make test` (top, offset_edge; readouts, offset_drift) |
@@ -347,9 +348,10 @@ Design and verification issues:
   a run at 30 dB made 12, so much of the count may be ordinary noise errors
   rather than the cost of the slips. The two have not been separated.
 - Fourteen cover points were not reached in the coverage run of the
-  Results. Ten of them, the causes that the link raises again in the clock
-  of their clear, are met by `irq_again` (`make test`, readouts), which was
-  added after that run. ARM_REFUSED, ARM_LATE and LOAD_DONE can never meet a
-  clear from the bus, because ctl raises them in the clock after the CTRL
-  write reaches it. ACQ_UP to ACQ_CARRIER needs eq's singularity guard to
-  fire with the link up.
+  Results. Eleven of them are driven by runs added after it: the ten causes
+  that the link raises again in the clock of their clear by `irq_again`
+  (`make test`, readouts), and ACQ_UP to ACQ_CARRIER by `pdl_step` (`make
+  test`, cases). The coverage figures have not been measured again with
+  them. ARM_REFUSED, ARM_LATE and LOAD_DONE can never meet a clear from the
+  bus, because ctl raises them in the clock after the CTRL write reaches
+  it.
