@@ -382,7 +382,12 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
        polarization after it (``+sop_rate`` in radians per symbol, 0 unless
        given). The weak polarization sinks into the noise and CMA draws the
        y output onto the x source. STATUS is read back to back until the
-       state leaves ACQ_UP, then the loss ends
+       state leaves ACQ_UP, then the loss ends. The guard fired after 20 and
+       30 dB without rotation (22,200 and 12,508 clocks), but not within
+       80,000 clocks after 10 or 15 dB, and not with any rotation tried
+       (12 to 25 dB at 1e-4 to 3e-2 radians per symbol for 20,000 clocks,
+       30 dB at 1e-4 and 40 dB at 1e-3 and 1e-2 for 40,000 to 60,000
+       clocks), which the equalizer follows instead
      - the state leaves ACQ_UP within 40,000 clocks and straight for
        ACQ_CARRIER, CNT_EQ_SINGULAR counts a rebuild, LINK_DOWN is set, link
        up again within the link timeout, BER within the target over 200,000
@@ -461,13 +466,19 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
        (ambiguous report, equal). ``+row=2``: A and B both on drops, B on
        the candidate's start (two ambiguous reports). ``+row=3``: A on a
        drop and B off any drop on the candidate's start (ambiguous
-       candidate, equal). Then the framer's reports return
-     - the row reached within 400 drops, one mismatch per driven report,
-       equal to the model's count of ``report_mismatch`` events. Rows 0, 1
-       and 3: the frame after B's marked on the start that the table gives
-       (the candidate's for row 0, B's implied start otherwise, moved by the
-       drops before it) and on neither neighbour, two mismatches to return
-       to the framer's frames. Row 2: no mark on either start, every frame
+       candidate, equal). ``+row=4``: A a symbol after a drop, B off any
+       drop on the candidate's start, which moves the x prediction there,
+       and C on the next drop if it falls exactly on the next predicted
+       start (ambiguous report, x prediction one symbol earlier). Then the
+       framer's reports return
+     - the row reached within 400 drops, one mismatch per driven report
+       but none for C, equal to the model's count of ``report_mismatch``
+       events. Rows 0, 1 and 3: the frame after B's marked on the start that
+       the table gives (the candidate's for row 0, B's implied start
+       otherwise, moved by the drops before it) and on neither neighbour.
+       Row 4: C's frame marked on its dropped start, and the frame after it
+       one symbol before C's implied start and on neither neighbour. Two
+       mismatches to return to the framer's frames. Row 2: no mark on either start, every frame
        found still marked, no mismatch on return. Every frame found after
        the return marked, model match
      - CI (link group)

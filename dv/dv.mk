@@ -573,11 +573,11 @@ accept-switch:
 accept: accept-ber accept-phase accept-timing accept-switch
 
 # Link runs: exact re-anchoring on an ambiguous framer report, the four
-# rows of ctl's candidate table with an ambiguous report or candidate (about
-# 15 s each) and report re-anchors on a dropping link at N = 8, a rate ramp
+# rows of ctl's candidate table with an ambiguous report or candidate and an
+# ambiguous report on the x prediction (7 to 15 s each) and report re-anchors on a dropping link at N = 8, a rate ramp
 # ten times steeper than tr follows at N = 64, and both track tests at
 # N = 8, in CI. The forcing at 4,500 ppm at N = 64 is a long run.
-LINK_RUNS ?= report_ambiguous:$(TOP_SIZE):1: $(foreach row,0 1 2 3,report_rows:$(TOP_SIZE):1:+row=$(row)) \
+LINK_RUNS ?= report_ambiguous:$(TOP_SIZE):1: $(foreach row,0 1 2 3 4,report_rows:$(TOP_SIZE):1:+row=$(row)) \
   report_anchor:$(TOP_SIZE):1:+slip_rate_ppm=3000 track_ramp:64:1: \
   track_ramp:$(TOP_SIZE):1: track_force:$(TOP_SIZE):1:
 LINK_LONG_RUNS ?= track_force:64:1:+max_cycles=120000

@@ -460,6 +460,9 @@
   //   row 2: A on a drop too, and B on a drop on its start, which never agree
   //   row 3: A on a drop, and B off any drop exactly on the candidate's
   //          start, which agree and anchor on B's implied start
+  //   row 4: B off any drop on the candidate's start, which moves the x
+  //          prediction there, and C on a drop on the next predicted start,
+  //          which agrees with the prediction one symbol earlier
   task automatic test_report_rows();
     int row;
     int delta;
@@ -477,6 +480,9 @@
     longint last_drop;
     longint start_a;
     longint start_b;
+    longint start_c;
+    longint carried;
+    longint predicted;
     longint expected;
     longint start;
     real synth_ppm;
@@ -486,7 +492,7 @@
     if (!$value$plusargs("row=%d", row)) row = 0;
     case (row)
       0: delta = N;
-      1: delta = 1;
+      1, 4: delta = 1;
       default: delta = 0;
     endcase
     spacing = row == 0 ? longint'(frame_len) + SYM_L : longint'(frame_len);
@@ -518,8 +524,10 @@
     last_drop = -1;
     start_b = -1;
     seen_slips = slip_at.size();
+    carried = -1;
     for (int drops = 0; drops < ROW_DROPS && !reached; drops++) begin
-      drop = -1;
+      drop = carried;
+      carried = -1;
       start = cycle;
       while (drop < 0 && cycle - start < 4 * SLIP_TIMEOUT) begin
         @(clock_done);
@@ -530,7 +538,7 @@
       if (drop < 0) break;
 
       // B on this drop, if it lies where the row needs it
-      if (row != 3 && last_drop >= 0 && drop - last_drop == spacing) begin
+      if (row < 3 && last_drop >= 0 && drop - last_drop == spacing) begin
         start_b = drop;
         void'(tb_link_inject_report(stream_start + drop / SYM_L + longint'(report_delay),
                                     number + 1, 0));
@@ -562,6 +570,48 @@
           reached = 1'b1;
         end
       end
+
+      // Row 4: B confirms the candidate on its start, off any drop, which
+      // moves the x prediction there. C names the frame after B's on the
+      // next drop if that falls exactly on the prediction.
+      if (row == 4) begin
+        while (SYM_L * (cycle - stream_start) < start_a + longint'(frame_len) + SYM_L) @(clock_done);
+        for (; seen_slips < slip_at.size() && carried < 0; seen_slips++) begin
+          if (slip_drop_log[seen_slips] && slip_at[seen_slips] % SYM_L == 0) carried = slip_at[seen_slips];
+        end
+        if (carried >= 0 && carried <= start_a + longint'(frame_len)) continue;
+        start_b = start_a + longint'(frame_len);
+        void'(tb_link_inject_report(stream_start + start_b / SYM_L + longint'(report_delay),
+                                    number + 1, int'(start_b % SYM_L)));
+        reports++;
+        while (!reached && drops < ROW_DROPS) begin
+          if (carried < 0) begin
+            start = cycle;
+            while (carried < 0 && cycle - start < 4 * SLIP_TIMEOUT) begin
+              @(clock_done);
+              for (; seen_slips < slip_at.size() && carried < 0; seen_slips++) begin
+                if (slip_drop_log[seen_slips] && slip_at[seen_slips] % SYM_L == 0) begin
+                  carried = slip_at[seen_slips];
+                end
+              end
+            end
+            if (carried < 0) break;
+          end
+          drops++;
+          predicted = moved_start(start_b + longint'(frame_len), start_b);
+          if (carried == predicted) begin
+            void'(tb_link_inject_report(stream_start + carried / SYM_L + longint'(report_delay),
+                                        number + 2, 0));
+            start_c = carried;
+            carried = -1;
+            reached = 1'b1;
+          end else if (carried > predicted) begin
+            break;
+          end else begin
+            carried = -1;
+          end
+        end
+      end
     end
     check(reached, $sformatf("row %0d reached within %0d drops", row, ROW_DROPS));
     if (!reached) begin
@@ -569,18 +619,19 @@
       finish_test();
     end
 
-    // The start of the frame after B's, moved by the drops before it, once
-    // its beat has left
+    // The start of the frame after the last report, moved by the drops
+    // before it, once its beat has left. Row 4's last report is C.
+    if (row == 4) start_b = start_c;
     while (SYM_L * (cycle - stream_start) < start_b + longint'(frame_len) + 4 * SYM_L) @(clock_done);
-    expected = moved_start(start_b + longint'(frame_len) - (row == 0 ? 1 : 0), start_b);
+    expected = moved_start(start_b + longint'(frame_len) - (row == 0 || row == 4 ? 1 : 0), start_b);
     while (SYM_L * (cycle - stream_start) < expected + 4 * SYM_L) @(clock_done);
     reg_read("CNT_REPORT_MISMATCH", counted_pair);
-    $display("%s: row %0d, %0d reports, A at %0d (drop %0d), B as frame %0d at %0d, next start %0d, marked %0d, a symbol early %0d, late %0d",
-             test_name, row, reports, start_a, last_drop, number + 1, start_b, expected,
+    $display("%s: row %0d, %0d reports, A at %0d (drop %0d), the last as frame %0d at %0d, next start %0d, marked %0d, a symbol early %0d, late %0d",
+             test_name, row, reports, start_a, last_drop, number + (row == 4 ? 2 : 1), start_b, expected,
              marked(expected), marked(expected - 1), marked(expected + 1));
     check(counted_pair - counted_first == reports, $sformatf(
-          "%0d mismatches for %0d reports off the framer's numbers", counted_pair - counted_first,
-          reports));
+          "%0d mismatches for %0d reports that disagree with the x prediction",
+          counted_pair - counted_first, reports));
     model_counted = tb_irq_tally(IRQ_REPORT_MISMATCH, 0) - model_first;
     check(longint'(counted_pair) - longint'(counted_first) == model_counted, $sformatf(
           "%0d mismatches, the model %0d", counted_pair - counted_first, model_counted));
@@ -590,8 +641,9 @@
       check(tb_link_stat("frames_untagged") == untagged,
             "every frame found is still marked after two ambiguous reports");
     end else begin
-      check(marked(expected), $sformatf("frame %0d marked on its exact start %0d", number + 2,
-                                        expected));
+      check(marked(expected), $sformatf("frame %0d marked on its exact start %0d",
+                                        number + (row == 4 ? 3 : 2), expected));
+      if (row == 4) check(marked(start_c), "the frame that C names marked on its dropped start");
       check(!marked(expected - 1) && !marked(expected + 1), "no mark a symbol off that start");
     end
 

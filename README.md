@@ -160,7 +160,7 @@ re-anchoring and this version's timing changes) and are marked so.
 | the +/-50 ppm use case at 9.3 dB, N = 64 (3 seeds) and N = 8 | no slip and no track loss in 10^6 symbols | no slip | `make -f dv/model/model.mk track-study` |
 | wrong framer reports (single, paired, lasting) and re-anchoring on a link dropping at 3,000 ppm | one mismatch and no move for a single wrong report, two for a lasting shift, frames and beats equal to the model | as specified | `make test` (control, wrong_report; link, report_anchor) |
 | first framer report made ambiguous by a drop on the frame's first symbol | no link-up on it, link up on the next report, the next frame marked on its exact symbol | exact | `make test` (link, report_ambiguous) |
-| the rows of ctl's candidate table with an ambiguous report or candidate, on drops of a link at about 2,440 ppm: anchor on the candidate one symbol before the report's implied start, anchor on the implied start, two ambiguous reports, and an ambiguous candidate met exactly | the next frame marked on the start the table gives and on neither neighbour (no move for two ambiguous reports), one mismatch per report, equal to the model, bit exact | as specified | `make test` (link, report_rows) |
+| the rows of ctl's candidate table with an ambiguous report or candidate, on drops of a link at about 2,440 ppm: anchor on the candidate one symbol before the report's implied start, anchor on the implied start, two ambiguous reports, an ambiguous candidate met exactly, and an ambiguous report on the x prediction | the next frame marked on the start the table gives and on neither neighbour (no move for two ambiguous reports), one mismatch per report and none for the report that agrees with the prediction one symbol earlier, equal to the model, bit exact | as specified | `make test` (link, report_rows) |
 | tap snapshot read over APB against the model, every equalizer rule (PM-16-QAM, PS-QPSK D = 16, PPM D = 9), N = 8 and 64 | every one of the 36 words equal in 21 to 39 snapshots a run | equal | `make test` (readouts, tap_snapshot) |
 | capture of the equalizer and cpe outputs from a random lane with a random shift | 3 x 4,096 words equal to the model at N = 8, and two captures at N = 64 | equal | `make test` (readouts, capture_eq), `make -f dv/dv.mk test-long` |
 | interrupts: every cause set and cleared, and raised again in the clock of its clear where the bus can reach it | irq_o equal to the register mirror in every one of about 37,000 clocks | equal | `make test` (readouts, interrupts) |
@@ -332,12 +332,10 @@ Design and verification issues:
   is never counted after a report's start. No simulation reaches that age, so
   the rule rests on its assertion (every held entry younger than 2^47
   symbols) and was not run.
-- ctl's rule that an ambiguous report also agrees with an x prediction one
-  symbol earlier is checked only in the model's self-test, because no top-level
-  stimulus places a drop on a predicted start: the prediction lies a frame
-  ahead of any report that could set it, and tr's drops are not known that
-  far ahead. The candidate rows with an ambiguous report or candidate run
-  against the RTL in `report_rows`.
+- tr's drops cannot be placed from the ports, so `report_rows` sets the
+  symbol rate for about one drop per frame and waits for a drop that falls
+  where a row needs it (within 400 drops, 2 to 27 reports on seed 1). A
+  different seed or a change of tr's loop may need more drops.
 - Above about 3,000 ppm a framer report's window holds more than eight
   slips, and ctl's slip history then keeps the newest eight, as specified, so
   frame marks can move until the next pair of agreeing reports. Beyond the
