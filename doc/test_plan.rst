@@ -384,10 +384,11 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
        y output onto the x source. STATUS is read back to back until the
        state leaves ACQ_UP, then the loss ends. The guard fired after 20 and
        30 dB without rotation (22,200 and 12,508 clocks), but not within
-       80,000 clocks after 10 or 15 dB, and not with any rotation tried
-       (12 to 25 dB at 1e-4 to 3e-2 radians per symbol for 20,000 clocks,
-       30 dB at 1e-4 and 40 dB at 1e-3 and 1e-2 for 40,000 to 60,000
-       clocks), which the equalizer follows instead
+       80,000 clocks after 10 or 15 dB, and not with any rotation tried,
+       which the equalizer follows instead: 12 dB at 1e-3, 20 dB at 1e-4,
+       3e-3 and 3e-2 and 25 dB at 1e-2 radians per symbol for 20,000
+       clocks, 30 dB at 1e-4 and 40 dB at 1e-3 for 40,000 clocks, and 40 dB
+       at 1e-2 for 60,000 clocks
      - the state leaves ACQ_UP within 40,000 clocks and straight for
        ACQ_CARRIER, CNT_EQ_SINGULAR counts a rebuild, LINK_DOWN is set, link
        up again within the link timeout, BER within the target over 200,000
