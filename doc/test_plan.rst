@@ -380,6 +380,25 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
        after it, frames, model match
      - CI (seed 1, whose start goes singular, with a link timeout of 60,000
        clocks)
+   * - pdl_step
+     - PM-QPSK at 16 dB. With the link up, a polarization-dependent loss of
+       ``+pdl_db`` (30 dB unless given) is stepped in on the y axis after
+       the Jones matrix, with an optional rotation of the state of
+       polarization after it (``+sop_rate`` in radians per symbol, 0 unless
+       given). The weak polarization sinks into the noise and CMA draws the
+       y output onto the x source. STATUS is read back to back until the
+       state leaves ACQ_UP, then the loss ends. The guard fired after 20 and
+       30 dB without rotation (22,200 and 12,508 clocks), but not within
+       80,000 clocks after 10 or 15 dB, and not with any rotation tried,
+       which the equalizer follows instead: 12 dB at 1e-3, 20 dB at 1e-4,
+       3e-3 and 3e-2 and 25 dB at 1e-2 radians per symbol for 20,000
+       clocks, 30 dB at 1e-4 and 40 dB at 1e-3 for 40,000 clocks, and 40 dB
+       at 1e-2 for 60,000 clocks
+     - the state leaves ACQ_UP within 40,000 clocks and straight for
+       ACQ_CARRIER, CNT_EQ_SINGULAR counts a rebuild, LINK_DOWN is set, link
+       up again within the link timeout, BER within the target over 200,000
+       symbols after, frames, model match
+     - CI (cases)
    * - search_restart
      - PM-QPSK at 14 dB, three soft restarts each a few clocks after STATUS
        first reads ACQ_SEARCH, while the link waits for its first framer
@@ -438,6 +457,36 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
        the exact symbol that the second report implies and on neither
        neighbour, two mismatches to return to the framer's frames, every
        frame found after that marked, model match
+     - CI (link group)
+   * - report_rows
+     - PM-QPSK at Es/N0 18 dB, with the symbol rate set to drop one symbol
+       (always on lane 0) about every frame and a half beat. The framer's
+       reports are muted and the testbench drives its own, with numbers
+       1,000 ahead of the framer's. Report A names a start on a drop, or a
+       few symbols after it, and becomes the candidate. Report B names the
+       next frame where the row of ctl's candidate table needs it, taken
+       from the first drop that lies at the right distance after A's (each
+       other drop starts a new A). ``+row=0``: B on a drop on the
+       candidate's start (ambiguous report, candidate one symbol earlier).
+       ``+row=1``: B on a drop a symbol before the candidate's start
+       (ambiguous report, equal). ``+row=2``: A and B both on drops, B on
+       the candidate's start (two ambiguous reports). ``+row=3``: A on a
+       drop and B off any drop on the candidate's start (ambiguous
+       candidate, equal). ``+row=4``: A a symbol after a drop, B off any
+       drop on the candidate's start, which moves the x prediction there,
+       and C on the next drop if it falls exactly on the next predicted
+       start (ambiguous report, x prediction one symbol earlier). Then the
+       framer's reports return
+     - the row reached within 400 drops, one mismatch per driven report
+       but none for C, equal to the model's count of ``report_mismatch``
+       events. Rows 0, 1 and 3: the frame after B's marked on the start that
+       the table gives (the candidate's for row 0, B's implied start
+       otherwise, moved by the drops before it) and on neither neighbour.
+       Row 4: C's frame marked on its dropped start, and the frame after it
+       one symbol before C's implied start and on neither neighbour. Two
+       mismatches to return to the framer's frames. Row 2: no mark on either start, every frame
+       found still marked, no mismatch on return. Every frame found after
+       the return marked, model match
      - CI (link group)
    * - track_ramp
      - N = 64, PM-QPSK at Es/N0 18 dB. After link-up the symbol rate ramps
@@ -530,6 +579,24 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
        in the clock that a CTRL write reaches ctl, so the earliest clear on
        the same bus acts one clock after the event. Model match
      - CI (readouts)
+   * - irq_again
+     - PM-QPSK at 14 dB. Each cause that the link raises is set by one event
+       and met by a second: LINK_UP from bring-up, an arm cancelled by
+       DISARM and a second one by a loss of signal, a loss with the signal
+       back for 64 clocks in the middle (LOS rises twice), two same-format
+       commits, two wrong framer reports in a row, a search timeout of 24
+       clocks, drops at 2,300 ppm, and 4,500 ppm reached and left at 0.05
+       ppm per symbol (TRACK_LOST, and LINK_DOWN again). The bus stays idle
+       while the test waits. ctl's status of the next clock is a register of
+       the model, so the testbench sees an event one clock ahead and starts a
+       W1C of that bit at once, whose first access clock is then the event
+       clock
+     - for each of the ten causes (all but ARM_REFUSED, ARM_LATE and
+       LOAD_DONE) a W1C of its set bit meets a new event, IRQ_STATUS reads
+       the bit set after it, irq_o is high in the clock after and equals the
+       register mirror in every clock, the mirror counts the meeting with the
+       bit set, model match
+     - CI (readouts)
    * - offset_drift
      - as offset_edge, with FREQ read every few clocks from the start of the
        drift to its end. ``+foe_block_log2`` loads another foe block length at
@@ -547,8 +614,8 @@ spans a symbol and a half either way and a slide is reported some beats after
 its symbol left, so this distance may move by up to three symbols from its
 first value. A symbol lost or repeated without a slip report moves it for
 good, and at 4,500 ppm a design that does not count slides moves it by
-thousands. The link tests (report_ambiguous, track_ramp and track_force) sit
-in ``dv/tb/test_link.svh`` and take ``+slip_rate_ppm``, ``+ramp_target``,
+thousands. The link tests (report_ambiguous, report_rows, track_ramp and
+track_force) sit in ``dv/tb/test_link.svh`` and take ``+row``, ``+slip_rate_ppm``, ``+ramp_target``,
 ``+ramp_slope``, ``+ramp_hold``, ``+force_ppm``, ``+force_ramp`` and
 ``+force_hold``.
 
@@ -655,10 +722,9 @@ coverage must stay at 90% or above on their own.
      - reached by
    * - each acquisition state, and every exit of each
      - ``acquisition_cg.state``, ``acquisition_cg.exit``
-     - traffic, restart, los, outage, swap_acquire, singularity, and
-       search_restart for ACQ_SEARCH to ACQ_RESET. No run leaves ACQ_UP for
-       ACQ_CARRIER, because eq's singularity guard does not fire once the
-       link is up
+     - traffic, restart, los, outage, swap_acquire, singularity,
+       search_restart for ACQ_SEARCH to ACQ_RESET, and pdl_step for ACQ_UP
+       to ACQ_CARRIER
    * - slip drop and insert, in each format, on D = 0, 8, 16 and 32
        (PS-QPSK not on D = 0)
      - ``slip_cg.slip``, 38 bins
@@ -688,13 +754,11 @@ coverage must stay at 90% or above on their own.
      - ``irq_NAME_set``, ``irq_NAME_cleared``, ``irq_NAME_again`` for the
        thirteen causes of IRQ_STATUS
      - interrupts (every cause set and cleared), registers, arm_rules,
-       outage. No ``irq_NAME_again`` point is reached. The interrupts test
-       meets events with clears, but the bit is already clear in that clock,
-       and the point needs a second event since the last clear.
-       ARM_REFUSED, ARM_LATE and LOAD_DONE cannot be raised in a clearing
-       clock at all, because ctl raises them in the clock after the CTRL
-       write's second access clock, before any later transfer reaches its
-       first access clock
+       outage, and irq_again for ``irq_NAME_again`` of the ten causes that
+       the link raises. ARM_REFUSED, ARM_LATE and LOAD_DONE cannot be raised
+       in a clearing clock at all, because ctl raises them in the clock after
+       the CTRL write's second access clock, before any later transfer
+       reaches its first access clock
    * - every register read and written, with each strobe pattern
      - ``register_cg.read``, ``register_cg.write``, ``register_cg.strobe``,
        ``register_read_only_write``

@@ -70,10 +70,13 @@ FORMAT_RUNS := traffic:$(TOP_SIZE):1:+format=4,+pol_delay=9,+measure_symbols=500
   $(foreach delay,0 8 16 32,slips:$(TOP_SIZE):1:+format=4,+pol_delay=$(delay))
 
 # The pi/2 step in PS-QPSK, 128-SP-QAM and PM-2-PPM-QPSK, a PS-QPSK start at
-# the CMA singularity, a switch into PS-QPSK after an offset step to 2 GHz,
-# slips in PM-2-PPM-QPSK, and switches into and out of it on odd lanes
+# the CMA singularity, the singularity guard with the link up after a 30 dB
+# polarization-dependent loss step (10 s), a switch into PS-QPSK after an
+# offset step to 2 GHz, slips in PM-2-PPM-QPSK, and switches into and out of
+# it on odd lanes
 CASE_RUNS := rotation:$(TOP_SIZE):1:+format=2,+pol_delay=16 rotation:$(TOP_SIZE):1:+format=3,+esn0_db=24 \
   rotation:$(TOP_SIZE):1:+format=4,+pol_delay=9 singularity:$(TOP_SIZE):1:+link_timeout=60000 \
+  pdl_step:$(TOP_SIZE):1: \
   offset_switch:$(TOP_SIZE):1: offset_switch:$(TOP_SIZE):2:+settle_frames=0 ppm_slips:$(TOP_SIZE):1: \
   switch:$(TOP_SIZE):1:+pol_delay=9,+order=04240,+lane_offset=1,+lane_step=2,+exact_lane \
   switch:$(TOP_SIZE):2:+pol_delay=9,+order=040,+lane_offset=3,+lane_step=2,+exact_lane
@@ -102,12 +105,13 @@ FORMAT_SMOKE_RUNS := traffic:$(SMOKE_SIZE):1:+format=2,+pol_delay=16,$(SMOKE_LIM
 READOUT_RUNS ?= evm:$(TOP_SIZE):1: length_switch:$(TOP_SIZE):1: report_anchor:$(TOP_SIZE):1:
 
 # Tap snapshots through every equalizer rule, captures of the eq output, the
-# interrupt causes and foe through the Rs/8 edge at N = 8, and the snapshots
-# and the drift at N = 64 (about 100 s each). The N = 64 capture takes
-# minutes and runs outside CI.
+# interrupt causes, each link cause raised again in the clock of its clear,
+# and foe through the Rs/8 edge at N = 8, and the snapshots and the drift at
+# N = 64 (about 100 s each). The N = 64 capture takes minutes and runs
+# outside CI.
 MONITOR_RUNS ?= tap_snapshot:$(TOP_SIZE):1:+format=1,+esn0_db=20 \
   tap_snapshot:$(TOP_SIZE):1:+format=2,+pol_delay=16 tap_snapshot:$(TOP_SIZE):1:+format=4,+pol_delay=9 \
-  capture_eq:$(TOP_SIZE):1: interrupts:$(TOP_SIZE):1: offset_drift:$(TOP_SIZE):1: \
+  capture_eq:$(TOP_SIZE):1: interrupts:$(TOP_SIZE):1: irq_again:$(TOP_SIZE):1: offset_drift:$(TOP_SIZE):1: \
   tap_snapshot:64:1:+format=1,+esn0_db=20 tap_snapshot:64:1:+format=2,+pol_delay=16 \
   tap_snapshot:64:1:+format=4,+pol_delay=9 offset_drift:64:1:
 MONITOR_LONG_RUNS := capture_eq:64:1:+captures=2
@@ -573,11 +577,13 @@ accept-switch:
 
 accept: accept-ber accept-phase accept-timing accept-switch
 
-# Link runs: exact re-anchoring on an ambiguous framer report and report
-# re-anchors on a dropping link at N = 8, a rate ramp ten times steeper than
-# tr follows at N = 64, and both track tests at N = 8, in CI. The forcing at
-# 4,500 ppm at N = 64 is a long run.
-LINK_RUNS ?= report_ambiguous:$(TOP_SIZE):1: report_anchor:$(TOP_SIZE):1:+slip_rate_ppm=3000 track_ramp:64:1: \
+# Link runs: exact re-anchoring on an ambiguous framer report, the four
+# rows of ctl's candidate table with an ambiguous report or candidate and an
+# ambiguous report on the x prediction (7 to 15 s each) and report re-anchors on a dropping link at N = 8, a rate ramp
+# ten times steeper than tr follows at N = 64, and both track tests at
+# N = 8, in CI. The forcing at 4,500 ppm at N = 64 is a long run.
+LINK_RUNS ?= report_ambiguous:$(TOP_SIZE):1: $(foreach row,0 1 2 3 4,report_rows:$(TOP_SIZE):1:+row=$(row)) \
+  report_anchor:$(TOP_SIZE):1:+slip_rate_ppm=3000 track_ramp:64:1: \
   track_ramp:$(TOP_SIZE):1: track_force:$(TOP_SIZE):1:
 LINK_LONG_RUNS ?= track_force:64:1:+max_cycles=120000
 LONG_RUNS += $(LINK_LONG_RUNS)

@@ -2601,6 +2601,9 @@ module tb;
   `TB_TEST(capture_eq)
   `TB_TEST(interrupts)
   `TB_TEST(offset_drift)
+  `TB_TEST(pdl_step)
+  `TB_TEST(report_rows)
+  `TB_TEST(irq_again)
 
   `undef TB_TEST
 

@@ -146,6 +146,7 @@ failing on the same counts as before (Known issues). The rest of `make test`,
 | PM-16-QAM slip links without the forcing, D = 0, 8, 16 and 32 (24 dB) | no symbol error in 205,760 symbols each | background | `make -f dv/dv.mk test-long` |
 | four forced slips in PPM on a D = 9 link | pair phase right without a correction, no bit error after | bounded, counted | `make test` (cases, ppm_slips) |
 | PS-QPSK start at the CMA singularity | one rebuild of y, link up, no bit error in 600,000 bits after | link up | `make test` (cases, singularity) |
+| polarization-dependent loss of 30 dB stepped in on a live PM-QPSK link, 16 dB | one rebuild of y 12,508 clocks after the step, ACQ_UP left for ACQ_CARRIER, link up again 920 clocks after the loss ends, no bit error in 800,000 bits after, bit exact | link back | `make test` (cases, pdl_step) |
 | acquisition near a polarization swap, every format on D = 0 and D = 16, and PPM from a 45 degree mix | link up in every case, bit exact | link up | `make test` (swap) |
 | switch into PS-QPSK after a carrier step to 2 GHz | no bit error in the frame after the switch | within target | `make test` (cases, offset_switch) |
 | carrier offset drifting at 1e-6 Rs per symbol through the Rs/8 edge, N = 8 and N = 64 | every FREQ read within 642 and 833 units of the true offset (half the alias spacing is 8,192), BER 2.0e-5 at N = 64 | no alias | `make test` (top, offset_edge; readouts, offset_drift) |
@@ -166,9 +167,11 @@ failing on the same counts as before (Known issues). The rest of `make test`,
 | the +/-50 ppm use case at 9.3 dB, N = 64 (3 seeds) and N = 8 | no slip and no track loss in 10^6 symbols | no slip | `make -f dv/model/model.mk track-study` |
 | wrong framer reports (single, paired, lasting) and re-anchoring on a link dropping at 3,000 ppm | one mismatch and no move for a single wrong report, two for a lasting shift, frames and beats equal to the model | as specified | `make test` (control, wrong_report; link, report_anchor) |
 | first framer report made ambiguous by a drop on the frame's first symbol | no link-up on it, link up on the next report, the next frame marked on its exact symbol | exact | `make test` (link, report_ambiguous) |
+| the rows of ctl's candidate table with an ambiguous report or candidate, on drops of a link at about 2,440 ppm: anchor on the candidate one symbol before the report's implied start, anchor on the implied start, two ambiguous reports, an ambiguous candidate met exactly, and an ambiguous report on the x prediction | the next frame marked on the start the table gives and on neither neighbour (no move for two ambiguous reports), one mismatch per report and none for the report that agrees with the prediction one symbol earlier, equal to the model, bit exact | as specified | `make test` (link, report_rows) |
 | tap snapshot read over APB against the model, every equalizer rule (PM-16-QAM, PS-QPSK D = 16, PPM D = 9), N = 8 and 64 | every one of the 36 words equal in 21 to 39 snapshots a run | equal | `make test` (readouts, tap_snapshot) |
 | capture of the equalizer and cpe outputs from a random lane with a random shift | 3 x 4,096 words equal to the model at N = 8, and two captures at N = 64 | equal | `make test` (readouts, capture_eq), `make -f dv/dv.mk test-long` |
 | interrupts: every cause set and cleared, and raised again in the clock of its clear where the bus can reach it | irq_o equal to the register mirror in every one of about 37,000 clocks | equal | `make test` (readouts, interrupts) |
+| each of the ten causes that the link raises set, then raised again by an event in the first access clock of the W1C that clears it | the bit read back set and irq_o high after all ten meetings, irq_o equal to the register mirror in all 114,666 clocks, bit exact | bit stays set | `make test` (readouts, irq_again) |
 | EVM windows, across a soft restart and under hold | equal to the model's sums | equal | `make test` (readouts, evm) |
 
 ### Verification
@@ -364,10 +367,10 @@ Design and verification issues:
   is never counted after a report's start. No simulation reaches that age, so
   the rule rests on its assertion (every held entry younger than 2^47
   symbols) and was not run.
-- ctl's candidate rows in which the report is ambiguous (among them the one
-  that anchors one symbol before the report's implied start) are checked in
-  the model's self-test but not against the RTL at the top level. The rows
-  with a plain report run in `report_ambiguous` and `report_anchor`.
+- tr's drops cannot be placed from the ports, so `report_rows` sets the
+  symbol rate for about one drop per frame and waits for a drop that falls
+  where a row needs it (within 400 drops, 2 to 27 reports on seed 1). A
+  different seed or a change of tr's loop may need more drops.
 - Above about 3,000 ppm a framer report's window holds more than eight
   slips, and ctl's slip history then keeps the newest eight, as specified, so
   frame marks can move until the next pair of agreeing reports. Beyond the
@@ -377,9 +380,11 @@ Design and verification issues:
   against a bound of 8 per slip. The runs are bit exact with the model, and
   a run at 30 dB made 12, so much of the count may be ordinary noise errors
   rather than the cost of the slips. The two have not been separated.
-- Fourteen cover points are not reached (Results). The interrupt causes
-  raised again in the clock of their clear need a test that sets a bit and
-  then meets a new event with the W1C write of that bit. ARM_REFUSED,
-  ARM_LATE and LOAD_DONE can never meet a clear from the bus, because ctl
-  raises them in the clock after the CTRL write reaches it. ACQ_UP to
-  ACQ_CARRIER needs eq's singularity guard to fire with the link up.
+- Fourteen cover points were not reached in the coverage run of the
+  Results. Eleven of them are driven by runs added after it: the ten causes
+  that the link raises again in the clock of their clear by `irq_again`
+  (`make test`, readouts), and ACQ_UP to ACQ_CARRIER by `pdl_step` (`make
+  test`, cases). The coverage figures have not been measured again with
+  them. ARM_REFUSED, ARM_LATE and LOAD_DONE can never meet a clear from the
+  bus, because ctl raises them in the clock after the CTRL write reaches
+  it.
