@@ -84,6 +84,7 @@ struct tdr_tr {
   int previous;
   int side;
   int armed;
+  int settle;
   int on_time;
   int slide;
   int slide_pending;
@@ -191,6 +192,7 @@ static void tr_clear_state(tdr_tr_t *tr)
   tr->previous = SECTOR_ON_TIME;
   tr->side = SIDE_NONE;
   tr->armed = 0;
+  tr->settle = 0;
   tr->on_time = 0;
   tr->slide = SLIP_NONE;
   tr->slide_pending = SLIP_NONE;
@@ -307,7 +309,9 @@ static tdr_acc_t tr_gardner(const tdr_tr_t *tr, const tdr_smp_beat_t *o, int sli
   return TDR_SHR(sum, tr->log2n);
 }
 
-/* Square-law timing vector of one output beat, both polarizations */
+/* Square-law timing vector of one output beat, both polarizations. The
+   neighbour term of sample 0 takes the last sample of the beat before, so
+   that Vi has as many positive terms as negative ones. */
 static void tr_vector(const tdr_tr_t *tr, const tdr_smp_beat_t *o, tdr_acc_t *vr, tdr_acc_t *vi)
 {
   int samples = 2 * tr->n;
@@ -315,13 +319,13 @@ static void tr_vector(const tdr_tr_t *tr, const tdr_smp_beat_t *o, tdr_acc_t *vr
   tdr_acc_t sum_im = 0;
   for (int pol = 0; pol < 2; pol++) {
     const tdr_cplx_t *s = pol == 0 ? o->x : o->y;
+    const tdr_cplx_t *before = pol == 0 ? tr->last_out.x : tr->last_out.y;
     for (int j = 0; j < samples; j++) {
+      tdr_cplx_t neighbour = j > 0 ? s[j - 1] : before[samples - 1];
       tdr_acc_t power = (tdr_acc_t)s[j].re * s[j].re + (tdr_acc_t)s[j].im * s[j].im;
+      tdr_acc_t cross = (tdr_acc_t)s[j].re * neighbour.re + (tdr_acc_t)s[j].im * neighbour.im;
       sum_re += (j & 1) ? -power : power;
-      if (j > 0) {
-        tdr_acc_t cross = (tdr_acc_t)s[j].re * s[j - 1].re + (tdr_acc_t)s[j].im * s[j - 1].im;
-        sum_im += (j & 1) ? -cross : cross;
-      }
+      sum_im += (j & 1) ? -cross : cross;
     }
   }
   *vr = TDR_SHR(sum_re, tr->log2n);
@@ -488,7 +492,13 @@ void tdr_tr_step(tdr_tr_t *tr, const tdr_tr_in_t *in, tdr_tr_out_t *out)
     side = sector;
   }
   int armed = in->acquire ? 0 : (tr->armed || tr->locked);
-  int on_time = in->acquire ? 0 : (tr->on_time || (tr->armed && !loop_held && sector == SECTOR_ON_TIME));
+
+  /* Settling of the averages since the last hold */
+  int settle_full = (1 << (average_shift + 2)) - 1;
+  int settled = tr->settle == settle_full;
+  int settle = loop_held ? 0 : tdr_min(tr->settle + 1, settle_full);
+  int on_time = in->acquire ? 0
+                            : (tr->on_time || (tr->armed && !loop_held && settled && sector == SECTOR_ON_TIME));
 
   /* Track loss on a slide, a clipped Farrow step or the integrator at either
      end of its range, until 64 quiet cycles. The double build never
@@ -599,6 +609,7 @@ void tdr_tr_step(tdr_tr_t *tr, const tdr_tr_in_t *in, tdr_tr_out_t *out)
   tr->previous = sector;
   tr->side = side;
   tr->armed = armed;
+  tr->settle = settle;
   tr->on_time = on_time;
   tr->slide = slide;
   tr->track_lost = track_lost;
