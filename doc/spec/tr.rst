@@ -240,14 +240,26 @@ Feedforward Symbol Timing Estimator Using Two Samples per Symbol" (Lee), the
 same estimator as the preset, run on tr's own output. Its angle is the
 sampling error modulo one symbol (zero on time, positive for late samples),
 so a slide turns it once round the circle. The vector of output beat b is,
-over every output sample o_j of the beat (j = 0 to 2N-1), both
-polarizations added:
+over every output sample o_j of the beat (j = 0 to 2N-1) and the last
+sample o_{-1} of the beat before, both polarizations added:
 
 .. code-block:: text
 
     Vr = (sum_{j=0}^{2N-1} (-1)^j (re_j^2 + im_j^2)) >>> L2N           [24]
-    Vi = (sum_{j=1}^{2N-1} (-1)^j (re_j re_{j-1} + im_j im_{j-1})) >>> L2N
+    Vi = (sum_{j=0}^{2N-1} (-1)^j (re_j re_{j-1} + im_j im_{j-1})) >>> L2N
                                                                     [24]
+
+As in the Gardner detector, o_{-1} is sample 2N-1 of the output beat held
+in the cycle before, which is zero in the first cycle after reset or clear.
+The j = 0 term is added with a positive sign, so every pair of neighbouring
+output samples enters Vi exactly once. Note that the preset's sum starts at
+j = 1. Such a sum has one more negative term than positive ones, which
+biases Vi by about the power of one sample per beat. Against the 2N terms
+of a beat that bias is small at N = 64, but at N = 8 it moved the vector's
+circle so far off the origin that a slide swung the vector back and forth
+between sectors 3 and 0 instead of turning it round, and no slide was
+found. In lock the biased vector also sat near the edge of sector 3 at
+N = 8 and inside it at N = 4.
 
 The products are held in cycle b + 7, the signed sums of each sample index
 (both polarizations, re and im) in b + 8, and a 4-stage tree makes Vr and
@@ -271,10 +283,15 @@ so sector 0 is on time, 1 late, 2 half a symbol off and 3 early. Three
 registers follow it: ``previous``, the sector of the cycle before, ``side``
 (none, 1 or 3), the last of sectors 1 and 3 visited, and ``armed``, which
 is set at the end of every cycle in which ``locked`` is high and cleared at
-the end of a cycle with ``acquire_i`` high (the clear wins). A fourth
-register, ``on_time``, is set at the end of every cycle in which ``armed`` is
-set, the loop is not held and ``sector`` is 0, and cleared at the end of a
-cycle with ``acquire_i`` high (the clear wins). At the end of every cycle in
+the end of a cycle with ``acquire_i`` high (the clear wins). A counter
+``settle`` [S + 2] gives the time since the averages last started from
+zero. It is cleared at the end of every cycle in which the loop is held,
+and at the end of every other cycle it counts up by one until it holds
+``2^(S+2) - 1`` (255 at N = 8, 31 at N = 64), where it stays. A further
+register, ``on_time``, is set at the end of every cycle in which ``armed``
+is set, the loop is not held, ``settle`` holds ``2^(S+2) - 1`` and
+``sector`` is 0, and cleared at the end of a cycle with ``acquire_i`` high
+(the clear wins). At the end of every cycle in
 which ``armed`` and ``on_time`` are set, the loop is not held, ``acquire_i``
 is low and ``sector`` is 1 or 3:
 
@@ -284,8 +301,9 @@ is low and ``sector`` is 1 or 3:
 * ``side`` takes ``sector``.
 
 ``previous`` takes ``sector`` at the end of every cycle. ``acquire_i`` sets
-``side`` to none. The four reset to 0, none, 0 and 0, and a clear sets them
-to the same values. The slide flag (valid,
+``side`` to none. ``previous``, ``side``, ``armed``, ``settle`` and
+``on_time`` reset to 0, none, 0, 0 and 0, and a clear sets them to the same
+values. The slide flag (valid,
 drop) is registered from this test and so held in the cycle after it, and
 is zero in every other cycle. The
 vector of beat b is therefore tested in cycle b + 13 and its slide flag
@@ -294,7 +312,11 @@ held in b + 14, the cycle in which it kicks the integrator (see Loop).
 The averages start from zero after every hold, and zero lies in sector 1,
 so without ``on_time`` a pull-in from half a symbol off (sector 2 towards 3)
 would look like a slide from 1 to 3 and report a slip before the link is up.
-A real slide always leaves a locked loop from sector 0. The side rule gives
+A real slide always leaves a locked loop from sector 0. Just after the
+preset hold the averages are still small and noisy while ``locked`` can
+already be high (see Lock time), and a vector that passed through sector 0
+by chance then gave a false slide during pull-in at N = 8. So ``on_time``
+waits for ``settle``, four time constants of the average. The side rule gives
 the test a quarter of a symbol of hysteresis. The
 vector has to pass from sector 1 through sector 2 into sector 3, which is
 five eighths of a symbol from on time, and it must come back through 2 into
@@ -339,9 +361,8 @@ The clipped step and the integrator's end matter beyond twice the
 synthesizer range. There the loop has no frequency left to follow with, so
 the flag stays up between slides. At N = 8 and below the step never clips
 there, and what is left of the rate falls to the proportional path alone,
-which holds it with a standing error and slips quickly now and then. Those
-slips can be too quick for the detector (see Tracking limits), so the
-integrator's end is what keeps the flag up.
+which cannot hold it, so the phase slides on steadily. The detector reports
+those slides, and the integrator's end keeps the flag up between them.
 
 Feed-forward preset
 -------------------
@@ -793,18 +814,25 @@ noisy for slides as quick as these (one per 26 beats at 4,500 ppm), and a
 few are missed, while ``track_lost`` stays up as long as the loop cannot
 follow.
 
-At N = 8 the average spans 64 beats, which is longer than a slip of the
-loop takes, because the loop's time constants are counted in beats. A
-shorter average at N = 8 turns noise into false slides in lock (the same
-loop with ``S = 3``, an average of 8 beats, found 291 false slides in 10^6
-symbols of the +/-50 ppm ramp at 9.3 dB in a trial run). So at N = 8 the
-quick slips of a loop that cannot follow escape the detector. Beyond twice
-the synthesizer range (4,500 ppm above) the integrator then sits at its
-end, so ``track_lost`` is up for as long as the rate stays there and the
-frames are found again after it. A ramp steep enough to make the loop slip
-inside the range (3.2 ppm per symbol to 1,500 ppm in the top-level test
-``track_ramp`` at N = 8) loses symbols without a report and without
-``track_lost``.
+The average spans about 512 symbols at every N, which is 64 beats at
+N = 8, long against the loop's time constants, which are counted in beats.
+It is still short enough, because a loop that cannot follow at small N does
+not slip in quick steps but slides steadily, and the vector turns round
+once per slide at that pace. The first slides that are found kick the
+integrator towards the rate, so a steep ramp inside the synthesizer range
+(3.2 ppm per symbol to 1,500 ppm in the top-level test ``track_ramp`` at
+N = 8) costs a few reported slides and sets ``track_lost``. The onset of
+such a ramp is the weak point. Its first slide can be over within one span
+of the average, before the averaged vector has left sector 0, and then it
+goes unreported. Beyond twice the synthesizer range (4,500 ppm above) the
+integrator sits at its end, so ``track_lost`` is up for as long as the rate
+stays there, and the slides in that time are reported.
+
+A shorter average does not help, because it turns noise into false slides
+in lock. A trial run with the earlier sum from j = 1 and ``S = 3`` (8 beats
+at N = 8) found 291 false slides in 10^6 symbols of the +/-50 ppm ramp at
+9.3 dB, and with the present sum an average of half the span still gave a
+few false slides in 10^6 symbols at N = 4, 8 and 16.
 
 A ramp of at most ``6 / N^2`` ppm per symbol, capped at 0.05 for small N,
 keeps the phase inside the window and the first slip beyond the synthesizer
