@@ -36,6 +36,8 @@ module tdr_tr_slide
   localparam int TREE_W = TERM_W + $clog2(SAMPLES);
   localparam int VECTOR_W = 24;
   localparam int AVG_SHIFT = (9 > LOG2_N) ? 9 - LOG2_N : 0;
+  localparam int SETTLE_W = AVG_SHIFT + 2;
+  localparam logic [SETTLE_W-1:0] SETTLE_END = '1;
 
   typedef enum logic [1:0] {
     SECTOR_ON_TIME = 2'd0,
@@ -52,7 +54,24 @@ module tdr_tr_slide
   sample_t [PARTS-1:0][SAMPLES-1:0] block;
   assign block = block_i;
 
-  // Powers and neighbour products
+  // Last sample of the previous beat
+  sample_t [PARTS-1:0] last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_q <= '0;
+    end else if (clear_i) begin
+      last_q <= '0;
+    end else begin
+      for (int c = 0; c < PARTS; c++) begin
+        last_q[c] <= block[c][SAMPLES-1];
+      end
+    end
+  end
+
+  // Powers and neighbour products. Sample 0 pairs with the previous beat's
+  // last sample, because a sum that leaves that pair out biases the vector
+  // by about one sample's power per beat.
   product_t [PARTS-1:0][SAMPLES-1:0] power_q;
   product_t [PARTS-1:0][SAMPLES-1:0] cross_q;
 
@@ -72,7 +91,7 @@ module tdr_tr_slide
         for (int j = 0; j < SAMPLES; j++) begin
           power_q[c][j] <= block[c][j] * block[c][j];
           if (j == 0) begin
-            cross_q[c][j] <= '0;
+            cross_q[c][j] <= block[c][j] * last_q[c];
           end else begin
             cross_q[c][j] <= block[c][j] * block[c][j-1];
           end
@@ -187,6 +206,22 @@ module tdr_tr_slide
     end
   end
 
+  // Time since the averages restarted
+  logic [SETTLE_W-1:0] settle_q;
+  logic settled;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_q <= '0;
+    end else if (clear_i || held_i) begin
+      settle_q <= '0;
+    end else if (settle_q != SETTLE_END) begin
+      settle_q <= settle_q + 1'b1;
+    end
+  end
+
+  assign settled = (settle_q == SETTLE_END);
+
   // Passage through sector 2 from one side to the other
   sector_e previous_q;
   logic side_valid_q;
@@ -199,8 +234,8 @@ module tdr_tr_slide
   logic drop_q;
 
   // The averages start from zero, whose sector is 1, so the side is taken
-  // only once the vector has been on time since the last acquire. Otherwise
-  // a pull-in from half a symbol off would pass for a slide.
+  // only once the settled vector has been on time since the last acquire.
+  // Otherwise a pull-in from half a symbol off would pass for a slide.
   assign test = armed_q && on_time_q && !held_i && !acquire_i
       && (sector == SECTOR_LATE || sector == SECTOR_EARLY);
   assign slide_d = test && (previous_q == SECTOR_HALF) && side_valid_q
@@ -226,7 +261,8 @@ module tdr_tr_slide
     end else begin
       previous_q <= sector;
       armed_q <= !acquire_i && (armed_q || locked_i);
-      on_time_q <= !acquire_i && (on_time_q || (armed_q && !held_i && (sector == SECTOR_ON_TIME)));
+      on_time_q <= !acquire_i && (on_time_q
+          || (armed_q && !held_i && settled && (sector == SECTOR_ON_TIME)));
       slide_q <= slide_d;
       drop_q <= slide_d && (sector == SECTOR_EARLY);
       if (acquire_i) begin
@@ -249,6 +285,7 @@ module tdr_tr_slide
 
   `TDR_ASSERT(slide_needs_arming, slide_q |-> $past(armed_q && on_time_q), clk_i, rst_ni)
   `TDR_ASSERT(slides_apart, slide_q |=> !slide_q, clk_i, rst_ni)
+  `TDR_ASSERT(on_time_after_settling, $rose(on_time_q) |-> $past(settled), clk_i, rst_ni)
   `TDR_ASSERT_KNOWN(slide_known, {slide_o, drop_o}, clk_i, rst_ni)
 
 endmodule
