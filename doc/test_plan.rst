@@ -447,7 +447,10 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
        Then link up, TR_LOCKED back, BER within the target over 200,000
        symbols and every frame found from then on marked, model match
        throughout
-     - CI (link group), also at N = 8 with the ramp scaled by (64/N)^2
+     - CI (link group) at N = 64, and at N = 4, 8 and 16 with the ramp
+       scaled by (64/N)^2 (12.8, 3.2 and 0.8 ppm per symbol). At N = 4 the
+       loop follows this ramp with a single wrap, so the track-loss checks
+       fail there (known failure)
    * - track_force
      - as track_ramp, but the rate ramps to +4,500 ppm at 0.005 ppm per
        symbol, which the loop follows, so the link stays up through the
@@ -458,7 +461,8 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
        still up, as the control specification allows. Those marks are
        checked against the model only
      - as track_ramp
-     - test-long, and at N = 8 with a ramp of 0.05 ppm per symbol in CI
+     - test-long at N = 64, and CI (link group) at N = 4, 8 and 16 with a
+       ramp of 0.05 ppm per symbol
    * - ppm_slips
      - PM-2-PPM-QPSK on a D = 9 link at Es/N0 18 dB, a drop and then an
        insert forced as in slips
@@ -809,8 +813,9 @@ Running
        ``LONG_RUNS='$(FORMAT_SMOKE_RUNS)'``
    * - ``make -f dv/dv.mk test-link``
      - report_ambiguous and report_anchor with drops at N = 8, track_ramp
-       at N = 64, and both track tests at N = 8. It is one of the
-       ``make test`` groups, and track_force at N = 64 runs in test-long
+       at N = 4, 8, 16 and 64, and track_force at N = 4, 8 and 16. It is one
+       of the ``make test`` groups, and track_force at N = 64 runs in
+       test-long
    * - ``make -f dv/dv.mk accept-ber``
      - BER crossing per format, fixed-point against double chain, and an RTL
        run at the crossing

@@ -569,11 +569,12 @@ accept-switch:
 accept: accept-ber accept-phase accept-timing accept-switch
 
 # Link runs: exact re-anchoring on an ambiguous framer report and report
-# re-anchors on a dropping link at N = 8, a rate ramp ten times steeper than
-# tr follows at N = 64, and both track tests at N = 8, in CI. The forcing at
-# 4,500 ppm at N = 64 is a long run.
+# re-anchors on a dropping link at N = 8, and the track tests in CI, the rate
+# ramp at N = 4, 8, 16 and 64 and the forcing at N = 4, 8 and 16. The forcing
+# at 4,500 ppm at N = 64 is a long run.
+TRACK_SIZES := 4 $(TOP_SIZE) 16
 LINK_RUNS ?= report_ambiguous:$(TOP_SIZE):1: report_anchor:$(TOP_SIZE):1:+slip_rate_ppm=3000 track_ramp:64:1: \
-  track_ramp:$(TOP_SIZE):1: track_force:$(TOP_SIZE):1:
+  $(foreach size,$(TRACK_SIZES),track_ramp:$(size):1:) $(foreach size,$(TRACK_SIZES),track_force:$(size):1:)
 LINK_LONG_RUNS ?= track_force:64:1:+max_cycles=120000
 LONG_RUNS += $(LINK_LONG_RUNS)
 DV_CI_TARGETS += test-link
