@@ -828,6 +828,14 @@ goes unreported. Beyond twice the synthesizer range (4,500 ppm above) the
 integrator sits at its end, so ``track_lost`` is up for as long as the rate
 stays there, and the slides in that time are reported.
 
+At N = 4 the proportional step alone holds about 3,900 ppm (the largest
+detector mean, about 2^15, shifted by ``kp_shift`` is 2^-5 sample per beat),
+twice the synthesizer range. A ramp inside the range is therefore followed
+at N = 4 while the integrator catches up, at the cost of one slip at most,
+a wrap or a slide depending on the phase at the onset. Only a slide sets
+``track_lost`` there, so the ramp of ``track_ramp`` at N = 4 (12.8 ppm per
+symbol to 1,500 ppm) need not lose the track.
+
 A shorter average does not help, because it turns noise into false slides
 in lock. A trial run with the earlier sum from j = 1 and ``S = 3`` (8 beats
 at N = 8) found 291 false slides in 10^6 symbols of the +/-50 ppm ramp at
