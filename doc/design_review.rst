@@ -212,18 +212,24 @@ test covers the case, and the test plan says what exists.
      - A slide detector on tr's output reports each slide as a slip and
        kicks the integrator, and a track-lost flag clears the lock. ctl
        then falls back to ACQ_TIMING without a clear and cancels a pending
-       arm. At N = 8 and below 18 dB some slides are still missed (README,
-       known issues).
-     - ``track_ramp`` (N = 64, ``make test``) and ``track_force`` (N = 64,
-       ``make -f dv/dv.mk test-long``), every sent symbol accounted for; the
-       N = 8 runs are known failures
+       arm. The detector's vector pairs every two neighbouring samples once,
+       across the beat boundary too, without which it was biased so far at
+       N = 8 that slides went unseen. Below 18 dB at N = 64 some slides are
+       still missed, and at N = 8 the onset of a very steep ramp can cost a
+       symbol (README, known issues).
+     - ``track_ramp`` (N = 4, 8, 16 and 64, ``make test``) and
+       ``track_force`` (N = 4, 8 and 16, ``make test``, and N = 64,
+       ``make -f dv/dv.mk test-long``), every sent symbol accounted for
+       within the tests' slack; the N = 4 ramp is a known failure of its
+       track-loss checks
    * - R-8
      - The slide detector's averages start from zero, which lies in sector
        1, so a pull-in from half a symbol off passes for a slide and reports
        a slip before the link is up.
      - medium
      - The detector takes its side only after its vector has been on time
-       since acquisition.
+       since acquisition, and only once its averages have run for four time
+       constants after the last hold.
      - ``traffic`` in PM-2-PPM-QPSK on D = 9 and D = 16 links and in PM-QPSK
        (``make test``, formats and top), no slip mark from reset on
    * - R-9

@@ -725,48 +725,24 @@ one that moves further has lost symbols without a report ("missed").
      - 0.05
      - 18
      - 62 and 0
-     - 1,049
-     - -0.56 to 1.13
+     - 1,045
+     - -0.55 to 1.12
      - counted
    * - 64
      - 2,300
      - 0.05
      - 12
+     - 62 and 0
+     - 1,045
+     - -0.63 to 1.17
+     - counted
+   * - 64
+     - 2,300
+     - 0.05
+     - 9.3
      - 62 and 0
      - 1,064
-     - -0.12 to 3.12
-     - missed
-   * - 64
-     - 2,300
-     - 0.05
-     - 9.3
-     - 62 and 0
-     - 1,079
-     - -0.12 to 4.20
-     - missed
-   * - 64
-     - 4,500
-     - 0.01
-     - 18
-     - 1,040 and 0
-     - 8,322
-     - -1.00 to 1.21
-     - counted
-   * - 64
-     - 4,500
-     - 0.01
-     - 12
-     - 1,040 and 2
-     - 8,406
-     - -0.95 to 4.21
-     - missed
-   * - 64
-     - 4,500
-     - 0.01
-     - 9.3
-     - 1,019 and 6
-     - 8,424
-     - -0.96 to 30.16
+     - -0.12 to 3.17
      - missed
    * - 64
      - 2,300
@@ -777,12 +753,60 @@ one that moves further has lost symbols without a report ("missed").
      - -0.56 to 0.54
      - counted
    * - 64
+     - 4,500
+     - 0.01
+     - 18
+     - 1,040 and 0
+     - 8,292
+     - -0.95 to 1.24
+     - counted
+   * - 64
+     - 4,500
+     - 0.01
+     - 12
+     - 1,039 and 0
+     - 8,402
+     - -0.94 to 3.21
+     - missed
+   * - 64
+     - 4,500
+     - 0.01
+     - 9.3
+     - 1,027 and 2
+     - 8,419
+     - -0.93 to 17.21
+     - missed
+   * - 64
      - +/-50, seeds 1, 2 and 3
      - 10^-4
      - 9.3
      - none in 10^6 symbols
      - 0
      - within 0.09
+     - counted
+   * - 16
+     - 1,500
+     - 0.8
+     - 18
+     - 5 and 0
+     - 297
+     - -0.23 to 0.84
+     - counted
+   * - 16
+     - 4,500
+     - 0.05
+     - 18
+     - 258 and 0
+     - 5,367
+     - -0.66 to 1.35
+     - counted
+   * - 16
+     - +/-50
+     - 10^-4
+     - 9.3
+     - none in 10^6 symbols
+     - 0
+     - within 0.23
      - counted
    * - 8
      - 2,300
@@ -793,12 +817,20 @@ one that moves further has lost symbols without a report ("missed").
      - -0.06 to 0.98
      - counted
    * - 8
+     - 1,500
+     - 3.2
+     - 18
+     - 2 and 0
+     - 128
+     - 0.00 to 1.23
+     - counted
+   * - 8
      - 4,500
      - 0.05
      - 18
-     - 480 and 0
-     - 21,803
-     - -0.05 to 110.54
+     - 590 and 0
+     - 27,184
+     - -0.16 to 1.93
      - missed
    * - 8
      - +/-50
@@ -808,25 +840,56 @@ one that moves further has lost symbols without a report ("missed").
      - 0
      - within 0.34
      - counted
+   * - 4
+     - 1,500
+     - 12.8
+     - 18
+     - 1 and 0
+     - 64
+     - 0.00 to 1.19
+     - counted
+   * - 4
+     - 4,500
+     - 0.05
+     - 18
+     - 187 and 0
+     - 15,577
+     - -0.22 to 1.13
+     - counted
+   * - 4
+     - +/-50
+     - 10^-4
+     - 9.3
+     - none in 10^6 symbols
+     - 0
+     - within 0.23
+     - counted
 
-At N = 64 every slide is counted at 18 dB. Below that the vector is too
-noisy for slides as quick as these (one per 26 beats at 4,500 ppm), and a
-few are missed, while ``track_lost`` stays up as long as the loop cannot
-follow.
+At N = 64 every slide is counted at 18 dB, and on the ramp also at 12 dB.
+Below that the vector is too noisy for slides as quick as these (one per
+26 beats at 4,500 ppm), and a few are missed, while ``track_lost`` stays up
+as long as the loop cannot follow. At N = 4, 8 and 16 every slide is counted
+at 18 dB. The N = 8 run at 4,500 ppm is marked missed because its distance
+peaks at 1.93 symbols. Beyond twice the synthesizer range a slide comes
+every few hundred beats there, and the distance grows while each waits for
+its report. The track test at the top level, which ramps back, ends where
+it started.
 
-The average spans about 512 symbols at every N, which is 64 beats at
-N = 8, long against the loop's time constants, which are counted in beats.
-It is still short enough, because a loop that cannot follow at small N does
-not slip in quick steps but slides steadily, and the vector turns round
-once per slide at that pace. The first slides that are found kick the
-integrator towards the rate, so a steep ramp inside the synthesizer range
-(3.2 ppm per symbol to 1,500 ppm in the top-level test ``track_ramp`` at
-N = 8) costs a few reported slides and sets ``track_lost``. The onset of
-such a ramp is the weak point. Its first slide can be over within one span
-of the average, before the averaged vector has left sector 0, and then it
-goes unreported. Beyond twice the synthesizer range (4,500 ppm above) the
-integrator sits at its end, so ``track_lost`` is up for as long as the rate
-stays there, and the slides in that time are reported.
+The average spans about 512 symbols at every N, which is 64 beats at N = 8,
+long against the loop's time constants, which are counted in beats. It is
+still short enough, because a loop that cannot follow at small N does not
+slip in quick steps but slides steadily, and the vector turns round once
+per slide at that pace. The first slides that are found kick the integrator
+towards the rate, so a steep ramp inside the synthesizer range (3.2 ppm per
+symbol to 1,500 ppm in the top-level test ``track_ramp`` at N = 8) costs a
+few reported slides and sets ``track_lost``. The onset of such a ramp is
+the weak point. Its first slide can be over within one span of the average,
+before the averaged vector has left sector 0, and then it goes unreported.
+The track study's channel has every slide of that ramp counted, but the
+top-level ``track_ramp`` at N = 8 ends 2 symbols from where it started,
+inside the test's slack of 3. Beyond twice the synthesizer range (4,500 ppm
+above) the integrator sits at its end, so ``track_lost`` is up for as long
+as the rate stays there, and the slides in that time are reported.
 
 At N = 4 the proportional step alone holds about 3,900 ppm (the largest
 detector mean, about 2^15, shifted by ``kp_shift`` is 2^-5 sample per beat),

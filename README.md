@@ -110,11 +110,9 @@ versions, is in `tools/` (`tools/README.rst`).
 
 Every figure below names the make target that measured it. Simulation
 figures are from the fixed seeds of that target. The figures of `make test`,
-`make coverage` and `make mutants` are from this version. `accept-timing`
-and the track runs ran on tr before its last two changes: registers moved to
-the receiving side of its tree ports, with the same cycle behaviour, and the
-on-time rule of the slide detector, which acts only until the detector's
-vector has first been on time after acquisition. `accept-phase` ran on this
+`make coverage` and `make mutants` are from this version, but were not
+repeated after the last change of tr's slide detector. `accept-timing` and
+the track runs are from this version. `accept-phase` ran on this
 version's cpe. `accept-ber`, `accept-switch` and the other `test-long` runs
 were last run on the previous version (before the slide detector, the exact
 re-anchoring and this version's timing changes) and are marked so.
@@ -152,11 +150,13 @@ re-anchoring and this version's timing changes) and are marked so.
 
 | figure | result | target | make target |
 |---|---|---|---|
-| timing at N = 64, random sampling phase, rate ramping across +/-50 ppm, 9.3 dB, 3 seeds | within 0.15 symbol from the first readout (symbol 7,040) on, RMS error 0.0131, 0.0148 and 0.0129 symbol, no slip in 10^6 symbols | 16,384 symbols, 0.02 symbol, no slip | `make -f dv/dv.mk accept-timing` |
-| rate ramp of 0.05 ppm per symbol to 1,500 ppm at N = 64, ten times steeper than tr's loop follows, 18 dB | 23 drops marked, every sent symbol accounted for by the marks (distance 0 to +2 symbols), TR_TRACK_LOST and its interrupt, state back to ACQ_TIMING only, link back 1,083 clocks after, no bit error, bit exact | every symbol counted, link back | `make test` (link, track_ramp) |
-| forcing at 4,500 ppm at N = 64, 18 dB | 1,663 drops and 46 inserts marked, distance -2 to +1 symbols, lock and track lost, link back after the forcing with BER 5.5e-5, bit exact | every symbol counted, link back | `make -f dv/dv.mk test-long` (track_force) |
-| slip accounting of the chain model beyond tr's follow range, N = 64, 18 dB, 12 dB and 9.3 dB | every symbol counted at 18 dB; at 12 and 9.3 dB up to 3 and 4 symbols missed on the ramp and up to 4 and 30 at 4,500 ppm | every symbol counted (missed below 18 dB) | `make -f dv/model/model.mk track-study` |
-| the +/-50 ppm use case at 9.3 dB, N = 64 (3 seeds) and N = 8 | no slip and no track loss in 10^6 symbols | no slip | `make -f dv/model/model.mk track-study` |
+| timing at N = 64, random sampling phase, rate ramping across +/-50 ppm, 9.3 dB, 3 seeds | within 0.15 symbol from the first readout (symbol 7,040) on, RMS error 0.0132, 0.0146 and 0.0136 symbol, no slip in 10^6 symbols | 16,384 symbols, 0.02 symbol, no slip | `make -f dv/dv.mk accept-timing` |
+| rate ramp of 0.05 ppm per symbol to 1,500 ppm at N = 64, ten times steeper than tr's loop follows, 18 dB | 23 drops marked, every sent symbol accounted for by the marks (distance 0 to +2 symbols), TR_TRACK_LOST and its interrupt, state back to ACQ_TIMING only, link back 1,163 clocks after, no bit error, bit exact | every symbol counted, link back | `make test` (link, track_ramp) |
+| the same ramp scaled by (64/N)^2 at N = 16, 8 and 4 (0.8, 3.2 and 12.8 ppm per symbol), 18 dB | 5, 2 and 1 drops marked, distance 0 to +2, 0 to +3 and 0 to +2 symbols (0, 2 and 0 at the end), no bit error after, bit exact; TR_TRACK_LOST at N = 16 and 8, none at N = 4, where the one drop is a wrap (known failure) | every symbol counted, link back | `make test` (link, track_ramp) |
+| forcing at 4,500 ppm at N = 64, 18 dB | 1,663 drops and 46 inserts marked, distance -1 to +2 symbols, lock and track lost, link back after the forcing with BER 7.8e-5, bit exact | every symbol counted, link back | `make -f dv/dv.mk test-long` (track_force) |
+| forcing at 4,500 ppm at N = 16, 8 and 4 (0.05 ppm per symbol), 18 dB | 213 drops and 4 inserts, 170 drops and 150 drops marked, distance 0 to +2 symbols in each (1, 0 and 0 at the end), lock and track lost, no bit error after, bit exact | every symbol counted, link back | `make test` (link, track_force) |
+| slip accounting of the chain model beyond tr's follow range, N = 64, 18 dB, 12 dB and 9.3 dB, and the track tests' ramps and forcing at N = 4, 8 and 16, 18 dB | every symbol counted at 18 dB at every N and on the N = 64 ramp at 12 dB; at N = 64 up to 3 symbols missed on the ramp at 9.3 dB and up to 3 and 17 at 4,500 ppm at 12 and 9.3 dB | every symbol counted (missed below 18 dB) | `make -f dv/model/model.mk track-study` |
+| the +/-50 ppm use case at 9.3 dB, N = 64 (3 seeds), 16, 8 and 4 | no slip and no track loss in 10^6 symbols | no slip | `make -f dv/model/model.mk track-study` |
 | wrong framer reports (single, paired, lasting) and re-anchoring on a link dropping at 3,000 ppm | one mismatch and no move for a single wrong report, two for a lasting shift, frames and beats equal to the model | as specified | `make test` (control, wrong_report; link, report_anchor) |
 | first framer report made ambiguous by a drop on the frame's first symbol | no link-up on it, link up on the next report, the next frame marked on its exact symbol | exact | `make test` (link, report_ambiguous) |
 | tap snapshot read over APB against the model, every equalizer rule (PM-16-QAM, PS-QPSK D = 16, PPM D = 9), N = 8 and 64 | every one of the 36 words equal in 21 to 39 snapshots a run | equal | `make test` (readouts, tap_snapshot) |
@@ -221,7 +221,7 @@ router DRC violation. The RTL column says which version was laid out.
 | ctl | 8 | 10,853 | +314.8 | +28.6 | +1,229.4 | +22.6 | proved | this version | `make pnr-ctl` |
 | csr | | 2,839 | +1,084.9 | +48.8 | +1,277.8 | +22.6 | proved | this version | `make pnr-csr` |
 | foe | 4 | 59,992 | +342.1 | +39.2 | +1,380.9 | +10.5 | proved | this version | `make pnr-foe` |
-| tr | 4 | 101,001 | +521.6 | +49.6 | +1,446.7 | +16.2 | proved | this version without the slide detector's on-time register | `make pnr-tr` |
+| tr | 4 | 101,001 | +521.6 | +49.6 | +1,446.7 | +16.2 | proved | this version without the slide detector's on-time and settling registers and its vector's boundary term | `make pnr-tr` |
 | eq | 4 | 611,294 | +389.3 | +28.7 | +1,208.4 | +5.3 | proved | this version | `make pnr-eq` |
 | fe | 4 | 108,010 | +314.7 | +46.6 | +1,216.4 | +14.0 | proved | previous version | `make pnr-fe` |
 | cpe | 4 | 229,167 | +502.2 | +37.3 | +1,218.0 | +1.5 | proved | previous version | `make pnr-cpe` |
@@ -262,7 +262,7 @@ Checks outside CI and runs not repeated, with the reason:
   crossing, and the crossing itself comes from the fixed-point sweep.
 - Layout on this version is complete for det, dif, pal, ctl, csr, foe and
   eq. mon was laid out before ctl's status record gained its track-lost bit,
-  which mon does not read, tr before the slide detector's on-time register,
+  which mon does not read, tr before the slide detector's last changes,
   and fe and cpe before this version's timing changes. A unit whose RTL
   changed after its layout must be laid out again before a release. The
   gate-level runs (`make gls`, `make gls-xstart`) ran on the previous
@@ -273,15 +273,18 @@ Design and verification issues:
 - At N = 64 tr's loop follows a rate ramp of at most about 0.005 ppm per
   symbol and no rate beyond 3,906 ppm. Beyond either, the sampling phase
   slides through whole symbols, and tr's slide detector reports each slide
-  as a slip and raises the track-lost flag. At N = 64 the count is exact at
-  18 dB for a ramp ten times steeper than the loop follows and at 4,500 ppm,
-  but a few slides are missed at 12 dB and below, because they come one
-  every few dozen beats (`make -f dv/model/model.mk track-study`). At N = 8
-  the loop's quick slips escape the detector's 64-beat average. Beyond twice
-  the synthesizer range the track-lost flag stays up there, but a steep ramp
-  inside the range loses symbols without a report (`track_ramp` and
-  `track_force` at N = 8, known failures). The use-case ramp is about 1e-4
-  ppm per symbol, where no slide occurs.
+  as a slip and raises the track-lost flag. The count is exact at 18 dB at
+  N = 4, 8, 16 and 64 for the ramps and the forcing of the track tests, but
+  at N = 64 a few slides are missed at 4,500 ppm at 12 dB and below and on
+  the ramp at 9.3 dB, because they come one every few dozen beats
+  (`make -f dv/model/model.mk track-study`). The onset of a ramp far steeper
+  than the loop follows can still cost a symbol without a report at N = 8,
+  when the first slide is over within the span of the detector's average:
+  `track_ramp` at N = 8 ends 2 symbols from its start, inside its slack of
+  3. At N = 4 the proportional path holds any rate inside the synthesizer
+  range, so the ramp of `track_ramp` costs a single wrap and no track loss,
+  and the test's track-loss checks fail there (known failure). The use-case
+  ramp is about 1e-4 ppm per symbol, where no slide occurs.
 - At N = 8 the steady RMS timing error is 0.030 symbol at 11 dB (0.037 at
   9.3 dB) against 0.02, which the use case sets at N = 64 and which is met
   there. A lower tracking bandwidth meets 0.02 at N = 8 but no longer follows
