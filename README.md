@@ -110,9 +110,14 @@ versions, is in `tools/` (`tools/README.rst`).
 
 Every figure below names the make target that measured it. Simulation
 figures are from the fixed seeds of that target. The figures of `make test`,
-`make coverage` and `make mutants` are from this version, but were not
-repeated after the last change of tr's slide detector. `accept-timing` and
-the track runs are from this version. `accept-phase` ran on this
+`make coverage` and `make mutants` are from this version. After the last
+change of tr's slide detector `make test` ran again before eq's register
+copies and the shared adder tree of fe and tr came in, and every group
+passed but the model group, whose AWGN check stopped because scipy is not
+installed on the machine. With them, the link group, tr's unit runs and the
+N = 64 forcing ran again, with the same figures. `make coverage` and
+`make mutants` did not run on the new slide detector. `accept-timing` ran on
+it before that merge, and the track runs after it. `accept-phase` ran on this
 version's cpe. `accept-ber`, `accept-switch` and the other `test-long` runs
 were last run on the previous version (before the slide detector, the exact
 re-anchoring and this version's timing changes) and are marked so. eq's
@@ -340,8 +345,9 @@ Design and verification issues:
   and D = 8 links) and against the specification's worked examples in the
   model's self-test.
 - Timing at 400 MHz at N = 64 rests on the synthesis estimate, which moves by
-  several picoseconds from run to run. tr meets it by only 0.7 ps, on the
-  Farrow output into the slide detector's neighbour products, eq by 1.2 ps,
+  several picoseconds from run to run. tr meets it by only 0.1 ps, on the
+  Farrow's weight register into its products (the Farrow output into the
+  slide detector's neighbour products keeps 2.7 ps), eq by 1.2 ps,
   on a lane's regressor input into its products, and foe by 4.4 ps, on its
   rounded pair sums into the beat-sum register. cpe misses it by 10.9 ps
   after three attempts, on a window's lane-valid register driving out
