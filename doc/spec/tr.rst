@@ -158,9 +158,22 @@ cycle:
     step    = clip(pstep + fstep, -65536, 65536)
     t       = tau - step
     tau    <= t >= 3 * 2^17 ? t - 2^19 : t < -3 * 2^17 ? t + 2^19 : t
-    centre <= (tau << 16) >>> kc_shift                    [36]
+    centre <= beyond && !track_lost ? 0
+            : (tau << 16) >>> kc_shift                    [36]
     fsum   <= istep - centre                              [49]
               (0 while held, the kick at a slide)
+
+``beyond`` is set when the ``acc`` held in the cycle lies outside the word's
+range, that is when ``acc >>> 16`` is above 2^23 - 1 or below -2^23 (the
+test that makes ``over`` below non-zero), and ``track_lost`` is the flag
+held in the cycle (see Track loss). Beyond the synthesizer range the Farrow
+phase sweeps the window from wrap to wrap on purpose, so recentring it
+would only integrate that sweep into ``acc``. After a drop the phase spends
+most of its time on one side of mid-window, which wound ``acc`` 140 to
+210 ppm past the line rate, and when the rate came back inside the range
+the loop held a standing Gardner error of several thousand that cost
+PM-16-QAM thousands of symbols. While ``track_lost`` is set the term is
+kept, because the slide count at 4,500 ppm and N = 64 relies on it.
 
 A wrap down (t at or above 3 * 2^17) is an insert and a wrap up (t below
 -3 * 2^17) is a drop. The flag is held beside ``tau``. In a cycle in which
