@@ -473,6 +473,8 @@ module tdr_tr
   logic signed [ACC_W-1:0] acc_q;
   logic signed [OVER_W-1:0] word_offset;
   logic signed [OVER_W-1:0] over;
+  logic beyond;
+  logic lost_q;
   logic [SYNTH_W-1:0] word_d;
   logic [SYNTH_W-1:0] word_q;
 
@@ -483,12 +485,15 @@ module tdr_tr
     if (word_offset > WORD_TOP) begin
       word_d = '1;
       over   = word_offset - WORD_TOP;
+      beyond = 1'b1;
     end else if (word_offset < WORD_BOTTOM) begin
       word_d = '0;
       over   = word_offset - WORD_BOTTOM;
+      beyond = 1'b1;
     end else begin
       word_d = {~word_offset[SYNTH_W-1], word_offset[SYNTH_W-2:0]};
       over   = '0;
+      beyond = 1'b0;
     end
   end
 
@@ -602,8 +607,15 @@ module tdr_tr
       fstep_q <= '0;
     end else begin
       // The recentring term is a cycle older than the phase, which the slow
-      // path does not notice, so the shifter gets a stage of its own
-      centre_q <= (KC_W'(tau_q) <<< KC_LEFT) >>> cfg_q.kc_shift;
+      // path does not notice, so the shifter gets a stage of its own. Beyond
+      // the word's range the phase sweeps the window on purpose, and
+      // recentring it would wind up the integrator, so the term is zero there
+      // unless the track is lost.
+      if (beyond && !lost_q) begin
+        centre_q <= '0;
+      end else begin
+        centre_q <= (KC_W'(tau_q) <<< KC_LEFT) >>> cfg_q.kc_shift;
+      end
       if (loop_held) begin
         fstep_q <= '0;
       end else begin
@@ -627,7 +639,6 @@ module tdr_tr
   // Track loss: a slide, a clipped step or the integrator at its end,
   // released after quiet cycles
   logic lost_d;
-  logic lost_q;
   logic lost_cause;
   logic [LOST_COUNT_W-1:0] lost_count_q;
 
