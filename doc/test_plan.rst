@@ -449,8 +449,9 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
        throughout
      - CI (link group) at N = 64, and at N = 4, 8 and 16 with the ramp
        scaled by (64/N)^2 (12.8, 3.2 and 0.8 ppm per symbol). At N = 4 the
-       loop follows this ramp with a single wrap, so the track-loss checks
-       fail there (known failure)
+       loop follows this ramp at the cost of one slip, which tr's
+       specification allows. In the run that slip is a wrap, so the
+       track-loss checks fail there (known failure)
    * - track_force
      - as track_ramp, but the rate ramps to +4,500 ppm at 0.005 ppm per
        symbol, which the loop follows, so the link stays up through the
