@@ -451,7 +451,8 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
        scaled by (64/N)^2 (12.8, 3.2 and 0.8 ppm per symbol). At N = 4 the
        loop follows this ramp at the cost of one slip, which tr's
        specification allows. In the run that slip is a wrap, so the
-       track-loss checks fail there (known failure)
+       track-loss checks fail there. At N = 8 one of the three slides at
+       the onset of the ramp goes unreported (both known failures)
    * - track_force
      - as track_ramp, but the rate ramps to +4,500 ppm at 0.005 ppm per
        symbol, which the loop follows, so the link stays up through the
@@ -547,7 +548,12 @@ spans a symbol and a half either way and a slide is reported some beats after
 its symbol left, so this distance may move by up to three symbols from its
 first value. A symbol lost or repeated without a slip report moves it for
 good, and at 4,500 ppm a design that does not count slides moves it by
-thousands. The link tests (report_ambiguous, track_ramp and track_force) sit
+thousands. The test also takes the same distance with the fraction of the
+symbol in progress at sample 0 of the ADC beat. Once the link is back and
+the loop has settled, the sampling phase is near mid-window again, so this
+distance must return to within half a symbol of its first value. A single
+symbol that went without a mark fails this check, although it stays within
+the three symbols above. The link tests (report_ambiguous, track_ramp and track_force) sit
 in ``dv/tb/test_link.svh`` and take ``+slip_rate_ppm``, ``+ramp_target``,
 ``+ramp_slope``, ``+ramp_hold``, ``+force_ppm``, ``+force_ramp`` and
 ``+force_hold``.

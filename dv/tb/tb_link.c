@@ -477,6 +477,21 @@ long long tb_sent_symbols(long long cycle) {
   return (long long)high;
 }
 
+/*
+ * The same count with the fraction of the symbol in progress at sample 0, or
+ * -1. Its distance to the symbols out moves only with the sampling phase
+ * within a symbol, so it settles back to its start unless a symbol went
+ * without a mark.
+ */
+double tb_sent_position(long long cycle) {
+  long long whole = tb_sent_symbols(cycle);
+  if (whole <= 0 || (uint64_t)whole >= tb.slots_logged) return -1.0;
+  double time = tb.beat_start[(uint64_t)cycle % TB_BEAT_LOG];
+  double before = tb.slot_time[(uint64_t)(whole - 1) % TB_SLOT_LOG];
+  double after = tb.slot_time[(uint64_t)whole % TB_SLOT_LOG];
+  return (double)(whole - 1) + (time - before) / (after - before);
+}
+
 /* Input position of every frame start whose first symbol is sampled in this beat */
 static void note_frame_inputs(long long cycle, double start_time, double end_time) {
   const chan_line_t *line = &tb.line;

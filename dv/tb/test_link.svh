@@ -1,6 +1,7 @@
 // Timing forced beyond what tr follows: slip accounting, track loss and the way back
 
   import "DPI-C" function longint tb_sent_symbols(input longint cycle);
+  import "DPI-C" function real tb_sent_position(input longint cycle);
 
   // UNIT_STATUS and STATUS fields
   localparam int UNIT_TR_LOCKED = 1;
@@ -14,6 +15,11 @@
   // its distance to within this many symbols
   localparam longint ACCOUNT_SLACK = 3;
 
+  // Once the loop has settled again, the sampling phase is back near the
+  // middle of the window, so the distance with its fraction returns to its
+  // start. A symbol lost or repeated without a mark moves it by a whole one.
+  localparam real ACCOUNT_SETTLED = 0.5;
+
   // Slip accounting on the output stream: the symbols the channel sent
   // before the ADC beat of each output beat, less the drops plus the inserts
   // marked so far, against the symbols out
@@ -25,6 +31,8 @@
   longint account_high;
   longint account_last;
   longint account_beyond_cycle;
+  real account_first_position;
+  real account_last_position;
   int account_unlogged;
   bit account_running;
 
@@ -36,6 +44,8 @@
     account_low = 0;
     account_high = 0;
     account_beyond_cycle = -1;
+    account_first_position = 0.0;
+    account_last_position = 0.0;
     account_unlogged = 0;
     account_running = 1'b1;
     fork
@@ -49,6 +59,7 @@
   task automatic account_beat();
     longint sent;
     longint distance;
+    real position;
     if (!rst_n || !m_axis_tvalid) return;
     for (int lane = 0; lane < N; lane++) begin
       if (m_axis_tdata[AXIS_SYM_W*lane+SYM_SLIP]) begin
@@ -58,13 +69,16 @@
     end
     account_out += SYM_L;
     sent = tb_sent_symbols(cycle - LATENCY);
-    if (sent < 0) begin
+    position = tb_sent_position(cycle - LATENCY);
+    if (sent < 0 || position < 0.0) begin
       account_unlogged++;
       return;
     end
     distance = sent - account_drops + account_inserts - account_out;
     account_last = distance;
+    account_last_position = position - real'(account_drops - account_inserts + account_out);
     if (account_first < 0) begin
+      account_first_position = account_last_position;
       account_first = distance;
       account_low = distance;
       account_high = distance;
@@ -81,10 +95,12 @@
   endtask
 
   task automatic account_check(input string what);
+    real settled;
     account_running = 1'b0;
-    $display("%s: distance from sent to out %0d to %0d symbols, %0d at the end, %0d drops and %0d inserts marked %s",
+    settled = account_last_position - account_first_position;
+    $display("%s: distance from sent to out %0d to %0d symbols, %0d at the end (%0.3f with the sampling phase), %0d drops and %0d inserts marked %s",
              test_name, account_low - account_first, account_high - account_first,
-             account_last - account_first, account_drops, account_inserts, what);
+             account_last - account_first, settled, account_drops, account_inserts, what);
     check(account_first >= 0 && account_unlogged == 0, $sformatf(
           "slip accounting ran on every beat %s, %0d beats without the sent count", what,
           account_unlogged));
@@ -92,6 +108,9 @@
           $sformatf(
           "every symbol sent is accounted for by the slip marks %s, distance moved by %0d to %0d",
           what, account_low - account_first, account_high - account_first));
+    check(settled < ACCOUNT_SETTLED && settled > -ACCOUNT_SETTLED, $sformatf(
+          "no symbol lost or repeated without a mark %s, the settled distance moved by %0.3f symbols",
+          what, settled));
   endtask
 
   // Link state seen through the registers while the rate is forced
