@@ -153,8 +153,8 @@ re-anchoring and this version's timing changes) and are marked so.
 | figure | result | target | make target |
 |---|---|---|---|
 | timing at N = 64, random sampling phase, rate ramping across +/-50 ppm, 9.3 dB, 3 seeds | within 0.15 symbol from the first readout (symbol 7,040) on, RMS error 0.0131, 0.0148 and 0.0129 symbol, no slip in 10^6 symbols | 16,384 symbols, 0.02 symbol, no slip | `make -f dv/dv.mk accept-timing` |
-| rate ramp to 1,500 ppm, ten times steeper than tr's loop follows at N = 64 (0.05 ppm per symbol, scaled by (64/N)^2 to 0.8, 3.2 and 12.8 at N = 16, 8 and 4), 18 dB | 23, 5 and 2 drops marked at N = 64, 16 and 8, every sent symbol accounted for by the marks (distance 0 to +3 symbols), TR_TRACK_LOST and its interrupt, state back to ACQ_TIMING only, link back 1,163 clocks after at N = 64, no bit error, bit exact. At N = 4 the loop follows with one drop (a wrap) and never loses track, which fails the test's track-loss checks (known failure), every symbol counted | every symbol counted, link back | `make test` (link, track_ramp) |
-| forcing at 4,500 ppm, 18 dB, at N = 64, 16, 8 and 4 | 1,663 drops and 46 inserts marked at N = 64 (distance -1 to +2 symbols), 213 and 4, 170 and 0, 150 and 0 at N = 16, 8 and 4 (distance 0 to +2), lock and track lost, link back after the forcing with BER 7.8e-5 at N = 64 and no bit error at the others, bit exact | every symbol counted, link back | `make -f dv/dv.mk test-long` (track_force at N = 64), `make test` (link, track_force) |
+| rate ramp to 1,500 ppm, ten times steeper than tr's loop follows at N = 64 (0.05 ppm per symbol, scaled by (64/N)^2 to 0.8, 3.2 and 12.8 at N = 16, 8 and 4), 18 dB | 23 and 5 drops marked at N = 64 and 16, every sent symbol accounted for by the marks (settled distance within 0.01 symbol of its start), TR_TRACK_LOST and its interrupt, state back to ACQ_TIMING only, link back 1,163 clocks after at N = 64, no bit error, bit exact. At N = 8 one of three slides at the onset goes unreported (2 drops marked, settled distance +1.02 symbols, known failure). At N = 4 the loop follows with one drop (a wrap) and never loses track, which fails the test's track-loss checks (known failure), every symbol counted | every symbol counted, link back | `make test` (link, track_ramp) |
+| forcing at 4,500 ppm, 18 dB, at N = 64, 16, 8 and 4 | 1,663 drops and 46 inserts marked at N = 64 (distance -1 to +2 symbols), 213 and 4, 170 and 0, 150 and 0 at N = 16, 8 and 4 (distance 0 to +2), settled distance within 0.02 symbol of its start at every N, lock and track lost, link back after the forcing with BER 7.8e-5 at N = 64 and no bit error at the others, bit exact | every symbol counted, link back | `make -f dv/dv.mk test-long` (track_force at N = 64), `make test` (link, track_force) |
 | slip accounting of the chain model beyond tr's follow range, N = 64, 18 dB, 12 dB and 9.3 dB | every symbol counted at 18 dB and on the ramp at 12 dB; up to 3 symbols missed on the ramp at 9.3 dB and up to 3 and 17 at 4,500 ppm at 12 and 9.3 dB | every symbol counted (missed below 18 dB) | `make -f dv/model/model.mk track-study` |
 | the +/-50 ppm use case at 9.3 dB, N = 64 (3 seeds), 16, 8 and 4 | no slip and no track loss in 10^6 symbols | no slip | `make -f dv/model/model.mk track-study` |
 | wrong framer reports (single, paired, lasting) and re-anchoring on a link dropping at 3,000 ppm | one mismatch and no move for a single wrong report, two for a lasting shift, frames and beats equal to the model | as specified | `make test` (control, wrong_report; link, report_anchor) |
