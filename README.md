@@ -115,7 +115,13 @@ repeated after the last change of tr's slide detector. `accept-timing` and
 the track runs are from this version. `accept-phase` ran on this
 version's cpe. `accept-ber`, `accept-switch` and the other `test-long` runs
 were last run on the previous version (before the slide detector, the exact
-re-anchoring and this version's timing changes) and are marked so.
+re-anchoring and this version's timing changes) and are marked so. eq's
+last change (register copies for timing, with the same cycle behaviour) was
+checked with the eq unit runs, the N = 8 PM-QPSK traffic run, the qam16,
+formats and cases runs, the random-start run, the tap snapshots at N = 8 and
+64 and the smoke run, all bit exact, with the four PM-16-QAM slip runs
+failing on the same counts as before (Known issues). The rest of `make test`,
+`make coverage` and `make mutants` did not run on it.
 
 ### Traffic, switching and acquisition
 
@@ -134,7 +140,8 @@ re-anchoring and this version's timing changes) and are marked so.
 | PM-16-QAM decision-directed tracking at 2 GHz on a D = 32 link, 18 dB (previous version) | BER 2.0e-3, bit exact | below 3.8e-3 | `make -f dv/dv.mk test-long` |
 | phase error of the PM-16-QAM two-stage estimator, RTL against the double model, windows of 20 and 200 symbols, 6 to 20 dB | every one of 16 points within 1%, and the fine stage better than the coarse one at 16 dB (0.0554 against 0.0659 rad at W = 20) | within 10%, fine better | `make -f dv/dv.mk accept-phase` |
 | pi/2 rotation of one polarization: PM-QPSK, PM-16-QAM, PS-QPSK, 128-SP-QAM, PPM | 1, 1, 2, 2 and 1 symbol errors, counted as a y slip in PS-QPSK and 128-SP-QAM | at most 4, counted where visible | `make test` (top, qam16, cases) |
-| two forced drops and two inserts: PM-QPSK D = 16, PS-QPSK D = 8 and 32, 128-SP-QAM D = 0 and 8 (24 dB) | 3, 3, 1, 4 and 6 symbol errors, every frame mark kept, bit exact; the same in the other format and D combinations, PM-16-QAM excepted (Known issues) | at most 8 per slip | `make test` (top, formats) |
+| two forced drops and two inserts: PM-QPSK D = 16, PS-QPSK D = 8 and 32, 128-SP-QAM D = 0 and 8 (24 dB) | 3, 3, 1, 4 and 6 symbol errors over the run against a background of 0, at most 2 in any slip's window, every frame mark kept, bit exact; the other format and D combinations within the target too, PM-16-QAM excepted (Known issues) | at most 8 per slip above the background, in each slip's window and over the run | `make test` (top, formats) |
+| PM-16-QAM slip links without the forcing, D = 0, 8, 16 and 32 (24 dB) | no symbol error in 205,760 symbols each | background | `make -f dv/dv.mk test-long` |
 | four forced slips in PPM on a D = 9 link | pair phase right without a correction, no bit error after | bounded, counted | `make test` (cases, ppm_slips) |
 | PS-QPSK start at the CMA singularity | one rebuild of y, link up, no bit error in 600,000 bits after | link up | `make test` (cases, singularity) |
 | acquisition near a polarization swap, every format on D = 0 and D = 16, and PPM from a 45 degree mix | link up in every case, bit exact | link up | `make test` (swap) |
@@ -183,14 +190,24 @@ with the units as black boxes, because one run of the whole design went past
 slack over every kept module of that unit, with the buffers layout adds. The
 estimate gives each module border a share of the period, so a register that
 drives another kept module's port can miss while the unit as a whole meets.
+tr keeps only its Farrow interpolator and the adder trees whole, eq
+only its butterfly and error lanes, and foe its fourth powers, beat sums,
+CORDIC and the rotator's multipliers (`SYNTH_KEEP_<unit>` in the
+`Makefile`). The rest of each is flattened. In tr the Gardner
+detector, the preset with its CORDIC and the weight table pass the loop's
+sum, the preset's valid and the Farrow phase between their ports without a
+register, and in foe the phase ramp reaches the table rotator's
+coefficient register through the fold, table read and signs, so these
+paths are now timed within one module. Every other unit keeps all of its
+modules.
 
 | unit | cells at N = 64 | worst estimated setup slack at 400 MHz, N = 64 (ps) | N = 8 (ps) | make target |
 |---|---|---|---|---|
-| fe | 1,496,557 | -14.5 (missed) | +15.4 | `make synth-full-fe`, `make synth-unit-fe` |
-| tr | 1,200,293 | -12.0 (missed) | +27.2 | `make synth-full-tr`, `make synth-unit-tr` |
-| eq | 3,743,669 | -7.8 (missed) | +3.0 | `make synth-full-eq`, `make synth-unit-eq` |
+| fe | 1,495,928 | +9.0 | +24.0 | `make synth-full-fe`, `make synth-unit-fe` |
+| tr | 1,104,084 | +0.7 | +17.7 | `make synth-full-tr`, `make synth-unit-tr` |
+| eq | 3,905,639 | +1.2 | +44.8 | `make synth-full-eq`, `make synth-unit-eq` |
 | pal | 65,452 | +0.3 | | `make synth-full-pal` |
-| foe | 787,148 | -4.4 (missed) | +3.7 | `make synth-full-foe`, `make synth-unit-foe` |
+| foe | 751,128 | +4.4 | +3.7 | `make synth-full-foe`, `make synth-unit-foe` |
 | cpe | 3,019,312 | -10.9 (missed) | +6.3 | `make synth-full-cpe`, `make synth-unit-cpe` |
 | det | 251,318 | +3.0 | | `make synth-full-det` |
 | dif | 10,201 | +2.8 | | `make synth-full-dif` |
@@ -222,7 +239,7 @@ router DRC violation. The RTL column says which version was laid out.
 | csr | | 2,839 | +1,084.9 | +48.8 | +1,277.8 | +22.6 | proved | this version | `make pnr-csr` |
 | foe | 4 | 59,992 | +342.1 | +39.2 | +1,380.9 | +10.5 | proved | this version | `make pnr-foe` |
 | tr | 4 | 101,001 | +521.6 | +49.6 | +1,446.7 | +16.2 | proved | this version without the slide detector's on-time and settling registers and its vector's boundary term | `make pnr-tr` |
-| eq | 4 | 611,294 | +389.3 | +28.7 | +1,208.4 | +5.3 | proved | this version | `make pnr-eq` |
+| eq | 4 | 611,294 | +389.3 | +28.7 | +1,208.4 | +5.3 | proved | this version without the register copies | `make pnr-eq` |
 | fe | 4 | 108,010 | +314.7 | +46.6 | +1,216.4 | +14.0 | proved | previous version | `make pnr-fe` |
 | cpe | 4 | 229,167 | +502.2 | +37.3 | +1,218.0 | +1.5 | proved | previous version | `make pnr-cpe` |
 
@@ -260,10 +277,11 @@ Checks outside CI and runs not repeated, with the reason:
   and cpe changed. Each ran once, on one seed per format or link. The RTL run
   of `accept-ber` draws its own channel, so it shows bit exactness at the
   crossing, and the crossing itself comes from the fixed-point sweep.
-- Layout on this version is complete for det, dif, pal, ctl, csr, foe and
-  eq. mon was laid out before ctl's status record gained its track-lost bit,
+- Layout on this version is complete for det, dif, pal, ctl, csr and foe.
+  mon was laid out before ctl's status record gained its track-lost bit,
   which mon does not read, tr before the slide detector's last changes,
-  and fe and cpe before this version's timing changes. A unit whose RTL
+  eq before its register copies for timing, and fe and cpe before this
+  version's timing changes. A unit whose RTL
   changed after its layout must be laid out again before a release. The
   gate-level runs (`make gls`, `make gls-xstart`) ran on the previous
   version.
@@ -304,6 +322,18 @@ Design and verification issues:
   a wrong first polarization assignment is flipped on cpe's random-pair test
   after a hold-off of the total latency plus 512 clocks, which was checked
   only at N = 8.
+- In PM-16-QAM at 24 dB the forced slips themselves cost 1 to 7 symbol
+  errors each (the windows around the marks) against a background of 0, but
+  each run also makes 43 to 166 errors away from the marks, most of them in
+  one burst when the forcing slews the rate back inside the synthesizer
+  range after the drops. While the word is saturated, tr's recentring term
+  winds the integrator up past the line rate, and the loop then
+  holds the Farrow phase near the window edge with a standing timing error,
+  which the other formats ride through. The four `slips +format=1` runs fail
+  the whole-run rule for this (known failures, `make test`, formats).
+  Holding the recentring term while the integrator lies beyond the word's
+  range, except while the track is lost, is the candidate fix. It changes
+  tr's specification, model and RTL together.
 - pal moves the y read point by at most four positions either way, so slip
   marks closer than tr ever makes them (five beats) would erase the pairs
   concerned. Two slips closer than D cannot be made at the top level, so the
@@ -311,22 +341,27 @@ Design and verification issues:
   and D = 8 links) and against the specification's worked examples in the
   model's self-test.
 - Timing at 400 MHz at N = 64 rests on the synthesis estimate, which moves by
-  several picoseconds from run to run. Five units miss it, eq and cpe after
-  three attempts and the others after two, mostly on paths that cross a
-  border between kept modules, where the estimate gives each side a share of
-  the period:
-  fe by 14.5 ps on the 52-bit add of the gain preset's search, which
-  synthesis built as a ripple chain (splitting it over two search phases is
-  the next step); tr by 12.0 ps on port-to-port paths with no register to
-  move (the Gardner sum out through the detector's port, the Farrow phase
-  into the weight lookup, the preset's CORDIC valid), which need a change of
-  hierarchy; cpe by 10.9 ps (11.9 before its registers moved to the
-  receiving side of its borders) on a window's lane-valid register driving
-  out through the window's port; eq by 7.8 ps, where segments between its
-  kept modules (the phase register into the derotation's table rotator, the
-  lane outputs into the lead pick) fall 3 to 8 ps short of their share while
-  every register-to-register path meets; and foe by 4.4 ps, its phase ramp
-  into the shared table rotator.
+  several picoseconds from run to run. tr meets it by only 0.7 ps, on the
+  Farrow output into the slide detector's neighbour products, eq by 1.2 ps,
+  on a lane's regressor input into its products, and foe by 4.4 ps, on its
+  rounded pair sums into the beat-sum register. cpe misses it by 10.9 ps
+  after three attempts, on a window's lane-valid register driving out
+  through the window's port, where the estimate gives each side of a kept
+  border a share of the period.
+- cpe's full-size run peaks at 9.9 GB with every module kept (`make
+  synth-full-cpe`), more than the 8 GB budget of a unit run. There the next
+  misses after the lane valid are the window length passing through the coarse
+  stage into its window (7.4 ps) and the coarse table values into the
+  rotator's sign stage (2.5 ps). A keep list that flattened the stages around
+  the windows, the table rotators and the RAM histories into cpe ran out of
+  memory at about 10 GB. One that kept the stages, windows, CORDICs and delay
+  lines, with the fine stage's flags sent out from their registers, peaked at
+  10.4 GB and missed by 28.0 ps on those flags, so both were dropped. In that
+  run the other misses were again on kept borders that a path only passes
+  through: the window length into each window (5 to 7 ps) and the CORDIC
+  angles out through the window's port (8.7 ps). A register that drives a kept
+  module's port gets only about 110 ps of the period there, so cpe needs far
+  fewer kept borders than these runs could afford in memory.
 - The capture word has no spare bit, so erased lanes are not marked in the
   captured data.
 - ctl drops a slip history entry after 2^46 symbols, so that a very old slip
