@@ -558,8 +558,10 @@ symbol in progress at sample 0 of the ADC beat. Once the link is back and
 the loop has settled, the sampling phase is near mid-window again, so this
 distance must return to within half a symbol of its first value. A single
 symbol that went without a mark fails this check, although it stays within
-the three symbols above. The link tests (report_ambiguous, track_ramp and track_force) sit
-in ``dv/tb/test_link.svh`` and take ``+slip_rate_ppm``, ``+ramp_target``,
+the three symbols above.
+
+The link tests (report_ambiguous, track_ramp and track_force) sit in
+``dv/tb/test_link.svh`` and take ``+slip_rate_ppm``, ``+ramp_target``,
 ``+ramp_slope``, ``+ramp_hold``, ``+force_ppm``, ``+force_ramp`` and
 ``+force_hold``.
 
