@@ -457,11 +457,11 @@ void tdr_tr_step(tdr_tr_t *tr, const tdr_tr_in_t *in, tdr_tr_out_t *out)
     tdr_acc_t kick = (tdr_acc_t)((int64_t)1 << (40 - tr->log2n));
     fsum = tr->slide == SLIP_DROP ? kick : -kick;
   }
-  tdr_acc_t centre = TDR_SHR(tr->tau * (tdr_acc_t)65536, cfg.kc_shift);
   tdr_acc_t acc = (tdr_acc_t)TDR_SAT(tr->acc + tr->fsum, TR_ACC_W);
 
   /* The part of the integrator beyond the word's range steps the Farrow phase */
   tdr_acc_t excess = TDR_SHR(tr->acc, 16);
+  int beyond = excess > TR_WORD_CENTER - 1 || excess < -TR_WORD_CENTER;
   if (excess > TR_WORD_CENTER - 1) {
     excess -= TR_WORD_CENTER - 1;
   } else if (excess < -TR_WORD_CENTER) {
@@ -469,6 +469,11 @@ void tdr_tr_step(tdr_tr_t *tr, const tdr_tr_in_t *in, tdr_tr_out_t *out)
   } else {
     excess = 0;
   }
+
+  /* Beyond the word's range the phase sweeps the window from wrap to wrap,
+     and recentring it would wind the integrator past the line rate. It is
+     kept while the track is lost, where the slide count needs it. */
+  tdr_acc_t centre = beyond && !tr->track_lost ? 0 : TDR_SHR(tr->tau * (tdr_acc_t)65536, cfg.kc_shift);
   tdr_acc_t fstep = loop_held ? 0 : TDR_SHR(excess * (tdr_acc_t)tr->n, 13);
   int64_t word = (int64_t)tr_clip(TR_WORD_CENTER + TDR_SHR(tr->acc, 16), 0, TR_WORD_MAX);
 
