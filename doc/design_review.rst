@@ -219,9 +219,10 @@ test covers the case, and the test plan says what exists.
        symbol (README, known issues).
      - ``track_ramp`` (N = 4, 8, 16 and 64, ``make test``) and
        ``track_force`` (N = 4, 8 and 16, ``make test``, and N = 64,
-       ``make -f dv/dv.mk test-long``), every sent symbol accounted for
-       within the tests' slack; the N = 4 ramp is a known failure of its
-       track-loss checks
+       ``make -f dv/dv.mk test-long``), every sent symbol accounted for and
+       the distance settled back to its start. The N = 4 ramp is a known
+       failure of its track-loss checks, and the N = 8 ramp of its settled
+       distance (one symbol lost at the onset)
    * - R-8
      - The slide detector's averages start from zero, which lies in sector
        1, so a pull-in from half a symbol off passes for a slide and reports

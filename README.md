@@ -163,10 +163,10 @@ failing on the same counts as before (Known issues). The rest of `make test`,
 | figure | result | target | make target |
 |---|---|---|---|
 | timing at N = 64, random sampling phase, rate ramping across +/-50 ppm, 9.3 dB, 3 seeds | within 0.15 symbol from the first readout (symbol 7,040) on, RMS error 0.0132, 0.0146 and 0.0136 symbol, no slip in 10^6 symbols | 16,384 symbols, 0.02 symbol, no slip | `make -f dv/dv.mk accept-timing` |
-| rate ramp of 0.05 ppm per symbol to 1,500 ppm at N = 64, ten times steeper than tr's loop follows, 18 dB | 23 drops marked, every sent symbol accounted for by the marks (distance 0 to +2 symbols), TR_TRACK_LOST and its interrupt, state back to ACQ_TIMING only, link back 1,163 clocks after, no bit error, bit exact | every symbol counted, link back | `make test` (link, track_ramp) |
-| the same ramp scaled by (64/N)^2 at N = 16, 8 and 4 (0.8, 3.2 and 12.8 ppm per symbol), 18 dB | 5, 2 and 1 drops marked, distance 0 to +2, 0 to +3 and 0 to +2 symbols (0, 2 and 0 at the end), no bit error after, bit exact; TR_TRACK_LOST at N = 16 and 8, none at N = 4, where the one drop is a wrap (known failure) | every symbol counted, link back | `make test` (link, track_ramp) |
-| forcing at 4,500 ppm at N = 64, 18 dB | 1,663 drops and 46 inserts marked, distance -1 to +2 symbols, lock and track lost, link back after the forcing with BER 7.8e-5, bit exact | every symbol counted, link back | `make -f dv/dv.mk test-long` (track_force) |
-| forcing at 4,500 ppm at N = 16, 8 and 4 (0.05 ppm per symbol), 18 dB | 213 drops and 4 inserts, 170 drops and 150 drops marked, distance 0 to +2 symbols in each (1, 0 and 0 at the end), lock and track lost, no bit error after, bit exact | every symbol counted, link back | `make test` (link, track_force) |
+| rate ramp of 0.05 ppm per symbol to 1,500 ppm at N = 64, ten times steeper than tr's loop follows, 18 dB | 23 drops marked, every sent symbol accounted for by the marks (distance 0 to +2 symbols, settled distance -0.001 symbol from its start), TR_TRACK_LOST and its interrupt, state back to ACQ_TIMING only, link back 1,163 clocks after, no bit error, bit exact | every symbol counted, link back | `make test` (link, track_ramp) |
+| the same ramp scaled by (64/N)^2 at N = 16, 8 and 4 (0.8, 3.2 and 12.8 ppm per symbol), 18 dB | 5, 2 and 1 drops marked, distance 0 to +2, 0 to +3 and 0 to +2 symbols, settled distance -0.007, +1.017 and +0.012 symbols from its start, no bit error after, bit exact; TR_TRACK_LOST at N = 16 and 8, none at N = 4, where the one drop is a wrap (known failure). At N = 8 one of three slides at the onset goes unreported (known failure) | every symbol counted, link back | `make test` (link, track_ramp) |
+| forcing at 4,500 ppm at N = 64, 18 dB | 1,663 drops and 46 inserts marked, distance -1 to +2 symbols (settled +0.001), lock and track lost, link back after the forcing with BER 7.8e-5, bit exact | every symbol counted, link back | `make -f dv/dv.mk test-long` (track_force) |
+| forcing at 4,500 ppm at N = 16, 8 and 4 (0.05 ppm per symbol), 18 dB | 213 drops and 4 inserts, 170 drops and 150 drops marked, distance 0 to +2 symbols in each (settled +0.002, +0.005 and +0.012), lock and track lost, no bit error after, bit exact | every symbol counted, link back | `make test` (link, track_force) |
 | slip accounting of the chain model beyond tr's follow range, N = 64, 18 dB, 12 dB and 9.3 dB, and the track tests' ramps and forcing at N = 4, 8 and 16, 18 dB | every symbol counted at 18 dB at every N and on the N = 64 ramp at 12 dB; at N = 64 up to 3 symbols missed on the ramp at 9.3 dB and up to 3 and 17 at 4,500 ppm at 12 and 9.3 dB | every symbol counted (missed below 18 dB) | `make -f dv/model/model.mk track-study` |
 | the +/-50 ppm use case at 9.3 dB, N = 64 (3 seeds), 16, 8 and 4 | no slip and no track loss in 10^6 symbols | no slip | `make -f dv/model/model.mk track-study` |
 | wrong framer reports (single, paired, lasting) and re-anchoring on a link dropping at 3,000 ppm | one mismatch and no move for a single wrong report, two for a lasting shift, frames and beats equal to the model | as specified | `make test` (control, wrong_report; link, report_anchor) |
@@ -303,11 +303,12 @@ Design and verification issues:
   (`make -f dv/model/model.mk track-study`). The onset of a ramp far steeper
   than the loop follows can still cost a symbol without a report at N = 8,
   when the first slide is over within the span of the detector's average:
-  `track_ramp` at N = 8 ends 2 symbols from its start, inside its slack of
-  3. At N = 4 the proportional path holds any rate inside the synthesizer
-  range, so the ramp of `track_ramp` costs a single wrap and no track loss,
-  and the test's track-loss checks fail there (known failure). The use-case
-  ramp is about 1e-4 ppm per symbol, where no slide occurs.
+  `track_ramp` at N = 8 settles one symbol from its start, with two of its
+  three slides reported (known failure). At N = 4 the proportional path
+  holds any rate inside the synthesizer range, so the ramp of `track_ramp`
+  costs a single wrap and no track loss, and the test's track-loss checks
+  fail there (known failure). The use-case ramp is about 1e-4 ppm per
+  symbol, where no slide occurs.
 - At N = 8 the steady RMS timing error is 0.030 symbol at 11 dB (0.037 at
   9.3 dB) against 0.02, which the use case sets at N = 64 and which is met
   there. A lower tracking bandwidth meets 0.02 at N = 8 but no longer follows
