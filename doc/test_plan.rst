@@ -624,9 +624,11 @@ The second rule charges to the slips any error that the forcing causes away
 from a mark, so a window that misses part of a slip's cost cannot hide it.
 Compared symbols are the indices of a range less its erased ones. For
 example, a PM-16-QAM run at 24 dB on D = 0 has a background of 0 in 51,016
-quiet symbols and 4, 3, 1 and 2 errors in its four windows, and fails the
-second rule with 176 errors over the run, because the loop's recovery from
-the forcing costs a burst away from the marks (README, known issues).
+quiet symbols, one error in each of its four windows and one elsewhere, 5
+over the run. Before tr's recentring term was held beyond the synthesizer
+range, the same run failed the second rule with 176 errors over the run,
+because the loop's recovery from the forcing cost a burst away from the
+marks.
 
 BER acceptance
 --------------

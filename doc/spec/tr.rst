@@ -739,7 +739,7 @@ one that moves further has lost symbols without a report ("missed").
      - 18
      - 62 and 0
      - 1,045
-     - -0.55 to 1.12
+     - -0.53 to 1.12
      - counted
    * - 64
      - 2,300
@@ -747,7 +747,7 @@ one that moves further has lost symbols without a report ("missed").
      - 12
      - 62 and 0
      - 1,045
-     - -0.63 to 1.17
+     - -0.65 to 1.19
      - counted
    * - 64
      - 2,300
@@ -758,37 +758,37 @@ one that moves further has lost symbols without a report ("missed").
      - -0.12 to 3.17
      - missed
    * - 64
-     - 2,300
-     - 0.0015
-     - 18
-     - 380 and 0
-     - 0
-     - -0.56 to 0.54
-     - counted
-   * - 64
      - 4,500
      - 0.01
      - 18
      - 1,040 and 0
-     - 8,292
-     - -0.95 to 1.24
+     - 8,369
+     - -0.92 to 1.24
      - counted
    * - 64
      - 4,500
      - 0.01
      - 12
      - 1,039 and 0
-     - 8,402
-     - -0.94 to 3.21
+     - 8,466
+     - -0.94 to 3.19
      - missed
    * - 64
      - 4,500
      - 0.01
      - 9.3
-     - 1,027 and 2
-     - 8,419
-     - -0.93 to 17.21
+     - 1,034 and 6
+     - 8,537
+     - -0.97 to 14.25
      - missed
+   * - 64
+     - 2,300
+     - 0.0015
+     - 18
+     - 380 and 0
+     - 0
+     - -0.52 to 0.57
+     - counted
    * - 64
      - +/-50, seeds 1, 2 and 3
      - 10^-4
@@ -810,8 +810,8 @@ one that moves further has lost symbols without a report ("missed").
      - 0.05
      - 18
      - 258 and 0
-     - 5,367
-     - -0.66 to 1.35
+     - 5,323
+     - -0.66 to 1.37
      - counted
    * - 16
      - +/-50
@@ -827,7 +827,7 @@ one that moves further has lost symbols without a report ("missed").
      - 18
      - 33 and 0
      - 0
-     - -0.06 to 0.98
+     - -0.03 to 1.02
      - counted
    * - 8
      - 1,500
@@ -842,8 +842,8 @@ one that moves further has lost symbols without a report ("missed").
      - 0.05
      - 18
      - 590 and 0
-     - 27,184
-     - -0.16 to 1.93
+     - 27,043
+     - -0.09 to 1.96
      - missed
    * - 8
      - +/-50
@@ -866,8 +866,8 @@ one that moves further has lost symbols without a report ("missed").
      - 0.05
      - 18
      - 187 and 0
-     - 15,577
-     - -0.22 to 1.13
+     - 15,077
+     - -0.17 to 1.13
      - counted
    * - 4
      - +/-50
@@ -883,7 +883,7 @@ Below that the vector is too noisy for slides as quick as these (one per
 26 beats at 4,500 ppm), and a few are missed, while ``track_lost`` stays up
 as long as the loop cannot follow. At N = 4, 8 and 16 every slide is counted
 at 18 dB. The N = 8 run at 4,500 ppm is marked missed because its distance
-peaks at 1.93 symbols. Beyond twice the synthesizer range a slide comes
+peaks at 1.96 symbols. Beyond twice the synthesizer range a slide comes
 every few hundred beats there, and the distance grows while each waits for
 its report. The track test at the top level, which ramps back, ends where
 it started.

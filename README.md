@@ -125,7 +125,8 @@ last change (register copies for timing, with the same cycle behaviour) was
 checked with the eq unit runs, the N = 8 PM-QPSK traffic run, the qam16,
 formats and cases runs, the random-start run, the tap snapshots at N = 8 and
 64 and the smoke run, all bit exact, with the four PM-16-QAM slip runs
-failing on the same counts as before (Known issues). The rest of `make test`,
+failing on the same counts as before, ahead of tr's recentring change. The
+rest of `make test`,
 `make coverage` and `make mutants` did not run on it.
 
 ### Traffic, switching and acquisition
@@ -145,7 +146,7 @@ failing on the same counts as before (Known issues). The rest of `make test`,
 | PM-16-QAM decision-directed tracking at 2 GHz on a D = 32 link, 18 dB (previous version) | BER 2.0e-3, bit exact | below 3.8e-3 | `make -f dv/dv.mk test-long` |
 | phase error of the PM-16-QAM two-stage estimator, RTL against the double model, windows of 20 and 200 symbols, 6 to 20 dB | every one of 16 points within 1%, and the fine stage better than the coarse one at 16 dB (0.0554 against 0.0659 rad at W = 20) | within 10%, fine better | `make -f dv/dv.mk accept-phase` |
 | pi/2 rotation of one polarization: PM-QPSK, PM-16-QAM, PS-QPSK, 128-SP-QAM, PPM | 1, 1, 2, 2 and 1 symbol errors, counted as a y slip in PS-QPSK and 128-SP-QAM | at most 4, counted where visible | `make test` (top, qam16, cases) |
-| two forced drops and two inserts: PM-QPSK D = 16, PS-QPSK D = 8 and 32, 128-SP-QAM D = 0 and 8 (24 dB) | 3, 3, 1, 4 and 6 symbol errors over the run against a background of 0, at most 2 in any slip's window, every frame mark kept, bit exact; the other format and D combinations within the target too, PM-16-QAM excepted (Known issues) | at most 8 per slip above the background, in each slip's window and over the run | `make test` (top, formats) |
+| two forced drops and two inserts: PM-QPSK D = 16, PS-QPSK D = 8 and 32, 128-SP-QAM D = 0 and 8 (24 dB) | 3, 3, 1, 4 and 6 symbol errors over the run against a background of 0, at most 2 in any slip's window, every frame mark kept, bit exact; the other format and D combinations within the target too, PM-16-QAM on D = 0, 8, 16 and 32 with 5, 7, 5 and 10 | at most 8 per slip above the background, in each slip's window and over the run | `make test` (top, formats) |
 | PM-16-QAM slip links without the forcing, D = 0, 8, 16 and 32 (24 dB) | no symbol error in 205,760 symbols each | background | `make -f dv/dv.mk test-long` |
 | four forced slips in PPM on a D = 9 link | pair phase right without a correction, no bit error after | bounded, counted | `make test` (cases, ppm_slips) |
 | PS-QPSK start at the CMA singularity | one rebuild of y, link up, no bit error in 600,000 bits after | link up | `make test` (cases, singularity) |
@@ -167,7 +168,7 @@ failing on the same counts as before (Known issues). The rest of `make test`,
 | the same ramp scaled by (64/N)^2 at N = 16, 8 and 4 (0.8, 3.2 and 12.8 ppm per symbol), 18 dB | 5, 2 and 1 drops marked, distance 0 to +2, 0 to +3 and 0 to +2 symbols, settled distance -0.007, +1.017 and +0.012 symbols from its start, no bit error after, bit exact; TR_TRACK_LOST at N = 16 and 8, none at N = 4, where the one drop is a wrap (known failure). At N = 8 one of three slides at the onset goes unreported (known failure) | every symbol counted, link back | `make test` (link, track_ramp) |
 | forcing at 4,500 ppm at N = 64, 18 dB | 1,663 drops and 46 inserts marked, distance -1 to +2 symbols (settled +0.001), lock and track lost, link back after the forcing with BER 7.8e-5, bit exact | every symbol counted, link back | `make -f dv/dv.mk test-long` (track_force) |
 | forcing at 4,500 ppm at N = 16, 8 and 4 (0.05 ppm per symbol), 18 dB | 213 drops and 4 inserts, 170 drops and 150 drops marked, distance 0 to +2 symbols in each (settled +0.002, +0.005 and +0.012), lock and track lost, no bit error after, bit exact | every symbol counted, link back | `make test` (link, track_force) |
-| slip accounting of the chain model beyond tr's follow range, N = 64, 18 dB, 12 dB and 9.3 dB, and the track tests' ramps and forcing at N = 4, 8 and 16, 18 dB | every symbol counted at 18 dB at every N and on the N = 64 ramp at 12 dB; at N = 64 up to 3 symbols missed on the ramp at 9.3 dB and up to 3 and 17 at 4,500 ppm at 12 and 9.3 dB | every symbol counted (missed below 18 dB) | `make -f dv/model/model.mk track-study` |
+| slip accounting of the chain model beyond tr's follow range, N = 64, 18 dB, 12 dB and 9.3 dB, and the track tests' ramps and forcing at N = 4, 8 and 16, 18 dB | every symbol counted at 18 dB at every N and on the N = 64 ramp at 12 dB; at N = 64 up to 3 symbols missed on the ramp at 9.3 dB and up to 3 and 14 at 4,500 ppm at 12 and 9.3 dB | every symbol counted (missed below 18 dB) | `make -f dv/model/model.mk track-study` |
 | the +/-50 ppm use case at 9.3 dB, N = 64 (3 seeds), 16, 8 and 4 | no slip and no track loss in 10^6 symbols | no slip | `make -f dv/model/model.mk track-study` |
 | wrong framer reports (single, paired, lasting) and re-anchoring on a link dropping at 3,000 ppm | one mismatch and no move for a single wrong report, two for a lasting shift, frames and beats equal to the model | as specified | `make test` (control, wrong_report; link, report_anchor) |
 | first framer report made ambiguous by a drop on the frame's first symbol | no link-up on it, link up on the next report, the next frame marked on its exact symbol | exact | `make test` (link, report_ambiguous) |
@@ -382,11 +383,6 @@ Design and verification issues:
   slips, and ctl's slip history then keeps the newest eight, as specified, so
   frame marks can move until the next pair of agreeing reports. Beyond the
   follow range the link falls to ACQ_TIMING and no marks are placed.
-- In PM-16-QAM at 24 dB two drops and two inserts cost 52 to 176 symbol
-  errors on D = 0, 8, 16 and 32 (`slips` with `+format=1`, known failures),
-  against a bound of 8 per slip. The runs are bit exact with the model, and
-  a run at 30 dB made 12, so much of the count may be ordinary noise errors
-  rather than the cost of the slips. The two have not been separated.
 - Fourteen cover points are not reached (Results). The interrupt causes
   raised again in the clock of their clear need a test that sets a bit and
   then meets a new event with the W1C write of that bit. ARM_REFUSED,
