@@ -166,8 +166,8 @@ rest of `make test`,
 | timing at N = 64, random sampling phase, rate ramping across +/-50 ppm, 9.3 dB, 3 seeds | within 0.15 symbol from the first readout (symbol 7,040) on, RMS error 0.0132, 0.0146 and 0.0136 symbol, no slip in 10^6 symbols | 16,384 symbols, 0.02 symbol, no slip | `make -f dv/dv.mk accept-timing` |
 | rate ramp of 0.05 ppm per symbol to 1,500 ppm at N = 64, ten times steeper than tr's loop follows, 18 dB | 23 drops marked, every sent symbol accounted for by the marks (distance 0 to +2 symbols, settled distance -0.001 symbol from its start), TR_TRACK_LOST and its interrupt, state back to ACQ_TIMING only, link back 1,163 clocks after, no bit error, bit exact | every symbol counted, link back | `make test` (link, track_ramp) |
 | the same ramp scaled by (64/N)^2 at N = 16, 8 and 4 (0.8, 3.2 and 12.8 ppm per symbol), 18 dB | 5, 2 and 1 drops marked, distance 0 to +2, 0 to +3 and 0 to +2 symbols, settled distance -0.007, +1.017 and +0.012 symbols from its start, no bit error after, bit exact; TR_TRACK_LOST at N = 16 and 8, none at N = 4, where the one drop is a wrap (known failure). At N = 8 one of three slides at the onset goes unreported (known failure) | every symbol counted, link back | `make test` (link, track_ramp) |
-| forcing at 4,500 ppm at N = 64, 18 dB | 1,663 drops and 46 inserts marked, distance -1 to +2 symbols (settled +0.001), lock and track lost, link back after the forcing with BER 7.8e-5, bit exact | every symbol counted, link back | `make -f dv/dv.mk test-long` (track_force) |
-| forcing at 4,500 ppm at N = 16, 8 and 4 (0.05 ppm per symbol), 18 dB | 213 drops and 4 inserts, 170 drops and 150 drops marked, distance 0 to +2 symbols in each (settled +0.002, +0.005 and +0.012), lock and track lost, no bit error after, bit exact | every symbol counted, link back | `make test` (link, track_force) |
+| forcing at 4,500 ppm at N = 64, 18 dB | 1,659 drops and 41 inserts marked, distance -1 to +2 symbols (settled +0.004), lock and track lost, link back after the forcing with BER 1.3e-5, bit exact | every symbol counted, link back | `make -f dv/dv.mk test-long` (track_force) |
+| forcing at 4,500 ppm at N = 16, 8 and 4 (0.05 ppm per symbol), 18 dB | 213 drops and 2 inserts, 170 drops and 150 drops marked, distance 0 to +2 symbols in each (settled +0.010, +0.005 and +0.012), lock and track lost, no bit error after, bit exact | every symbol counted, link back | `make test` (link, track_force) |
 | slip accounting of the chain model beyond tr's follow range, N = 64, 18 dB, 12 dB and 9.3 dB, and the track tests' ramps and forcing at N = 4, 8 and 16, 18 dB | every symbol counted at 18 dB at every N and on the N = 64 ramp at 12 dB; at N = 64 up to 3 symbols missed on the ramp at 9.3 dB and up to 3 and 14 at 4,500 ppm at 12 and 9.3 dB | every symbol counted (missed below 18 dB) | `make -f dv/model/model.mk track-study` |
 | the +/-50 ppm use case at 9.3 dB, N = 64 (3 seeds), 16, 8 and 4 | no slip and no track loss in 10^6 symbols | no slip | `make -f dv/model/model.mk track-study` |
 | wrong framer reports (single, paired, lasting) and re-anchoring on a link dropping at 3,000 ppm | one mismatch and no move for a single wrong report, two for a lasting shift, frames and beats equal to the model | as specified | `make test` (control, wrong_report; link, report_anchor) |
@@ -210,7 +210,7 @@ modules.
 | unit | cells at N = 64 | worst estimated setup slack at 400 MHz, N = 64 (ps) | N = 8 (ps) | make target |
 |---|---|---|---|---|
 | fe | 1,495,928 | +9.0 | +24.0 | `make synth-full-fe`, `make synth-unit-fe` |
-| tr | 1,104,084 | +0.7 | +17.7 | `make synth-full-tr`, `make synth-unit-tr` |
+| tr | 1,095,443 | +0.1 | +20.6 | `make synth-full-tr`, `make synth-unit-tr` |
 | eq | 3,905,639 | +1.2 | +44.8 | `make synth-full-eq`, `make synth-unit-eq` |
 | pal | 65,452 | +0.3 | | `make synth-full-pal` |
 | foe | 751,128 | +4.4 | +3.7 | `make synth-full-foe`, `make synth-unit-foe` |
