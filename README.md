@@ -210,7 +210,7 @@ modules.
 | unit | cells at N = 64 | worst estimated setup slack at 400 MHz, N = 64 (ps) | N = 8 (ps) | make target |
 |---|---|---|---|---|
 | fe | 1,495,928 | +9.0 | +24.0 | `make synth-full-fe`, `make synth-unit-fe` |
-| tr | 1,104,084 | +0.7 | +17.7 | `make synth-full-tr`, `make synth-unit-tr` |
+| tr | 1,095,443 | +0.1 | +20.6 | `make synth-full-tr`, `make synth-unit-tr` |
 | eq | 3,905,639 | +1.2 | +44.8 | `make synth-full-eq`, `make synth-unit-eq` |
 | pal | 65,452 | +0.3 | | `make synth-full-pal` |
 | foe | 751,128 | +4.4 | +3.7 | `make synth-full-foe`, `make synth-unit-foe` |
