@@ -114,8 +114,11 @@ figures are from the fixed seeds of that target. The figures of `make test`,
 change of tr's slide detector `make test` ran again before eq's register
 copies and the shared adder tree of fe and tr came in, and every group
 passed but the model group, whose AWGN check stopped because scipy is not
-installed on the machine. With them, the link group, tr's unit runs and the
-N = 64 forcing ran again, with the same figures. `make coverage` and
+installed on the machine. With them and with tr's recentring term held
+beyond the word's range, the link, formats and control groups, tr's unit
+runs and the N = 64 forcing ran again, all bit exact. The forcing figures
+below are from those runs, and one slip_switch run lost its slips in and
+after the boundary beat (Known issues). `make coverage` and
 `make mutants` did not run on the new slide detector. `accept-timing` ran on
 it before that merge, and the track runs after it. `accept-phase` ran on this
 version's cpe. `accept-ber`, `accept-switch` and the other `test-long` runs
@@ -383,6 +386,13 @@ Design and verification issues:
   slips, and ctl's slip history then keeps the newest eight, as specified, so
   frame marks can move until the next pair of agreeing reports. Beyond the
   follow range the link falls to ACQ_TIMING and no marks are placed.
+- slip_switch with 48 inserts (seed 2) no longer places a slip in, inside
+  D of or after a switch's boundary beat. With tr's recentring term held
+  beyond the word's range the inserts come at a spacing that keeps pace
+  with the frames, so every one lands before its boundary beat. The commits
+  stay exact and bit exact with the model (`make test`, control, known
+  failure). The run's drift needs retuning to walk the slips across the
+  boundary again.
 - Fourteen cover points are not reached (Results). The interrupt causes
   raised again in the clock of their clear need a test that sets a bit and
   then meets a new event with the W1C write of that bit. ARM_REFUSED,
