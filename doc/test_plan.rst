@@ -501,7 +501,12 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
        Then link up, TR_LOCKED back, BER within the target over 200,000
        symbols and every frame found from then on marked, model match
        throughout
-     - CI (link group), also at N = 8 with the ramp scaled by (64/N)^2
+     - CI (link group) at N = 64, and at N = 4, 8 and 16 with the ramp
+       scaled by (64/N)^2 (12.8, 3.2 and 0.8 ppm per symbol). At N = 4 the
+       loop follows this ramp at the cost of one slip, which tr's
+       specification allows. In the run that slip is a wrap, so the
+       track-loss checks fail there. At N = 8 one of the three slides at
+       the onset of the ramp goes unreported (both known failures)
    * - track_force
      - as track_ramp, but the rate ramps to +4,500 ppm at 0.005 ppm per
        symbol, which the loop follows, so the link stays up through the
@@ -512,7 +517,8 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
        still up, as the control specification allows. Those marks are
        checked against the model only
      - as track_ramp
-     - test-long, and at N = 8 with a ramp of 0.05 ppm per symbol in CI
+     - test-long at N = 64, and CI (link group) at N = 4, 8 and 16 with a
+       ramp of 0.05 ppm per symbol
    * - ppm_slips
      - PM-2-PPM-QPSK on a D = 9 link at Es/N0 18 dB, a drop and then an
        insert forced as in slips
@@ -614,8 +620,16 @@ spans a symbol and a half either way and a slide is reported some beats after
 its symbol left, so this distance may move by up to three symbols from its
 first value. A symbol lost or repeated without a slip report moves it for
 good, and at 4,500 ppm a design that does not count slides moves it by
-thousands. The link tests (report_ambiguous, report_rows, track_ramp and
-track_force) sit in ``dv/tb/test_link.svh`` and take ``+row``, ``+slip_rate_ppm``, ``+ramp_target``,
+thousands. The test also takes the same distance with the fraction of the
+symbol in progress at sample 0 of the ADC beat. Once the link is back and
+the loop has settled, the sampling phase is near mid-window again, so this
+distance must return to within half a symbol of its first value. A single
+symbol that went without a mark fails this check, although it stays within
+the three symbols above.
+
+The link tests (report_ambiguous, report_rows, track_ramp and track_force)
+sit in ``dv/tb/test_link.svh`` and take ``+row``, ``+slip_rate_ppm``,
+``+ramp_target``,
 ``+ramp_slope``, ``+ramp_hold``, ``+force_ppm``, ``+force_ramp`` and
 ``+force_hold``.
 
@@ -678,9 +692,11 @@ The second rule charges to the slips any error that the forcing causes away
 from a mark, so a window that misses part of a slip's cost cannot hide it.
 Compared symbols are the indices of a range less its erased ones. For
 example, a PM-16-QAM run at 24 dB on D = 0 has a background of 0 in 51,016
-quiet symbols and 4, 3, 1 and 2 errors in its four windows, and fails the
-second rule with 176 errors over the run, because the loop's recovery from
-the forcing costs a burst away from the marks (README, known issues).
+quiet symbols, one error in each of its four windows and one elsewhere, 5
+over the run. Before tr's recentring term was held beyond the synthesizer
+range, the same run failed the second rule with 176 errors over the run,
+because the loop's recovery from the forcing cost a burst away from the
+marks.
 
 BER acceptance
 --------------
@@ -904,8 +920,9 @@ Running
        ``LONG_RUNS='$(FORMAT_SMOKE_RUNS)'``
    * - ``make -f dv/dv.mk test-link``
      - report_ambiguous and report_anchor with drops at N = 8, track_ramp
-       at N = 64, and both track tests at N = 8. It is one of the
-       ``make test`` groups, and track_force at N = 64 runs in test-long
+       at N = 4, 8, 16 and 64, and track_force at N = 4, 8 and 16. It is one
+       of the ``make test`` groups, and track_force at N = 64 runs in
+       test-long
    * - ``make -f dv/dv.mk accept-ber``
      - BER crossing per format, fixed-point against double chain, and an RTL
        run at the crossing

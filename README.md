@@ -110,11 +110,17 @@ versions, is in `tools/` (`tools/README.rst`).
 
 Every figure below names the make target that measured it. Simulation
 figures are from the fixed seeds of that target. The figures of `make test`,
-`make coverage` and `make mutants` are from this version. `accept-timing`
-and the track runs ran on tr before its last two changes: registers moved to
-the receiving side of its tree ports, with the same cycle behaviour, and the
-on-time rule of the slide detector, which acts only until the detector's
-vector has first been on time after acquisition. `accept-phase` ran on this
+`make coverage` and `make mutants` are from this version. After the last
+change of tr's slide detector `make test` ran again before eq's register
+copies and the shared adder tree of fe and tr came in, and every group
+passed but the model group, whose AWGN check stopped because scipy is not
+installed on the machine. With them and with tr's recentring term held
+beyond the word's range, the link, formats and control groups, tr's unit
+runs and the N = 64 forcing ran again, all bit exact. The forcing figures
+below are from those runs, and one slip_switch run lost its slips in and
+after the boundary beat (Known issues). `make coverage` and
+`make mutants` did not run on the new slide detector. `accept-timing` ran on
+it before that merge, and the track runs after it. `accept-phase` ran on this
 version's cpe. `accept-ber`, `accept-switch` and the other `test-long` runs
 were last run on the previous version (before the slide detector, the exact
 re-anchoring and this version's timing changes) and are marked so. eq's
@@ -122,7 +128,8 @@ last change (register copies for timing, with the same cycle behaviour) was
 checked with the eq unit runs, the N = 8 PM-QPSK traffic run, the qam16,
 formats and cases runs, the random-start run, the tap snapshots at N = 8 and
 64 and the smoke run, all bit exact, with the four PM-16-QAM slip runs
-failing on the same counts as before (Known issues). The rest of `make test`,
+failing on the same counts as before, ahead of tr's recentring change. The
+rest of `make test`,
 `make coverage` and `make mutants` did not run on it.
 
 ### Traffic, switching and acquisition
@@ -142,7 +149,7 @@ failing on the same counts as before (Known issues). The rest of `make test`,
 | PM-16-QAM decision-directed tracking at 2 GHz on a D = 32 link, 18 dB (previous version) | BER 2.0e-3, bit exact | below 3.8e-3 | `make -f dv/dv.mk test-long` |
 | phase error of the PM-16-QAM two-stage estimator, RTL against the double model, windows of 20 and 200 symbols, 6 to 20 dB | every one of 16 points within 1%, and the fine stage better than the coarse one at 16 dB (0.0554 against 0.0659 rad at W = 20) | within 10%, fine better | `make -f dv/dv.mk accept-phase` |
 | pi/2 rotation of one polarization: PM-QPSK, PM-16-QAM, PS-QPSK, 128-SP-QAM, PPM | 1, 1, 2, 2 and 1 symbol errors, counted as a y slip in PS-QPSK and 128-SP-QAM | at most 4, counted where visible | `make test` (top, qam16, cases) |
-| two forced drops and two inserts: PM-QPSK D = 16, PS-QPSK D = 8 and 32, 128-SP-QAM D = 0 and 8 (24 dB) | 3, 3, 1, 4 and 6 symbol errors over the run against a background of 0, at most 2 in any slip's window, every frame mark kept, bit exact; the other format and D combinations within the target too, PM-16-QAM excepted (Known issues) | at most 8 per slip above the background, in each slip's window and over the run | `make test` (top, formats) |
+| two forced drops and two inserts: PM-QPSK D = 16, PS-QPSK D = 8 and 32, 128-SP-QAM D = 0 and 8 (24 dB) | 3, 3, 1, 4 and 6 symbol errors over the run against a background of 0, at most 2 in any slip's window, every frame mark kept, bit exact; the other format and D combinations within the target too, PM-16-QAM on D = 0, 8, 16 and 32 with 5, 7, 5 and 10 | at most 8 per slip above the background, in each slip's window and over the run | `make test` (top, formats) |
 | PM-16-QAM slip links without the forcing, D = 0, 8, 16 and 32 (24 dB) | no symbol error in 205,760 symbols each | background | `make -f dv/dv.mk test-long` |
 | four forced slips in PPM on a D = 9 link | pair phase right without a correction, no bit error after | bounded, counted | `make test` (cases, ppm_slips) |
 | PS-QPSK start at the CMA singularity | one rebuild of y, link up, no bit error in 600,000 bits after | link up | `make test` (cases, singularity) |
@@ -160,11 +167,13 @@ failing on the same counts as before (Known issues). The rest of `make test`,
 
 | figure | result | target | make target |
 |---|---|---|---|
-| timing at N = 64, random sampling phase, rate ramping across +/-50 ppm, 9.3 dB, 3 seeds | within 0.15 symbol from the first readout (symbol 7,040) on, RMS error 0.0131, 0.0148 and 0.0129 symbol, no slip in 10^6 symbols | 16,384 symbols, 0.02 symbol, no slip | `make -f dv/dv.mk accept-timing` |
-| rate ramp of 0.05 ppm per symbol to 1,500 ppm at N = 64, ten times steeper than tr's loop follows, 18 dB | 23 drops marked, every sent symbol accounted for by the marks (distance 0 to +2 symbols), TR_TRACK_LOST and its interrupt, state back to ACQ_TIMING only, link back 1,083 clocks after, no bit error, bit exact | every symbol counted, link back | `make test` (link, track_ramp) |
-| forcing at 4,500 ppm at N = 64, 18 dB | 1,663 drops and 46 inserts marked, distance -2 to +1 symbols, lock and track lost, link back after the forcing with BER 5.5e-5, bit exact | every symbol counted, link back | `make -f dv/dv.mk test-long` (track_force) |
-| slip accounting of the chain model beyond tr's follow range, N = 64, 18 dB, 12 dB and 9.3 dB | every symbol counted at 18 dB; at 12 and 9.3 dB up to 3 and 4 symbols missed on the ramp and up to 4 and 30 at 4,500 ppm | every symbol counted (missed below 18 dB) | `make -f dv/model/model.mk track-study` |
-| the +/-50 ppm use case at 9.3 dB, N = 64 (3 seeds) and N = 8 | no slip and no track loss in 10^6 symbols | no slip | `make -f dv/model/model.mk track-study` |
+| timing at N = 64, random sampling phase, rate ramping across +/-50 ppm, 9.3 dB, 3 seeds | within 0.15 symbol from the first readout (symbol 7,040) on, RMS error 0.0132, 0.0146 and 0.0136 symbol, no slip in 10^6 symbols | 16,384 symbols, 0.02 symbol, no slip | `make -f dv/dv.mk accept-timing` |
+| rate ramp of 0.05 ppm per symbol to 1,500 ppm at N = 64, ten times steeper than tr's loop follows, 18 dB | 23 drops marked, every sent symbol accounted for by the marks (distance 0 to +2 symbols, settled distance -0.001 symbol from its start), TR_TRACK_LOST and its interrupt, state back to ACQ_TIMING only, link back 1,163 clocks after, no bit error, bit exact | every symbol counted, link back | `make test` (link, track_ramp) |
+| the same ramp scaled by (64/N)^2 at N = 16, 8 and 4 (0.8, 3.2 and 12.8 ppm per symbol), 18 dB | 5, 2 and 1 drops marked, distance 0 to +2, 0 to +3 and 0 to +2 symbols, settled distance -0.007, +1.017 and +0.012 symbols from its start, no bit error after, bit exact; TR_TRACK_LOST at N = 16 and 8, none at N = 4, where the one drop is a wrap (known failure). At N = 8 one of three slides at the onset goes unreported (known failure) | every symbol counted, link back | `make test` (link, track_ramp) |
+| forcing at 4,500 ppm at N = 64, 18 dB | 1,659 drops and 41 inserts marked, distance -1 to +2 symbols (settled +0.004), lock and track lost, link back after the forcing with BER 1.3e-5, bit exact | every symbol counted, link back | `make -f dv/dv.mk test-long` (track_force) |
+| forcing at 4,500 ppm at N = 16, 8 and 4 (0.05 ppm per symbol), 18 dB | 213 drops and 2 inserts, 170 drops and 150 drops marked, distance 0 to +2 symbols in each (settled +0.010, +0.005 and +0.012), lock and track lost, no bit error after, bit exact | every symbol counted, link back | `make test` (link, track_force) |
+| slip accounting of the chain model beyond tr's follow range, N = 64, 18 dB, 12 dB and 9.3 dB, and the track tests' ramps and forcing at N = 4, 8 and 16, 18 dB | every symbol counted at 18 dB at every N and on the N = 64 ramp at 12 dB; at N = 64 up to 3 symbols missed on the ramp at 9.3 dB and up to 3 and 14 at 4,500 ppm at 12 and 9.3 dB | every symbol counted (missed below 18 dB) | `make -f dv/model/model.mk track-study` |
+| the +/-50 ppm use case at 9.3 dB, N = 64 (3 seeds), 16, 8 and 4 | no slip and no track loss in 10^6 symbols | no slip | `make -f dv/model/model.mk track-study` |
 | wrong framer reports (single, paired, lasting) and re-anchoring on a link dropping at 3,000 ppm | one mismatch and no move for a single wrong report, two for a lasting shift, frames and beats equal to the model | as specified | `make test` (control, wrong_report; link, report_anchor) |
 | first framer report made ambiguous by a drop on the frame's first symbol | no link-up on it, link up on the next report, the next frame marked on its exact symbol | exact | `make test` (link, report_ambiguous) |
 | the rows of ctl's candidate table with an ambiguous report or candidate, on drops of a link at about 2,440 ppm: anchor on the candidate one symbol before the report's implied start, anchor on the implied start, two ambiguous reports, an ambiguous candidate met exactly, and an ambiguous report on the x prediction | the next frame marked on the start the table gives and on neither neighbour (no move for two ambiguous reports), one mismatch per report and none for the report that agrees with the prediction one symbol earlier, equal to the model, bit exact | as specified | `make test` (link, report_rows) |
@@ -207,7 +216,7 @@ modules.
 | unit | cells at N = 64 | worst estimated setup slack at 400 MHz, N = 64 (ps) | N = 8 (ps) | make target |
 |---|---|---|---|---|
 | fe | 1,495,928 | +9.0 | +24.0 | `make synth-full-fe`, `make synth-unit-fe` |
-| tr | 1,104,084 | +0.7 | +17.7 | `make synth-full-tr`, `make synth-unit-tr` |
+| tr | 1,095,443 | +0.1 | +20.6 | `make synth-full-tr`, `make synth-unit-tr` |
 | eq | 3,905,639 | +1.2 | +44.8 | `make synth-full-eq`, `make synth-unit-eq` |
 | pal | 65,452 | +0.3 | | `make synth-full-pal` |
 | foe | 751,128 | +4.4 | +3.7 | `make synth-full-foe`, `make synth-unit-foe` |
@@ -241,7 +250,7 @@ router DRC violation. The RTL column says which version was laid out.
 | ctl | 8 | 10,853 | +314.8 | +28.6 | +1,229.4 | +22.6 | proved | this version | `make pnr-ctl` |
 | csr | | 2,839 | +1,084.9 | +48.8 | +1,277.8 | +22.6 | proved | this version | `make pnr-csr` |
 | foe | 4 | 59,992 | +342.1 | +39.2 | +1,380.9 | +10.5 | proved | this version | `make pnr-foe` |
-| tr | 4 | 101,001 | +521.6 | +49.6 | +1,446.7 | +16.2 | proved | this version without the slide detector's on-time register | `make pnr-tr` |
+| tr | 4 | 101,001 | +521.6 | +49.6 | +1,446.7 | +16.2 | proved | this version without the slide detector's on-time and settling registers and its vector's boundary term | `make pnr-tr` |
 | eq | 4 | 611,294 | +389.3 | +28.7 | +1,208.4 | +5.3 | proved | this version without the register copies | `make pnr-eq` |
 | fe | 4 | 108,010 | +314.7 | +46.6 | +1,216.4 | +14.0 | proved | previous version | `make pnr-fe` |
 | cpe | 4 | 229,167 | +502.2 | +37.3 | +1,218.0 | +1.5 | proved | previous version | `make pnr-cpe` |
@@ -282,7 +291,7 @@ Checks outside CI and runs not repeated, with the reason:
   crossing, and the crossing itself comes from the fixed-point sweep.
 - Layout on this version is complete for det, dif, pal, ctl, csr and foe.
   mon was laid out before ctl's status record gained its track-lost bit,
-  which mon does not read, tr before the slide detector's on-time register,
+  which mon does not read, tr before the slide detector's last changes,
   eq before its register copies for timing, and fe and cpe before this
   version's timing changes. A unit whose RTL
   changed after its layout must be laid out again before a release. The
@@ -294,15 +303,19 @@ Design and verification issues:
 - At N = 64 tr's loop follows a rate ramp of at most about 0.005 ppm per
   symbol and no rate beyond 3,906 ppm. Beyond either, the sampling phase
   slides through whole symbols, and tr's slide detector reports each slide
-  as a slip and raises the track-lost flag. At N = 64 the count is exact at
-  18 dB for a ramp ten times steeper than the loop follows and at 4,500 ppm,
-  but a few slides are missed at 12 dB and below, because they come one
-  every few dozen beats (`make -f dv/model/model.mk track-study`). At N = 8
-  the loop's quick slips escape the detector's 64-beat average. Beyond twice
-  the synthesizer range the track-lost flag stays up there, but a steep ramp
-  inside the range loses symbols without a report (`track_ramp` and
-  `track_force` at N = 8, known failures). The use-case ramp is about 1e-4
-  ppm per symbol, where no slide occurs.
+  as a slip and raises the track-lost flag. The count is exact at 18 dB at
+  N = 4, 8, 16 and 64 for the ramps and the forcing of the track tests, but
+  at N = 64 a few slides are missed at 4,500 ppm at 12 dB and below and on
+  the ramp at 9.3 dB, because they come one every few dozen beats
+  (`make -f dv/model/model.mk track-study`). The onset of a ramp far steeper
+  than the loop follows can still cost a symbol without a report at N = 8,
+  when the first slide is over within the span of the detector's average:
+  `track_ramp` at N = 8 settles one symbol from its start, with two of its
+  three slides reported (known failure). At N = 4 the proportional path
+  holds any rate inside the synthesizer range, so the ramp of `track_ramp`
+  costs a single wrap and no track loss, and the test's track-loss checks
+  fail there (known failure). The use-case ramp is about 1e-4 ppm per
+  symbol, where no slide occurs.
 - At N = 8 the steady RMS timing error is 0.030 symbol at 11 dB (0.037 at
   9.3 dB) against 0.02, which the use case sets at N = 64 and which is met
   there. A lower tracking bandwidth meets 0.02 at N = 8 but no longer follows
@@ -340,8 +353,9 @@ Design and verification issues:
   and D = 8 links) and against the specification's worked examples in the
   model's self-test.
 - Timing at 400 MHz at N = 64 rests on the synthesis estimate, which moves by
-  several picoseconds from run to run. tr meets it by only 0.7 ps, on the
-  Farrow output into the slide detector's neighbour products, eq by 1.2 ps,
+  several picoseconds from run to run. tr meets it by only 0.1 ps, on the
+  Farrow's weight register into its products (the Farrow output into the
+  slide detector's neighbour products keeps 2.7 ps), eq by 1.2 ps,
   on a lane's regressor input into its products, and foe by 4.4 ps, on its
   rounded pair sums into the beat-sum register. cpe misses it by 10.9 ps
   after three attempts, on a window's lane-valid register driving out
@@ -375,11 +389,13 @@ Design and verification issues:
   slips, and ctl's slip history then keeps the newest eight, as specified, so
   frame marks can move until the next pair of agreeing reports. Beyond the
   follow range the link falls to ACQ_TIMING and no marks are placed.
-- In PM-16-QAM at 24 dB two drops and two inserts cost 52 to 176 symbol
-  errors on D = 0, 8, 16 and 32 (`slips` with `+format=1`, known failures),
-  against a bound of 8 per slip. The runs are bit exact with the model, and
-  a run at 30 dB made 12, so much of the count may be ordinary noise errors
-  rather than the cost of the slips. The two have not been separated.
+- slip_switch with 48 inserts (seed 2) no longer places a slip in, inside
+  D of or after a switch's boundary beat. With tr's recentring term held
+  beyond the word's range the inserts come at a spacing that keeps pace
+  with the frames, so every one lands before its boundary beat. The commits
+  stay exact and bit exact with the model (`make test`, control, known
+  failure). The run's drift needs retuning to walk the slips across the
+  boundary again.
 - Fourteen cover points were not reached in the coverage run of the
   Results. Eleven of them are driven by runs added after it: the ten causes
   that the link raises again in the clock of their clear by `irq_again`
