@@ -1371,6 +1371,84 @@ module tb;
     check_model();
   endtask
 
+  // Separate losses of signal, +outages of +los_cycles clocks each, the next
+  // one starting +los_gap clocks after the signal returns. The link must come
+  // back after each loss and carry traffic at the BER target with its frame
+  // marks. A gap shorter than the time to come up lands the next loss inside
+  // acquisition.
+  task automatic test_los_repeat();
+    int data;
+    int units;
+    int outages;
+    int los_cycles;
+    int los_gap;
+    longint start;
+    longint cycles;
+    longint gap;
+    int settle;
+    int window;
+    if (!$value$plusargs("outages=%d", outages)) outages = 2;
+    if (!$value$plusargs("los_cycles=%d", los_cycles)) los_cycles = 1500;
+    if (!$value$plusargs("los_gap=%d", los_gap)) los_gap = 24000;
+    gap = longint'(los_gap);
+    settle = 2 * frame_len / N;
+    window = 3 * frame_len / N;
+    set("esn0_db", esn0_or(link_format == 0 ? 14.0 : 20.0));
+    start_link();
+    bring_up(link_timeout);
+    wait_cycles(1000);
+
+    for (int outage = 1; outage <= outages; outage++) begin
+      $display("%s: loss %0d of %0d clocks from cycle %0d", test_name, outage, los_cycles, cycle);
+      set("los", 1);
+      wait_cycles(los_cycles);
+      reg_read("STATUS", data);
+      check(data[4] && !data[3], $sformatf("loss %0d: LOS set and the link down, STATUS 0x%02x",
+                                           outage, data));
+      set("los", 0);
+      start = cycle;
+      if (outage == outages) break;
+
+      // Up again, then traffic for the rest of the gap
+      wait_link_up(gap, cycles);
+      reg_read("STATUS", data);
+      reg_read("UNIT_STATUS", units);
+      $display("%s: loss %0d: link up after %0d cycles, STATUS 0x%02x UNIT_STATUS 0x%02x",
+               test_name, outage, cycles, data, units);
+      if (cycles >= 0 && gap - (cycle - start) > longint'(settle) + longint'(window)) begin
+        wait_cycles(settle);
+        tb_link_reset_counts();
+        wait_cycles(int'(gap - (cycle - start)));
+        check(tb_link_stat("bits") > 0 && tb_link_stat("ber") <= BER_TARGET, $sformatf(
+              "loss %0d: BER %0.2e before the next loss", outage, tb_link_stat("ber")));
+      end else begin
+        // Only a gap of a whole link timeout must see the link up
+        if (cycles < 0) begin
+          check(gap < link_timeout, $sformatf(
+                "loss %0d: link up within the gap of %0d cycles", outage, los_gap));
+        end
+        if (cycle - start < gap) wait_cycles(int'(gap - (cycle - start)));
+      end
+    end
+
+    wait_link_up(link_timeout, cycles);
+    reg_read("STATUS", data);
+    reg_read("UNIT_STATUS", units);
+    check(cycles >= 0, $sformatf(
+          "link up within %0d cycles of the last loss, STATUS 0x%02x UNIT_STATUS 0x%02x",
+          link_timeout, data, units));
+    if (cycles >= 0) begin
+      $display("%s: last loss: link up after %0d cycles", test_name, cycles);
+      wait_cycles(settle);
+      tb_link_reset_counts();
+      wait_cycles(window);
+      check(tb_link_stat("bits") > 0 && tb_link_stat("ber") <= BER_TARGET, $sformatf(
+            "BER %0.2e after the last loss", tb_link_stat("ber")));
+      check_frames();
+    end
+    check_model();
+  endtask
+
   // Format switches in a given order, by default through all 20 ordered
   // pairs and back to PM-QPSK. Each switch is armed for the frame whose
   // first symbol falls on a chosen lane, five lanes on from the last (or
@@ -2583,6 +2661,7 @@ module tb;
   `TB_TEST(commit)
   `TB_TEST(arm_rules)
   `TB_TEST(outage)
+  `TB_TEST(los_repeat)
   `TB_TEST(slip_switch)
   `TB_TEST(capture)
   `TB_TEST(singularity)
