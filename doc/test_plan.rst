@@ -336,6 +336,15 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
      - ARM_CANCELLED, LINK_DOWN and LOS, LOAD_DONE, link up in the far end's
        setting, BER within the target, the cancelled arm never commits
      - CI
+   * - los_repeat
+     - separate losses of signal (``+outages``, 2 by default) of
+       ``+los_cycles`` clocks (1,500), each one starting ``+los_gap`` clocks
+       (24,000) after the signal returns. PM-QPSK at 14 dB, other formats at
+       20 dB
+     - LOS set and the link down in each loss, link up again after each, BER
+       within the target between the losses and after the last, frame marks,
+       model match
+     - CI (three runs, two of them known failures)
    * - slip_switch
      - D = 32 link, Es/N0 30 dB, a steady rate offset beyond the
        synthesizer range so that tr slips once per period, drops
@@ -835,8 +844,19 @@ results table.
      - passes on a D = 9 link with the pair phase right and no correction
        needed
    * - loss of signal and reacquisition
-     - los, outage
-     - pass, also with a far-end change to PM-16-QAM during the outage
+     - los, outage, los_repeat
+     - los and outage pass, also with a far-end change to PM-16-QAM during
+       the outage. A loss whose last ACQ_TIMING beat falls in the last six
+       beats of a foe block hangs in ACQ_CARRIER with STATUS 0x83, whether
+       it is the first or a later loss. That block holds only the outage
+       residue, so foe drops it for its zero average, its lock never falls
+       and ctl never sees a fresh lock. RTL and model agree. At N = 8 this
+       is 6 of 256 end phases (``+outages=1``, ``+los_cycles`` of 1545 to
+       1550 hang, 1541 to 1544 and 1551 to 1553 pass) in PM-QPSK, seeds 1
+       and 2, and in PM-16-QAM. The control runs ``+los_gap=21839`` and
+       ``+format=1,+los_gap=22095`` fail and are listed as known failures,
+       and the default run passes. foe's rule for dropped blocks is to
+       change
    * - switch armed during a slip
      - slip_switch
      - passes for drops and inserts on a D = 32 link
@@ -922,7 +942,8 @@ A single run is started with the simulator on ``rtl/tdr_sim.f``,
 ``+link_timeout`` and ``+max_cycles``, and for single tests ``+order``,
 ``+lane_offset``, ``+lane_step``, ``+exact_lane`` and ``+slips``
 (switch), ``+slip_direction``, ``+max_slips`` and ``+all_slips``
-(slip_switch), ``+new_format`` (outage), ``+captures`` (capture and
+(slip_switch), ``+new_format`` (outage), ``+outages``, ``+los_cycles``
+and ``+los_gap`` (los_repeat), ``+captures`` (capture and
 capture_eq), ``+timing_symbols`` and ``+lock_bound`` (timing_lock),
 ``+jones_theta`` (swap_acquire), ``+settle_frames`` (offset_switch), and
 ``+foe_block_log2`` and ``+carrier_slew`` (offset_drift). The tests of the
