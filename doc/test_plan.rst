@@ -341,7 +341,10 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
        synthesizer range so that tr slips once per period, drops
        (``+slip_direction=1``) or inserts (``-1``). The period is measured
        from the output, and every switch frame's length puts the next switch
-       frame at a chosen distance from the next slip
+       frame at a chosen distance from the next slip. The next slip is
+       predicted from the last one and the period, corrected by the mean
+       lateness of the slips so far, each taken within half a period of
+       where it was aimed
      - a slip before the boundary beat, in it, inside D and after D, each
        reached at least once; every commit where the last one, the
        transmitter's length and the slips between put it; the framer finds

@@ -2108,6 +2108,7 @@ module tb;
     longint anchor;
     longint periods;
     longint aimed;
+    longint late;
     longint late_sum;
     longint late_count;
     longint aimed_next;
@@ -2291,8 +2292,14 @@ module tb;
       errors = tb_link_stat("symbol_errors");
       check(errors <= 16, $sformatf("%0.0f symbol errors around a slip and a switch", errors));
 
+      // A slip that comes later than the marks seen so far leaves the one a
+      // period before as the nearest, so the lateness is taken modulo the
+      // period. Otherwise one such step drags the mean a whole period early.
       if (step > 0) begin
-        late_sum += slip_index - aimed;
+        late = slip_index - aimed;
+        while (late > period / 2) late -= period;
+        while (late < -period / 2) late += period;
+        late_sum += late;
         late_count++;
       end
 

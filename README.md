@@ -117,8 +117,9 @@ passed but the model group, whose AWGN check stopped because scipy is not
 installed on the machine. With them and with tr's recentring term held
 beyond the word's range, the link, formats and control groups, tr's unit
 runs and the N = 64 forcing ran again, all bit exact. The forcing figures
-below are from those runs, and one slip_switch run lost its slips in and
-after the boundary beat (Known issues). `make coverage` and
+below are from those runs. The control group and the three slip_switch runs
+of `test-long` ran again after slip_switch's aim was corrected, and every
+slip_switch run reached all four slip placements. `make coverage` and
 `make mutants` did not run on the new slide detector. `accept-timing` ran on
 it before that merge, and the track runs after it. `accept-phase` ran on this
 version's cpe. `accept-ber`, `accept-switch` and the other `test-long` runs
@@ -389,13 +390,6 @@ Design and verification issues:
   slips, and ctl's slip history then keeps the newest eight, as specified, so
   frame marks can move until the next pair of agreeing reports. Beyond the
   follow range the link falls to ACQ_TIMING and no marks are placed.
-- slip_switch with 48 inserts (seed 2) no longer places a slip in, inside
-  D of or after a switch's boundary beat. With tr's recentring term held
-  beyond the word's range the inserts come at a spacing that keeps pace
-  with the frames, so every one lands before its boundary beat. The commits
-  stay exact and bit exact with the model (`make test`, control, known
-  failure). The run's drift needs retuning to walk the slips across the
-  boundary again.
 - Fourteen cover points were not reached in the coverage run of the
   Results. Eleven of them are driven by runs added after it: the ten causes
   that the link raises again in the clock of their clear by `irq_again`
