@@ -217,7 +217,9 @@ module tb;
       .irq_o(irq)
   );
 
-  // Cover points of the test plan
+  // Cover points of the test plan. They read tdr_top's internal state, which
+  // a synthesized netlist does not keep under these names.
+`ifndef TDR_NETLIST
   bind tdr_top tdr_cover #(
       .SYM_PER_CLK(SYM_PER_CLK)
   ) u_cover (
@@ -262,6 +264,7 @@ module tb;
       .capture_take_first_i(u_mon.u_capture.take_first),
       .capture_lane_i(u_mon.u_capture.lane_q)
   );
+`endif
 
   // Units are whatever the simulator defaults to, since only clock order matters
   always #2 clk = ~clk;
