@@ -626,8 +626,9 @@ Loss of signal does not clear foe. During an outage the equalizer output
 shrinks to its rounding residue, which can hold a steady fourth-power tone,
 and foe could lock on it and keep that lock after the signal returns. foe
 therefore restarts its lock count at every block that holds a beat tagged
-ACQ_RESET or ACQ_TIMING (foe.rst), so the lock falls during the outage or
-right after it and forms again only on blocks that eq has started to adapt.
+ACQ_RESET or ACQ_TIMING, including a block that it drops because its average
+is zero (foe.rst), so the lock falls during the outage or right after it and
+forms again only on blocks that eq has started to adapt.
 ctl counts a foe lock, in ACQ_EQUALIZE and in ACQ_CARRIER alike, only when it
 is fresh: ``foe_stat.locked`` must have been low in an earlier clock since the
 state last left ACQ_TIMING (a clock in ACQ_EQUALIZE or later). This covers

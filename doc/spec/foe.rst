@@ -115,7 +115,10 @@ active configuration of the beat that starts the block. At the last beat of a
 block the accumulator A (the exact sum of the beat sums of the block) gives the
 average m = A >>> block_log2 for each component, and A restarts at zero.
 
-If m is (0, 0) the block is dropped and nothing below changes.
+If m is (0, 0) the block is dropped. The estimate, F and the LO integrator
+keep their values, and so does the lock count, except that a dropped block
+that holds a valid beat tagged ACQ_RESET or ACQ_TIMING still sets the lock
+count to zero (see Lock).
 
 Angle
 -----
@@ -192,8 +195,18 @@ of signal the equalizer output shrinks to a rounding residue whose fourth
 power can be a steady tone, and without this rule foe could lock on it and
 carry that lock into the next acquisition. A lock therefore forms only on
 four blocks in a row that lie wholly after the last beat tagged ACQ_TIMING,
-while eq adapts. A lock held into an outage falls at the first update of a
-block with such a beat (a dropped block changes nothing, as above).
+while eq adapts.
+
+A dropped block that holds such a beat sets the lock count to zero too, in
+the same clock as if the block had given an estimate. ``stat_o.locked``
+therefore falls one clock after the clock in which ``stat_o.freq`` would have
+first shown that estimate. Nothing else changes on a dropped block, and the
+step of the next update is taken against the estimate held before it. This
+matters because los falls before the first beat with signal reaches
+foe, so the beats tagged ACQ_RESET or ACQ_TIMING can all be outage residue
+whose fourth powers average to zero. A lock held into an outage therefore
+falls at the end of the first block with such a beat, whether the block gives
+an estimate or is dropped.
 
 Behaviour near the Rs/8 edge
 ----------------------------
