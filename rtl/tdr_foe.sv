@@ -401,7 +401,7 @@ module tdr_foe
       angle_valid_q <= {
         angle_valid_q[ANGLE_LATENCY-2:0], mean_valid_q && (mean_re_q != '0 || mean_im_q != '0)
       };
-      angle_held_q <= {angle_held_q[ANGLE_LATENCY-2:0], mean_held_q};
+      angle_held_q <= {angle_held_q[ANGLE_LATENCY-2:0], mean_valid_q && mean_held_q};
       angle_lo_enable_q <= {angle_lo_enable_q[ANGLE_LATENCY-2:0], mean_lo_enable_q};
       angle_lo_shift_q <= {angle_lo_shift_q[ANGLE_LATENCY-2:0], mean_lo_shift_q};
     end
@@ -489,19 +489,31 @@ module tdr_foe
   // A block with beats from before acquisition restarts the lock count.
   // During a loss of signal the collapsed equalizer output can leave a
   // steady rounding tone, and a lock on it must not outlive the outage.
+  // The held flag marks every block end, dropped or not, because the residue
+  // around the end of an outage can average to zero and would otherwise leave
+  // the old lock standing.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lock_count_q <= '0;
-      lo_acc_q <= '0;
     end else if (clear_i) begin
       lock_count_q <= '0;
-      lo_acc_q <= '0;
+    end else if (updated_held_q) begin
+      lock_count_q <= '0;
     end else if (updated_q) begin
-      if (!small_step || updated_held_q) begin
+      if (!small_step) begin
         lock_count_q <= '0;
       end else if (lock_count_q != LOCK_W'(LOCK_BLOCKS)) begin
         lock_count_q <= lock_count_q + 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lo_acc_q <= '0;
+    end else if (clear_i) begin
+      lo_acc_q <= '0;
+    end else if (updated_q) begin
       if (updated_lo_enable_q) begin
         if (lo_sum[LO_ACC_W] != lo_sum[LO_ACC_W-1]) begin
           lo_acc_q <= {lo_sum[LO_ACC_W], {(LO_ACC_W - 1) {!lo_sum[LO_ACC_W]}}};
