@@ -140,12 +140,23 @@ static uint16_t foe_phase(tdr_acc_t value)
 #endif
 }
 
-/* New estimate from a block average; 0 when the block is dropped */
+/* New estimate from a block average; 0 when the block changes nothing */
 static int foe_block(tdr_foe_t *foe, int64_t clock, tdr_acc_t mean_re, tdr_acc_t mean_im, int held,
                      int lo_enable, unsigned lo_shift)
 {
+  /*
+   * A dropped block keeps e, F and L, but one from before acquisition still
+   * restarts the lock, because outage residue can fill every such block.
+   */
   if (mean_re == 0 && mean_im == 0) {
-    return 0;
+    if (!held) {
+      return 0;
+    }
+    foe->locked_before = foe->locked;
+    foe->lock_clock = clock;
+    foe->lock_run = 0;
+    foe->locked = 0;
+    return 1;
   }
 
   /*
