@@ -344,7 +344,7 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
      - LOS set and the link down in each loss, link up again after each, BER
        within the target between the losses and after the last, frame marks,
        model match
-     - CI (three runs, two of them known failures)
+     - CI (three runs)
    * - slip_switch
      - D = 32 link, Es/N0 30 dB, a steady rate offset beyond the
        synthesizer range so that tr slips once per period, drops
@@ -864,18 +864,14 @@ results table.
        needed
    * - loss of signal and reacquisition
      - los, outage, los_repeat
-     - los and outage pass, also with a far-end change to PM-16-QAM during
-       the outage. A loss whose last ACQ_TIMING beat falls in the last six
-       beats of a foe block hangs in ACQ_CARRIER with STATUS 0x83, whether
-       it is the first or a later loss. That block holds only the outage
-       residue, so foe drops it for its zero average, its lock never falls
-       and ctl never sees a fresh lock. RTL and model agree. At N = 8 this
-       is 6 of 256 end phases (``+outages=1``, ``+los_cycles`` of 1545 to
-       1550 hang, 1541 to 1544 and 1551 to 1553 pass) in PM-QPSK, seeds 1
-       and 2, and in PM-16-QAM. The control runs ``+los_gap=21839`` and
-       ``+format=1,+los_gap=22095`` fail and are listed as known failures,
-       and the default run passes. foe's rule for dropped blocks is to
-       change
+     - pass, also with a far-end change to PM-16-QAM during the outage.
+       The control runs ``+los_gap=21839`` and ``+format=1,+los_gap=22095``
+       end a loss with its last ACQ_TIMING beat in the last six beats of a
+       foe block, which holds only the outage residue and is dropped for its
+       zero average. foe still restarts its lock count at such a block, so
+       the lock falls and the link comes back (1,545 clocks after the second
+       loss in the first run). Single losses of 1,545, 1,547 and 1,550
+       clocks (seed 1, seed 2 and PM-16-QAM at 1,547) pass in runs outside CI
    * - switch armed during a slip
      - slip_switch
      - passes for drops and inserts on a D = 32 link
