@@ -163,6 +163,7 @@ rest of `make test`,
 | format switches at N = 64 (previous version), all 20 ordered pairs, D = 8 and 32, four lane offsets together reaching every lane, and with a forced slip between every arm and commit | 20 of 20 exact in each of seeds 1 to 5, latency 114.000 clocks, no bit error in the frame after | all 20 exact | `make -f dv/dv.mk accept-switch` |
 | switches armed across slips (drop and insert, before, in and after the boundary beat, inside D) | every commit exact | exact | `make test` (control, slip_switch) |
 | outage of 1,000 clocks, and restart or loss of signal with the token in flight | link back, BER target met after reacquisition | below 3.8e-3 | `make test` (control, top) |
+| two losses of signal of 1,500 clocks, the second ending with its last ACQ_TIMING beat in a foe block dropped for its zero average, PM-QPSK 14 dB and PM-16-QAM 20 dB | foe's lock falls and the link is back 1,545 and 3,849 clocks after the second loss, BER target met, bit exact | link back | `make test` (control, los_repeat) |
 
 ### Timing recovery, frame tracking and readouts
 
