@@ -889,6 +889,25 @@ results table.
      - restart from a random start state of tdr_top
      - passes
 
+Netlist checks
+--------------
+
+Outside CI the synthesized and routed netlists are checked against the RTL.
+``make pnr-<unit>`` lays out one unit and fails on a missing report or a line
+that ``syn/pnr_summary.py`` cannot read, an unrouted net, a router DRC
+violation, negative setup or hold slack at the slow or the fast corner, a
+port without both a minimum and a maximum delay, or an equivalence verdict
+other than proved for the routed netlist against the unit's RTL. ``make
+gls`` synthesizes the whole design at N = 8 and runs the PM-QPSK traffic
+test on the netlist with the PDK's cell models, every output beat checked
+against the model as in RTL simulation. The cover points are bound only into
+the RTL, because the netlist keeps neither tdr_top's parameter nor its
+internal names. ``make gls-xstart`` starts the same netlist with every flop
+unknown, applies reset and checks that every control output is known from
+the first clock after reset and that an ID read in that clock returns the
+ID. A unit whose RTL changes is laid out again and the gate-level runs are
+repeated before a release.
+
 Design review cases
 -------------------
 
@@ -950,6 +969,12 @@ Running
        and RMS timing error from the TR_PHASE readout
    * - ``make -f dv/dv.mk accept-switch``
      - format-switch acceptance
+   * - ``make pnr``, ``make pnr-<unit>``
+     - layout of every unit (or one), its summary and the equivalence of
+       each routed netlist with its RTL
+   * - ``make gls``, ``make gls-xstart``
+     - the gate-level traffic run and the unknown-start run of the whole
+       design at N = 8
 
 A single run is started with the simulator on ``rtl/tdr_sim.f``,
 ``dv/tb/tb_top.sv`` and the C files of ``dv/dv.mk``, with ``+test=NAME``,
