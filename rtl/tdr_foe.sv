@@ -647,5 +647,6 @@ module tdr_foe
   `TDR_ASSERT(a_known_output, side_o.valid |-> !$isunknown({x_o, y_o, ramp_x_o, ramp_y_o}), clk_i,
               rst_ni)
   `TDR_ASSERT(a_known_status, !$isunknown({stat_o, lo_offset_o}), clk_i, rst_ni)
+  `TDR_ASSERT(a_held_unlock, updated_held_q |=> !locked, clk_i, rst_ni)
 
 endmodule

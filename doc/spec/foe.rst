@@ -299,4 +299,6 @@ Assertions
 The module asserts that the estimate never leaves +/-10240, that the
 sideband leaves exactly ``foe_latency(N)`` clocks after it enters (with
 ``valid`` only falling), that no beat leaves valid or erased in the four
-clocks after a clear, and that the outputs of valid beats are known.
+clocks after a clear, that the outputs of valid beats are known, and that
+``stat_o.locked`` is low in the clock after a block that holds a beat tagged
+ACQ_RESET or ACQ_TIMING sets the lock count to zero.
