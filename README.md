@@ -221,7 +221,7 @@ modules.
 | tr | 1,095,443 | +0.1 | +20.6 | `make synth-full-tr`, `make synth-unit-tr` |
 | eq | 3,905,639 | +1.2 | +44.8 | `make synth-full-eq`, `make synth-unit-eq` |
 | pal | 65,452 | +0.3 | | `make synth-full-pal` |
-| foe | 751,128 | +4.4 | +3.7 | `make synth-full-foe`, `make synth-unit-foe` |
+| foe | 750,343 | +4.4 | +3.7 | `make synth-full-foe`, `make synth-unit-foe` |
 | cpe | 3,019,312 | -10.9 (missed) | +6.3 | `make synth-full-cpe`, `make synth-unit-cpe` |
 | det | 251,318 | +3.0 | | `make synth-full-det` |
 | dif | 10,201 | +2.8 | | `make synth-full-dif` |
@@ -251,7 +251,7 @@ router DRC violation. The RTL column says which version was laid out.
 | mon | 8 | 23,872 | +474.2 | +48.7 | +1,454.1 | +27.1 | proved | this version but one unread status bit | `make pnr-mon` |
 | ctl | 8 | 10,853 | +314.8 | +28.6 | +1,229.4 | +22.6 | proved | this version | `make pnr-ctl` |
 | csr | | 2,839 | +1,084.9 | +48.8 | +1,277.8 | +22.6 | proved | this version | `make pnr-csr` |
-| foe | 4 | 59,992 | +342.1 | +39.2 | +1,380.9 | +10.5 | proved | this version | `make pnr-foe` |
+| foe | 4 | 59,992 | +342.1 | +39.2 | +1,380.9 | +10.5 | proved | this version without the lock restart on a dropped block | `make pnr-foe` |
 | tr | 4 | 101,001 | +521.6 | +49.6 | +1,446.7 | +16.2 | proved | this version without the slide detector's on-time and settling registers and its vector's boundary term | `make pnr-tr` |
 | eq | 4 | 611,294 | +389.3 | +28.7 | +1,208.4 | +5.3 | proved | this version without the register copies | `make pnr-eq` |
 | fe | 4 | 108,010 | +314.7 | +46.6 | +1,216.4 | +14.0 | proved | previous version | `make pnr-fe` |
@@ -291,11 +291,12 @@ Checks outside CI and runs not repeated, with the reason:
   and cpe changed. Each ran once, on one seed per format or link. The RTL run
   of `accept-ber` draws its own channel, so it shows bit exactness at the
   crossing, and the crossing itself comes from the fixed-point sweep.
-- Layout on this version is complete for det, dif, pal, ctl, csr and foe.
+- Layout on this version is complete for det, dif, pal, ctl and csr.
   mon was laid out before ctl's status record gained its track-lost bit,
-  which mon does not read, tr before the slide detector's last changes,
-  eq before its register copies for timing, and fe and cpe before this
-  version's timing changes. A unit whose RTL
+  which mon does not read, foe before its lock restart on a dropped block,
+  tr before the slide detector's last changes, eq before its register
+  copies for timing, and fe and cpe before this version's timing changes.
+  A unit whose RTL
   changed after its layout must be laid out again before a release. The
   gate-level runs (`make gls`, `make gls-xstart`) ran on the previous
   version.
