@@ -221,7 +221,7 @@ modules.
 | tr | 1,095,443 | +0.1 | +20.6 | `make synth-full-tr`, `make synth-unit-tr` |
 | eq | 3,905,639 | +1.2 | +44.8 | `make synth-full-eq`, `make synth-unit-eq` |
 | pal | 65,452 | +0.3 | | `make synth-full-pal` |
-| foe | 750,343 | +4.4 | +3.7 | `make synth-full-foe`, `make synth-unit-foe` |
+| foe | 750,343 | +4.4 | +4.5 | `make synth-full-foe`, `make synth-unit-foe` |
 | cpe | 3,019,312 | -10.9 (missed) | +6.3 | `make synth-full-cpe`, `make synth-unit-cpe` |
 | det | 251,318 | +3.0 | | `make synth-full-det` |
 | dif | 10,201 | +2.8 | | `make synth-full-dif` |
