@@ -807,6 +807,83 @@ static void check_pal_close_slips(int second_drop)
   tdr_pal_free(pal);
 }
 
+/*
+ * A foe block of zeros is dropped. Tagged ACQ_RESET it must clear the lock in
+ * the clock a signal block with that tag would, and change nothing else.
+ */
+#define FOE_TEST_CLOCKS 200
+#define FOE_TEST_DROP_BEAT 80
+
+static void run_foe_dropped(int kind, int *locked, int *freq, int *lo, int *ramp)
+{
+  int n = 8;
+  tdr_foe_t *foe = tdr_foe_new(n);
+  static tdr_foe_in_t in;
+  static tdr_foe_out_t out;
+  memset(&in, 0, sizeof(in));
+  tdr_gen_cfg_default(&in.pend.cfg);
+  in.pend.cfg.foe.block_log2 = 2;
+  in.pend.cfg.foe.lo_enable = 1;
+  in.pend.cfg.foe.lo_shift = 4;
+  in.pend.format = TDR_FMT_PM_QPSK;
+  tdr_link_cfg_default(&in.link);
+  tdr_side_clear(&in.data.side);
+  in.data.side.valid = 1;
+  tdr_cplx_t point = {256, 256};
+
+  for (int clock = 0; clock < FOE_TEST_CLOCKS; clock++) {
+    in.pend.force = clock == 0;
+    int zero = kind != 2 && clock >= FOE_TEST_DROP_BEAT && clock < FOE_TEST_DROP_BEAT + 4;
+    in.data.side.acq = kind != 1 && clock == FOE_TEST_DROP_BEAT + 1 ? TDR_ACQ_RESET : TDR_ACQ_UP;
+    for (int lane = 0; lane < n; lane++) {
+      tdr_cplx_t symbol = tdr_rotate(point, (uint16_t)((clock * n + lane) * 500));
+      in.data.x[lane] = zero ? (tdr_cplx_t){0, 0} : symbol;
+      in.data.y[lane] = in.data.x[lane];
+    }
+    tdr_foe_step(foe, &in, &out);
+    locked[clock] = out.locked;
+    freq[clock] = out.freq;
+    lo[clock] = out.lo_offset;
+    ramp[clock] = out.ramp_x[1];
+  }
+  tdr_foe_free(foe);
+}
+
+static void check_foe_dropped_lock(void)
+{
+  static int locked[3][FOE_TEST_CLOCKS];
+  static int freq[3][FOE_TEST_CLOCKS];
+  static int lo[3][FOE_TEST_CLOCKS];
+  static int ramp[3][FOE_TEST_CLOCKS];
+  for (int kind = 0; kind < 3; kind++) {
+    run_foe_dropped(kind, locked[kind], freq[kind], lo[kind], ramp[kind]);
+  }
+
+  int fall[3] = {-1, -1, -1};
+  for (int kind = 0; kind < 3; kind++) {
+    check(locked[kind][FOE_TEST_DROP_BEAT + 4], "foe locked before the dropped block", locked[kind][FOE_TEST_DROP_BEAT + 4],
+          1);
+    for (int clock = FOE_TEST_DROP_BEAT; clock < FOE_TEST_CLOCKS && fall[kind] < 0; clock++) {
+      if (!locked[kind][clock]) {
+        fall[kind] = clock;
+      }
+    }
+  }
+  check(fall[0] >= 0 && fall[0] == fall[2], "foe lock falls on a dropped ACQ_RESET block as on a signal one", fall[0],
+        fall[2]);
+  check(fall[1] < 0, "foe lock holds through a dropped block without the tag", fall[1], -1);
+  check(locked[0][FOE_TEST_CLOCKS - 1], "foe locks again after the dropped block", locked[0][FOE_TEST_CLOCKS - 1], 1);
+
+  /* Up to the next block's update, the tag changes only the lock */
+  int last = fall[0] < 0 ? FOE_TEST_CLOCKS - 1 : fall[0] + 2;
+  int differ = 0;
+  for (int clock = 0; clock <= last; clock++) {
+    differ += freq[0][clock] != freq[1][clock] || lo[0][clock] != lo[1][clock] || ramp[0][clock] != ramp[1][clock];
+  }
+  check(differ == 0, "foe estimate, LO word and ramp unchanged by the dropped block's tag", differ, 0);
+  check(freq[0][last] != 0 && lo[0][last] != 0, "foe estimate and LO word are nonzero", freq[0][last], 500);
+}
+
 int main(void)
 {
   check_rotate();
@@ -826,6 +903,7 @@ int main(void)
     check_ctl_ambiguous(kind);
   }
   check_register_resets();
+  check_foe_dropped_lock();
   printf("model selftest: %d passed, %d failed\n", passed, failed);
   return failed != 0;
 }
