@@ -870,8 +870,14 @@ results table.
        foe block, which holds only the outage residue and is dropped for its
        zero average. foe still restarts its lock count at such a block, so
        the lock falls and the link comes back (1,545 clocks after the second
-       loss in the first run). Single losses of 1,545, 1,547 and 1,550
-       clocks (seed 1, seed 2 and PM-16-QAM at 1,547) pass in runs outside CI
+       loss in the first run). Outside CI, single losses (``+outages=1``)
+       of 1,544 to 1,551 clocks in seeds 1 and 2, of 1,545, 1,547 and 1,550
+       clocks in seed 3, of 3,083 and 3,339 clocks (the same end phase) and
+       of 1,547 clocks in PM-16-QAM all pass with the model matched, as does
+       seed 3 at ``+los_gap=21839``. The link is back 1,542 to 1,804 clocks
+       after the loss in seed 1, 2,822 to 3,082 in seed 3 and 5,125 to 5,132
+       in seed 2, and the lengths just outside the window (1,544 and 1,551)
+       take about as long as those inside it
    * - switch armed during a slip
      - slip_switch
      - passes for drops and inserts on a D = 32 link
