@@ -4,7 +4,8 @@ Design review
 The receiver plan was reviewed against the requirements before design work
 started, by working concrete cases through it: operations that meet on the
 same state, errors and resets in mid-operation, mode changes and the budgets.
-A second reading of the plan added the cases R-1 to R-6. Each row below gives
+A second reading of the plan added the cases R-1 to R-6, and faults found
+later in verification add R-7 onward. Each row below gives
 the failing case, its severity, how the design answers it and the test or run
 that covers it, by its top-level test name (``dv/dv.mk``) or make target.
 A test is named only if it exists and passes. "Not yet" means no passing
@@ -241,3 +242,27 @@ test covers the case, and the test plan says what exists.
      - The specification states which slips count: the newest eight held
        in the clock after the report, plus those of the next three beats.
      - ``track_force`` at N = 64, bit exact through the overflow
+   * - R-10
+     - Beyond the synthesizer range the Farrow phase sweeps its window by
+       design, but the recentring term keeps integrating it, so after drops
+       the integrator winds up past the line rate. When the rate comes back
+       inside the range, the loop holds the phase near the window edge with a
+       standing timing error, and PM-16-QAM makes a burst of errors (43 to
+       166 per slip run at 24 dB).
+     - high
+     - The recentring term is held at zero while the integrator lies beyond
+       the word's range, except while the track is lost.
+     - ``slips`` in PM-16-QAM on D = 0, 8, 16 and 32 (``make test``,
+       formats), each slip's window and the whole run within 8 errors per
+       slip above the background
+   * - R-11
+     - A loss of signal that ends with the last ACQ_TIMING beat in the last
+       six beats of a foe block leaves that block with outage residue alone.
+       It averages to zero and was dropped without touching the lock count,
+       so foe's lock never fell, ctl never saw a fresh lock and the link
+       waited in ACQ_CARRIER for good (about 2.3% of losses at N = 8).
+     - high
+     - A dropped block that holds a beat tagged ACQ_RESET or ACQ_TIMING
+       still sets the lock count to zero, in the clock an update would have.
+     - ``los_repeat`` (``make test``, control), two losses ending inside that
+       window in PM-QPSK and PM-16-QAM and one clear of it

@@ -110,28 +110,15 @@ versions, is in `tools/` (`tools/README.rst`).
 
 Every figure below names the make target that measured it. Simulation
 figures are from the fixed seeds of that target. The figures of `make test`,
-`make coverage` and `make mutants` are from this version. After the last
-change of tr's slide detector `make test` ran again before eq's register
-copies and the shared adder tree of fe and tr came in, and every group
-passed but the model group, whose AWGN check stopped because scipy is not
-installed on the machine. With them and with tr's recentring term held
-beyond the word's range, the link, formats and control groups, tr's unit
-runs and the N = 64 forcing ran again, all bit exact. The forcing figures
-below are from those runs. The control group and the three slip_switch runs
-of `test-long` ran again after slip_switch's aim was corrected, and every
-slip_switch run reached all four slip placements. `make coverage` and
-`make mutants` did not run on the new slide detector. `accept-timing` ran on
-it before that merge, and the track runs after it. `accept-phase` ran on this
-version's cpe. `accept-ber`, `accept-switch` and the other `test-long` runs
-were last run on the previous version (before the slide detector, the exact
-re-anchoring and this version's timing changes) and are marked so. eq's
-last change (register copies for timing, with the same cycle behaviour) was
-checked with the eq unit runs, the N = 8 PM-QPSK traffic run, the qam16,
-formats and cases runs, the random-start run, the tap snapshots at N = 8 and
-64 and the smoke run, all bit exact, with the four PM-16-QAM slip runs
-failing on the same counts as before, ahead of tr's recentring change. The
-rest of `make test`,
-`make coverage` and `make mutants` did not run on it.
+`make coverage`, `make mutants`, `make formal`, `make pnr`, `make gls` and
+`make gls-xstart` are from this version, and so are the N = 64 synthesis
+figures of every unit whose RTL changed in it (fe, tr, eq, foe). The track
+runs of `test-long` and the three slip_switch runs there ran on this
+version's tr. `accept-timing` ran on this version's tr before foe's lock
+restart on a dropped block came in. `accept-phase` ran on this version's
+cpe, which did not change. `accept-ber`, `accept-switch` and the N = 64
+format runs of `test-long` were last run on an earlier version and are
+marked (previous version).
 
 ### Traffic, switching and acquisition
 
@@ -202,18 +189,20 @@ rest of `make test`,
 with the units as black boxes, because one run of the whole design went past
 16 GB. The first line of each unit's summary gives the worst estimated setup
 slack over every kept module of that unit, with the buffers layout adds. The
-estimate gives each module border a share of the period, so a register that
-drives another kept module's port can miss while the unit as a whole meets.
-tr keeps only its Farrow interpolator and the adder trees whole, eq
-only its butterfly and error lanes, and foe its fourth powers, beat sums,
-CORDIC and the rotator's multipliers (`SYNTH_KEEP_<unit>` in the
-`Makefile`). The rest of each is flattened. In tr the Gardner
-detector, the preset with its CORDIC and the weight table pass the loop's
-sum, the preset's valid and the Farrow phase between their ports without a
-register, and in foe the phase ramp reaches the table rotator's
-coefficient register through the fold, table read and signs, so these
-paths are now timed within one module. Every other unit keeps all of its
-modules.
+estimate gives each kept module's border a share of the period, so a path
+that crosses a kept border is timed in pieces. Large modules that repeat
+across lanes are kept whole, because each is then built once for all its
+places, which keeps a unit's run within memory. Small modules whose ports
+are combinational are flattened into their parents in the units that list
+their kept modules in the `Makefile` (`SYNTH_KEEP_<unit>`), so their paths
+are timed from register to register:
+
+| unit | modules kept at N = 64 | why |
+|---|---|---|
+| tr | the Farrow interpolator and the adder trees | most of tr's cells; the Gardner detector, the preset with its CORDIC, the weight table and the slide detector pass the loop's sum, the preset's valid, the Farrow phase and the Farrow output between their ports without a register |
+| eq | the butterfly lanes and the error lanes | 83% of eq's cells, every output from a register; the rotators, the lead pick, the history, the adaptation and the delay lines have combinational ports |
+| foe | the fourth powers, the beat sums, the CORDIC and the rotator's multipliers | outputs from registers; the phase ramp reaches the table rotator's coefficient register through its fold, table read and signs |
+| every other unit | every module | |
 
 | unit | cells at N = 64 | worst estimated setup slack at 400 MHz, N = 64 (ps) | N = 8 (ps) | make target |
 |---|---|---|---|---|
@@ -222,7 +211,7 @@ modules.
 | eq | 3,905,639 | +1.2 | +44.8 | `make synth-full-eq`, `make synth-unit-eq` |
 | pal | 65,452 | +0.3 | | `make synth-full-pal` |
 | foe | 750,343 | +4.4 | +4.5 | `make synth-full-foe`, `make synth-unit-foe` |
-| cpe | 3,019,312 | -10.9 (missed) | +6.3 | `make synth-full-cpe`, `make synth-unit-cpe` |
+| cpe | 3,019,312 | -10.9 (missed, Known issues) | +6.3 | `make synth-full-cpe`, `make synth-unit-cpe` |
 | det | 251,318 | +3.0 | | `make synth-full-det` |
 | dif | 10,201 | +2.8 | | `make synth-full-dif` |
 | ctl | 9,226 | +1.7 | +50.0 | `make synth-full-ctl`, `make synth-unit-ctl` |
@@ -230,48 +219,57 @@ modules.
 | csr | 1,902 | +699.5 | | `make synth-full-csr` |
 | top, units as black boxes | 10,386 | +349.0 | | `make synth-top` |
 
+pal, det, dif, ctl, mon, csr, cpe and the top did not change in this
+version, and their figures are from the previous one.
+
 `make pnr` lays out all eleven units one at a time from one configuration
-(`syn/config.mk`) and one SDC (`syn/constraint.sdc`), then proves each routed
-netlist equal to its RTL. det, dif, pal, mon and ctl are laid out at N = 8
-(csr has no N). eq, cpe, fe, tr and foe are laid out at N = 4, because at
-N = 8 each passes 40,000 cells by far (719k, 308k, 173k, 135k and 100k cells
-in `make synth-unit-<unit>`). Timing is read at the slow (WC) and the fast
-(BC) corner on the routed design, and every input and output port has a
-minimum and a maximum delay. The run ends with `syn/pnr_summary.py`, which
+(`syn/config.mk`, with the few settings of a single unit in
+`syn/units/<unit>.mk`) and one SDC (`syn/constraint.sdc`), then proves each
+routed netlist equal to its RTL. det, dif, pal, mon and ctl are laid out at
+N = 8 (csr has no N). eq, cpe, fe, tr and foe are laid out at N = 4, because
+at N = 8 each passes 40,000 cells by far (723k, 308k, 173k, 135k and 100k
+cells in `make synth-unit-<unit>`). Timing is read at the slow (WC) and the
+fast (BC) corner on the routed design, and every input and output port has
+a minimum and a maximum delay. The run ends with `syn/pnr_summary.py`, which
 fails on a missing report or a line it cannot read, an unrouted net, a
 router DRC violation, negative slack at either corner or an equivalence
 verdict other than proved. Every row below has every net routed and no
-router DRC violation. The RTL column says which version was laid out.
+router DRC violation, and every row is this version's RTL: det, dif, pal,
+ctl and csr did not change since their layout, and the other six were laid
+out again.
 
-| unit | N | placed cells | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) | equivalence | RTL laid out | make target |
-|---|---|---|---|---|---|---|---|---|---|
-| det | 8 | 35,288 | +516.4 | +35.7 | +1,447.7 | +10.2 | proved | this version | `make pnr-det` |
-| dif | 8 | 1,861 | +1,663.1 | +10.1 | +1,818.0 | +14.3 | proved | this version | `make pnr-dif` |
-| pal | 8 | 25,966 | +675.2 | +31.6 | +1,474.6 | +11.0 | proved | this version | `make pnr-pal` |
-| mon | 8 | 23,872 | +474.2 | +48.7 | +1,454.1 | +27.1 | proved | this version but one unread status bit | `make pnr-mon` |
-| ctl | 8 | 10,853 | +314.8 | +28.6 | +1,229.4 | +22.6 | proved | this version | `make pnr-ctl` |
-| csr | | 2,839 | +1,084.9 | +48.8 | +1,277.8 | +22.6 | proved | this version | `make pnr-csr` |
-| foe | 4 | 59,992 | +342.1 | +39.2 | +1,380.9 | +10.5 | proved | this version without the lock restart on a dropped block | `make pnr-foe` |
-| tr | 4 | 101,001 | +521.6 | +49.6 | +1,446.7 | +16.2 | proved | this version without the slide detector's on-time and settling registers and its vector's boundary term | `make pnr-tr` |
-| eq | 4 | 611,294 | +389.3 | +28.7 | +1,208.4 | +5.3 | proved | this version without the register copies | `make pnr-eq` |
-| fe | 4 | 108,010 | +314.7 | +46.6 | +1,216.4 | +14.0 | proved | previous version | `make pnr-fe` |
-| cpe | 4 | 229,167 | +502.2 | +37.3 | +1,218.0 | +1.5 | proved | previous version | `make pnr-cpe` |
+| unit | N | placed cells | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) | equivalence | make target |
+|---|---|---|---|---|---|---|---|---|
+| det | 8 | 35,288 | +516.4 | +35.7 | +1,447.7 | +10.2 | proved | `make pnr-det` |
+| dif | 8 | 1,861 | +1,663.1 | +10.1 | +1,818.0 | +14.3 | proved | `make pnr-dif` |
+| pal | 8 | 25,966 | +675.2 | +31.6 | +1,474.6 | +11.0 | proved | `make pnr-pal` |
+| mon | 8 | 24,812 | +287.8 | +49.0 | +1,379.9 | +27.3 | proved | `make pnr-mon` |
+| ctl | 8 | 10,853 | +314.8 | +28.6 | +1,229.4 | +22.6 | proved | `make pnr-ctl` |
+| csr | | 2,839 | +1,084.9 | +48.8 | +1,277.8 | +22.6 | proved | `make pnr-csr` |
+| foe | 4 | 59,653 | +336.8 | +39.5 | +1,396.3 | +9.4 | proved | `make pnr-foe` |
+| tr | 4 | 101,990 | +450.4 | +41.9 | +1,412.5 | +13.1 | proved | `make pnr-tr` |
+| eq | 4 | 612,756 | +304.2 | +14.8 | +1,222.0 | +4.1 | proved | `make pnr-eq` |
+| fe | 4 | 107,569 | +371.1 | +52.5 | +1,223.2 | +16.5 | proved | `make pnr-fe` |
+| cpe | 4 | 234,782 | +492.1 | +40.3 | +1,237.0 | +12.4 | proved | `make pnr-cpe` |
 
 Placed cells count the taps but not the fill. The layout at N = 4 has
 shorter paths than N = 64 (narrower prefix trees and sums), so it does not
-settle the N = 64 estimate above.
+settle the N = 64 estimate above. cpe's first layout of this version missed
+hold at the fast corner by 4.8 ps, on a flop that feeds a look-ahead RAM
+macro directly (the macro needs 50 ps of hold there), so cpe repairs hold
+with a margin of 20 ps (`syn/units/cpe.mk`).
 
-`make gls` synthesizes the whole design at N = 8 in one run (1.5 million
+`make gls` synthesizes the whole design at N = 8 in one run (GLS_CELLS
 cells) and runs the top-level PM-QPSK traffic test on the netlist with the
 PDK's cell models, cut short to 7,401 clocks but past link-up, with every
 output beat checked against the model. `make gls-xstart` starts the same
 netlist with every flop unknown and checks the control outputs from reset
-on. Both ran on the previous version's RTL. The netlist stays in `build/`.
+on. Both ran on this version. The netlist stays in `build/`.
 
 | figure | result | target | make target |
 |---|---|---|---|
-| gate-level netlist of the whole design at N = 8 (previous version), PM-QPSK traffic with every use-case impairment | link up after 3,694 cycles as in RTL simulation, BER 4.75e-4 over 80,000 bits, each of 7,231 output beats equal to the bit-exact model | bit exact | `make gls` |
-| the same netlist started with every flop unknown, reset, then an ID read in the first cycle after reset | every control output (TVALID, TUSER, PREADY, PSLVERR, the interrupt, the synthesizer and LO words) known from the first clock after reset for 400 clocks, ID read right | known | `make gls-xstart` |
+| gate-level netlist of the whole design at N = 8, PM-QPSK traffic with every use-case impairment | GLS_TRAFFIC | bit exact | `make gls` |
+| the same netlist started with every flop unknown, reset, then an ID read in the first cycle after reset | GLS_XSTART | known | `make gls-xstart` |
 
 
 ## Known issues
@@ -280,26 +278,19 @@ Checks outside CI and runs not repeated, with the reason:
 
 - `make mutants-all` (the 25 killing tests and the four equivalence proofs)
   takes over half an hour, so CI runs only the 25 rows that have a catching
-  test (`make mutants`, 3.2 minutes with `MUTANT_JOBS=2` on this version).
-  The four proofs were run again on this version with `run_mutants.py run`
-  and hold: M08, M11 and M16 in 2.6 to 5.5 minutes each, and M04 (2,255
-  partitions) in 7.6 minutes with `--proof-jobs 3`. M17 and M23 are waived:
-  each is equivalent by the argument written in `dv/mutants/mutants.tsv`, but
-  its proof did not finish within 40 minutes.
-- `accept-ber`, `accept-switch`, `accept-phase` and the N = 64 format runs of
-  `test-long` were not repeated on this version, whose tr, ctl, fe, foe, eq
-  and cpe changed. Each ran once, on one seed per format or link. The RTL run
-  of `accept-ber` draws its own channel, so it shows bit exactness at the
-  crossing, and the crossing itself comes from the fixed-point sweep.
-- Layout on this version is complete for det, dif, pal, ctl and csr.
-  mon was laid out before ctl's status record gained its track-lost bit,
-  which mon does not read, foe before its lock restart on a dropped block,
-  tr before the slide detector's last changes, eq before its register
-  copies for timing, and fe and cpe before this version's timing changes.
-  A unit whose RTL
-  changed after its layout must be laid out again before a release. The
-  gate-level runs (`make gls`, `make gls-xstart`) ran on the previous
-  version.
+  test (`make mutants`). Of the four proofs, M16 is on tr, which changed in
+  this version, and was run again with `python3 dv/mutants/run_mutants.py
+  run M16` (proved equivalent in 162 s). M04, M08 and M11 are on mon, csr and ctl, which did
+  not change, and hold from the previous version's run. M17 and M23 are
+  waived: each is equivalent by the argument written in
+  `dv/mutants/mutants.tsv`, and their lines did not change, but their proofs
+  did not finish within 40 minutes.
+- `accept-ber`, `accept-switch` and the N = 64 format runs of `test-long`
+  were not repeated on this version, whose fe, tr, eq and foe changed, and
+  `accept-timing` ran before foe's lock restart on a dropped block. Each ran
+  once, on one seed per format or link. The RTL run of `accept-ber` draws
+  its own channel, so it shows bit exactness at the crossing, and the
+  crossing itself comes from the fixed-point sweep.
 
 Design and verification issues:
 
@@ -319,6 +310,12 @@ Design and verification issues:
   costs a single wrap and no track loss, and the test's track-loss checks
   fail there (known failure). The use-case ramp is about 1e-4 ppm per
   symbol, where no slide occurs.
+- tr's feed-forward preset sums its square-law vector from the second
+  sample pair of each beat, as its specification says, so it leaves out the
+  pair across the beat boundary that the slide detector now includes. The
+  bias this adds grows as N falls. It affects only the preset at
+  acquisition, after which the loop pulls in, and its size was not
+  measured.
 - At N = 8 the steady RMS timing error is 0.030 symbol at 11 dB (0.037 at
   9.3 dB) against 0.02, which the use case sets at N = 64 and which is met
   there. A lower tracking bandwidth meets 0.02 at N = 8 but no longer follows
@@ -337,18 +334,6 @@ Design and verification issues:
   a wrong first polarization assignment is flipped on cpe's random-pair test
   after a hold-off of the total latency plus 512 clocks, which was checked
   only at N = 8.
-- In PM-16-QAM at 24 dB the forced slips themselves cost 1 to 7 symbol
-  errors each (the windows around the marks) against a background of 0, but
-  each run also makes 43 to 166 errors away from the marks, most of them in
-  one burst when the forcing slews the rate back inside the synthesizer
-  range after the drops. While the word is saturated, tr's recentring term
-  winds the integrator up past the line rate, and the loop then
-  holds the Farrow phase near the window edge with a standing timing error,
-  which the other formats ride through. The four `slips +format=1` runs fail
-  the whole-run rule for this (known failures, `make test`, formats).
-  Holding the recentring term while the integrator lies beyond the word's
-  range, except while the track is lost, is the candidate fix. It changes
-  tr's specification, model and RTL together.
 - pal moves the y read point by at most four positions either way, so slip
   marks closer than tr ever makes them (five beats) would erase the pairs
   concerned. Two slips closer than D cannot be made at the top level, so the
@@ -356,14 +341,13 @@ Design and verification issues:
   and D = 8 links) and against the specification's worked examples in the
   model's self-test.
 - Timing at 400 MHz at N = 64 rests on the synthesis estimate, which moves by
-  several picoseconds from run to run. tr meets it by only 0.1 ps, on the
-  Farrow's weight register into its products (the Farrow output into the
-  slide detector's neighbour products keeps 2.7 ps), eq by 1.2 ps,
-  on a lane's regressor input into its products, and foe by 4.4 ps, on its
-  rounded pair sums into the beat-sum register. cpe misses it by 10.9 ps
-  after three attempts, on a window's lane-valid register driving out
-  through the window's port, where the estimate gives each side of a kept
-  border a share of the period.
+  several picoseconds from run to run. tr meets it by only 0.1 ps, on a
+  Farrow tap register into its products, eq by 1.2 ps, on a lane's
+  regressor input into its products, and foe by 4.4 ps, on its rounded pair
+  sums into the beat-sum register. cpe misses it by 10.9 ps after five
+  attempts, two of them in this version, on a window's lane-valid register driving out through the
+  window's port, where the estimate gives each side of a kept border a share
+  of the period.
 - cpe's full-size run peaks at 9.9 GB with every module kept (`make
   synth-full-cpe`), more than the 8 GB budget of a unit run. There the next
   misses after the lane valid are the window length passing through the coarse
