@@ -259,7 +259,7 @@ hold at the fast corner by 4.8 ps, on a flop that feeds a look-ahead RAM
 macro directly (the macro needs 50 ps of hold there), so cpe repairs hold
 with a margin of 20 ps (`syn/units/cpe.mk`).
 
-`make gls` synthesizes the whole design at N = 8 in one run (GLS_CELLS
+`make gls` synthesizes the whole design at N = 8 in one run (1,538,583
 cells) and runs the top-level PM-QPSK traffic test on the netlist with the
 PDK's cell models, cut short to 7,401 clocks but past link-up, with every
 output beat checked against the model. `make gls-xstart` starts the same
@@ -268,8 +268,8 @@ on. Both ran on this version. The netlist stays in `build/`.
 
 | figure | result | target | make target |
 |---|---|---|---|
-| gate-level netlist of the whole design at N = 8, PM-QPSK traffic with every use-case impairment | GLS_TRAFFIC | bit exact | `make gls` |
-| the same netlist started with every flop unknown, reset, then an ID read in the first cycle after reset | GLS_XSTART | known | `make gls-xstart` |
+| gate-level netlist of the whole design at N = 8, PM-QPSK traffic with every use-case impairment | link up after 3,694 cycles as in RTL simulation, BER 4.75e-4 over 80,000 bits, each of 7,231 output beats equal to the bit-exact model | bit exact | `make gls` |
+| the same netlist started with every flop unknown, reset, then an ID read in the first cycle after reset | every control output (TVALID, TUSER, PREADY, PSLVERR, the interrupt, the synthesizer and LO words) known from the first clock after reset for 400 clocks, ID read right | known | `make gls-xstart` |
 
 
 ## Known issues
