@@ -168,7 +168,7 @@ marked (previous version).
 | the rows of ctl's candidate table with an ambiguous report or candidate, on drops of a link at about 2,440 ppm: anchor on the candidate one symbol before the report's implied start, anchor on the implied start, two ambiguous reports, an ambiguous candidate met exactly, and an ambiguous report on the x prediction | the next frame marked on the start the table gives and on neither neighbour (no move for two ambiguous reports), one mismatch per report and none for the report that agrees with the prediction one symbol earlier, equal to the model, bit exact | as specified | `make test` (link, report_rows) |
 | tap snapshot read over APB against the model, every equalizer rule (PM-16-QAM, PS-QPSK D = 16, PPM D = 9), N = 8 and 64 | every one of the 36 words equal in 21 to 39 snapshots a run | equal | `make test` (readouts, tap_snapshot) |
 | capture of the equalizer and cpe outputs from a random lane with a random shift | 3 x 4,096 words equal to the model at N = 8, and two captures at N = 64 | equal | `make test` (readouts, capture_eq), `make -f dv/dv.mk test-long` |
-| interrupts: every cause set and cleared, and raised again in the clock of its clear where the bus can reach it | irq_o equal to the register mirror in every one of about 37,000 clocks | equal | `make test` (readouts, interrupts) |
+| interrupts: every cause set and cleared, and raised again in the clock of its clear where the bus can reach it | irq_o equal to the register mirror in every one of about 193,000 clocks, bit exact, every cause met by a clear in its event clock but LINK_UP (known failure, Known issues) | equal | `make test` (readouts, interrupts) |
 | each of the ten causes that the link raises set, then raised again by an event in the first access clock of the W1C that clears it | the bit read back set and irq_o high after all ten meetings, irq_o equal to the register mirror in all 114,666 clocks, bit exact | bit stays set | `make test` (readouts, irq_again) |
 | EVM windows, across a soft restart and under hold | equal to the model's sums | equal | `make test` (readouts, evm) |
 
@@ -179,9 +179,9 @@ marked (previous version).
 | tr, eq, cpe and pal unit testbenches at N = 4, 8 and 64 | 64 runs bit exact with the model | bit exact | `make test` (unit) |
 | D4 decision: even parity and nearest point | proved at 3-bit components over all 256 points, parity and tie rule at 6 bits, bounded depth 3 (covers the two-stage pipeline) | proved | `make formal` |
 | PS-QPSK decision against the rotated polarization rule | proved for every input at 5-bit components | proved | `make formal` |
-| line and branch coverage of the CI runs at N = 8 | 93.2% of lines (1,432 of 1,537) and 94.4% of branches (806 of 854), no exclusion | 90% | `make coverage` |
-| cover points of the test plan | 245 of 259 reached in 79 runs. Not reached, with their reasons in the known-failures list: ten interrupt causes raised again in the clock of their clear (the test meets events with clears while the bit is already clear), three that the bus cannot reach that way (ARM_REFUSED, ARM_LATE, LOAD_DONE), and ACQ_UP to ACQ_CARRIER (a singularity rebuild with the link up) | every point | `make coverage` |
-| mutation table, 31 deliberate one-line test bugs, every one on a live line, 15 in control logic | 25 killed by their named tests, 4 proved equivalent, 2 waived | all caught | `make mutants`, and the proofs by `python3 dv/mutants/run_mutants.py run M04 M08 M11 M16` (part of `make mutants-all`) |
+| line and branch coverage of the CI runs at N = 8 | 93.4% of lines (1,443 of 1,545) and 94.8% of branches (813 of 858), no exclusion | 90% | `make coverage` |
+| cover points of the test plan | 256 of 259 reached in 88 runs. Not reached, with their reason in the known-failures list: the three causes that the bus cannot meet with a clear in their event clock (ARM_REFUSED, ARM_LATE, LOAD_DONE) | every point | `make coverage` |
+| mutation table, 31 deliberate one-line test bugs, every one on a live line, 15 in control logic | 25 killed by their named tests, 4 proved equivalent (M16 again on this version's tr), 2 waived | all caught | `make mutants`, and the proofs by `python3 dv/mutants/run_mutants.py run M04 M08 M11 M16` (part of `make mutants-all`) |
 
 ### Synthesis and layout
 
@@ -376,11 +376,12 @@ Design and verification issues:
   slips, and ctl's slip history then keeps the newest eight, as specified, so
   frame marks can move until the next pair of agreeing reports. Beyond the
   follow range the link falls to ACQ_TIMING and no marks are placed.
-- Fourteen cover points were not reached in the coverage run of the
-  Results. Eleven of them are driven by runs added after it: the ten causes
-  that the link raises again in the clock of their clear by `irq_again`
-  (`make test`, readouts), and ACQ_UP to ACQ_CARRIER by `pdl_step` (`make
-  test`, cases). The coverage figures have not been measured again with
-  them. ARM_REFUSED, ARM_LATE and LOAD_DONE can never meet a clear from the
-  bus, because ctl raises them in the clock after the CTRL write reaches
-  it.
+- Three cover points cannot be reached: ARM_REFUSED, ARM_LATE and
+  LOAD_DONE can never meet a clear from the bus, because ctl raises them in
+  the clock after the CTRL write reaches it.
+- The `interrupts` run no longer meets a LINK_UP event with a W1C write in
+  its loss-of-signal attempts (known failure, `make test`, readouts). Since
+  tr's recentring hold and foe's lock restart, the link comes back on the
+  frame grid at a point of the test's pattern of clears and reads that no
+  attempt moves. The run is bit exact, irq_o equals the mirror in every
+  clock, and `irq_again` meets LINK_UP with its clear on purpose.
