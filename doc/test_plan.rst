@@ -585,8 +585,10 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
        same-format commits, a loss of signal, a search timeout of 24 clocks,
        drops beyond the synthesizer range, a symbol rate of 4,500 ppm
        reached and left at 0.05 ppm per symbol for TRACK_LOST) while W1C writes of its bit
-       follow one another every four clocks. Each new attempt moves the
-       clear clocks by one clock
+       follow one another every four clocks. Attempt k puts the clear
+       clocks on phase k mod 4 of the cycle count and keeps them there
+       until the link is up again, so any four attempts in a row offer
+       every clock to an event that stays on the frame grid
      - irq_o equals the register mirror in every clock. The mirror sets a
        bit in the clock after the model's ``ctl_status`` event, clears it
        at the edge that ends the W1C's first access clock and keeps it set

@@ -338,7 +338,9 @@
     return 1'b1;
   endfunction
 
-  task automatic link_up_wait(input int mask, input int gap);
+  // Chunks of 256 clocks and two reads keep the clear clocks on the phase
+  // that the attempt's gap set, so that the phase steps with the attempt.
+  task automatic link_up_wait(input int mask);
     // STATUS is read whole for LINK_UP
     /* verilator lint_off UNUSEDSIGNAL */
     int status;
@@ -347,7 +349,7 @@
     start  = cycle;
     status = 0;
     while (status[3] == 1'b0 && cycle - start < link_timeout) begin
-      irq_hammer(mask, 256, gap, 1'b0);
+      irq_hammer(mask, 256, 0, 1'b0);
       irq_status_check();
       reg_read("STATUS", status);
     end
@@ -355,7 +357,11 @@
   endtask
 
   // One attempt of a trigger, with the clears of its causes running around
-  // the event. The gap moves the clear clocks against the event by a clock.
+  // the event. Every transfer takes four clocks, so the gap puts the clear
+  // clocks on phase attempt % 4 of the cycle count. An event that keeps its
+  // place on the frame grid, as link-up after a loss does, then meets a
+  // clear in one of any four attempts in a row. With three gaps one phase
+  // is never offered, and that is where link-up after a loss lands.
   task automatic irq_attempt(input int trigger, input int attempt);
     int mask;
     int gap;
@@ -367,7 +373,7 @@
     int status;
     /* verilator lint_on UNUSEDSIGNAL */
     mask = trigger_mask(trigger);
-    gap  = attempt % 3;
+    gap  = (attempt % 4 + 4 - int'(cycle % 4)) % 4;
     case (trigger)
       TRIGGER_ARM_REFUSED: begin
         // A load-now is refused while the link is up
@@ -384,7 +390,7 @@
         soft_restart();
         reg_write("CTRL", 32'h4);
         irq_hammer(mask, 24, gap);
-        link_up_wait(mask, gap);
+        link_up_wait(mask);
       end
       TRIGGER_REPORTS: begin
         // Every report disagrees, every second one re-anchors and cancels
@@ -414,7 +420,7 @@
         set("los", 1);
         irq_hammer(mask, 1500, gap);
         set("los", 0);
-        link_up_wait(mask, gap);
+        link_up_wait(mask);
       end
       TRIGGER_FLIP: begin
         // A search of a few clocks flips the assignment over and over
@@ -428,7 +434,7 @@
         end
         reg_write("LINK_FLIP_TIMEOUT", 8 * frame_len / N);
         soft_restart();
-        link_up_wait(mask, gap);
+        link_up_wait(mask);
       end
       TRIGGER_DROP: begin
         // Beyond the synthesizer's range tr drops a symbol every few hundred clocks
@@ -443,7 +449,7 @@
         end
         wait_cycles(2000);
         reg_read("STATUS", status);
-        if (!status[3]) link_up_wait(mask, gap);
+        if (!status[3]) link_up_wait(mask);
       end
       TRIGGER_TRACK: begin
         // Twice the synthesizer range is a rate that no slip keeps up with,
@@ -465,7 +471,7 @@
         end
         wait_cycles(2000);
         reg_read("STATUS", status);
-        if (!status[3]) link_up_wait(mask, gap);
+        if (!status[3]) link_up_wait(mask);
       end
       default: check(1'b0, $sformatf("unknown interrupt trigger %0d", trigger));
     endcase

@@ -168,7 +168,7 @@ marked (previous version).
 | the rows of ctl's candidate table with an ambiguous report or candidate, on drops of a link at about 2,440 ppm: anchor on the candidate one symbol before the report's implied start, anchor on the implied start, two ambiguous reports, an ambiguous candidate met exactly, and an ambiguous report on the x prediction | the next frame marked on the start the table gives and on neither neighbour (no move for two ambiguous reports), one mismatch per report and none for the report that agrees with the prediction one symbol earlier, equal to the model, bit exact | as specified | `make test` (link, report_rows) |
 | tap snapshot read over APB against the model, every equalizer rule (PM-16-QAM, PS-QPSK D = 16, PPM D = 9), N = 8 and 64 | every one of the 36 words equal in 21 to 39 snapshots a run | equal | `make test` (readouts, tap_snapshot) |
 | capture of the equalizer and cpe outputs from a random lane with a random shift | 3 x 4,096 words equal to the model at N = 8, and two captures at N = 64 | equal | `make test` (readouts, capture_eq), `make -f dv/dv.mk test-long` |
-| interrupts: every cause set and cleared, and raised again in the clock of its clear where the bus can reach it | irq_o equal to the register mirror in every one of about 37,000 clocks | equal | `make test` (readouts, interrupts) |
+| interrupts: every cause set and cleared, and raised again in the clock of its clear where the bus can reach it | irq_o equal to the register mirror in every one of about 131,000 clocks | equal | `make test` (readouts, interrupts) |
 | each of the ten causes that the link raises set, then raised again by an event in the first access clock of the W1C that clears it | the bit read back set and irq_o high after all ten meetings, irq_o equal to the register mirror in all 114,666 clocks, bit exact | bit stays set | `make test` (readouts, irq_again) |
 | EVM windows, across a soft restart and under hold | equal to the model's sums | equal | `make test` (readouts, evm) |
 
