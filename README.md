@@ -89,9 +89,13 @@ the test plan in `doc/test_plan.rst`.
 
 ## Use
 
-`make lint test elab coverage formal mutants` is the check that CI runs
-(`.ci/run` installs what it needs first and runs the six targets side by
-side). `lint` lints the design at N = 4, 8 and 64 and the testbench, `test`
+`make lint test elab coverage formal mutants` is the check that CI runs.
+`.ci/run` installs what it needs first and runs the six targets side by
+side, with each target's jobs sized from the machine's cores and coverage,
+the longest chain, started first. On this version it took 13 minutes on six
+cores of the development machine (`taskset -c 2-7`) and 34 minutes on two
+(`taskset -c 0,1`, one commit earlier, before the interrupts run's last
+stimulus change), each while other jobs shared the machine. `lint` lints the design at N = 4, 8 and 64 and the testbench, `test`
 runs the self-checking tests (`dv/dv.mk`), `elab` reads the design for
 latches, loops and undriven or multiply driven nets, `coverage` measures line
 and branch coverage and the cover points, `formal` runs the D4 and PS-QPSK
