@@ -284,8 +284,9 @@ Checks outside CI and runs not repeated, with the reason:
   takes over half an hour, so CI runs only the 25 rows that have a catching
   test (`make mutants`). Of the four proofs, M16 is on tr, which changed in
   this version, and was run again with `python3 dv/mutants/run_mutants.py
-  run M16` (proved equivalent in 162 s). M04, M08 and M11 are on mon, csr and ctl, which did
-  not change, and hold from the previous version's run. M17 and M23 are
+  run M16` (proved equivalent in 162 s). M04, M08 and M11 are on mon, csr
+  and ctl, which did not change, and hold from the previous version's run.
+  M17 and M23 are
   waived: each is equivalent by the argument written in
   `dv/mutants/mutants.tsv`, and their lines did not change, but their proofs
   did not finish within 40 minutes.
