@@ -106,8 +106,9 @@ Control and status
    * - 0x000
      - ID
      - RO
-     - 0x54445201
-     - block identifier and register map version 1
+     - 0x54445210
+     - [31:8] block identifier 0x544452 ("TDR" in ASCII), [7:4] release
+       major number (1), [3:0] release minor number (0)
    * - 0x004
      - PARAM
      - RO

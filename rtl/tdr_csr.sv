@@ -39,7 +39,12 @@ module tdr_csr
   localparam int DATA_W = APB_DATA_W;
   localparam int STRB_W = APB_DATA_W / 8;
   localparam int IRQ_W = 13;
-  localparam logic [DATA_W-1:0] ID_VALUE = 32'h5444_5201;
+  localparam int ID_TAG_W = 24;
+  localparam int RELEASE_W = 4;
+  localparam logic [ID_TAG_W-1:0] ID_TAG = 24'h54_4452;
+  localparam logic [RELEASE_W-1:0] RELEASE_MAJOR = 4'd1;
+  localparam logic [RELEASE_W-1:0] RELEASE_MINOR = 4'd0;
+  localparam logic [DATA_W-1:0] ID_VALUE = {ID_TAG, RELEASE_MAJOR, RELEASE_MINOR};
 
   // Register addresses
   typedef enum logic [APB_ADDR_W-1:0] {

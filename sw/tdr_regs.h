@@ -20,7 +20,12 @@
 
 /* Control and status */
 #define TDR_ID 0x000u
-#define TDR_ID_VALUE 0x54445201u
+#define TDR_ID_VALUE 0x54445210u
+#define TDR_ID_TAG_SHIFT 8u
+#define TDR_ID_TAG_MASK 0xFFFFFF00u
+#define TDR_ID_MAJOR_SHIFT 4u
+#define TDR_ID_MAJOR_MASK 0x000000F0u
+#define TDR_ID_MINOR_MASK 0x0000000Fu
 #define TDR_PARAM 0x004u
 #define TDR_PARAM_SYM_PER_CLK_MASK 0x000000FFu
 #define TDR_LATENCY 0x008u
@@ -248,7 +253,7 @@
  * the datapath runs.
  */
 #define TDR_REG_LIST(X)                                                      \
-  X(ID, 0x000u, TDR_ACCESS_RO, 0x54445201u, 0xFFFFFFFFu)                     \
+  X(ID, 0x000u, TDR_ACCESS_RO, 0x54445210u, 0xFFFFFFFFu)                     \
   X(PARAM, 0x004u, TDR_ACCESS_RO, 0x0u, 0x000000FFu)                         \
   X(LATENCY, 0x008u, TDR_ACCESS_RO, 0x0u, 0x0000FFFFu)                       \
   X(CTRL, 0x010u, TDR_ACCESS_W1P, 0x0u, 0x0000000Fu)                         \

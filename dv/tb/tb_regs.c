@@ -21,7 +21,7 @@ typedef struct {
 } tb_reg_t;
 
 static const tb_reg_t regs[] = {
-    {"ID", 0x000, ACCESS_RO, RESET_FIXED, 0x54445201u, 0xffffffffu},
+    {"ID", 0x000, ACCESS_RO, RESET_FIXED, 0x54445210u, 0xffffffffu},
     {"PARAM", 0x004, ACCESS_RO, RESET_SYM_PER_CLK, 0, 0xffu},
     {"LATENCY", 0x008, ACCESS_RO, RESET_LATENCY, 0, 0xffffu},
     {"CTRL", 0x010, ACCESS_W1P, RESET_FIXED, 0, 0xfu},

@@ -1140,7 +1140,7 @@ module tb;
       end
     join
     check(ready_in_reset == 0, "PREADY stays low in reset");
-    check(data == 32'h54445201 && !error, $sformatf("ID read across reset gives 0x%08x", data));
+    check(data == 32'h54445210 && !error, $sformatf("ID read across reset gives 0x%08x", data));
 
     // Setup phase in the first clock after the internal reset ends
     apply_reset(4);
@@ -1274,7 +1274,7 @@ module tb;
     apb_write_mirrored(32'h0600, 1, 4'hf, error);
     check(error, "write to a tap word ends with PSLVERR");
     apb_access(1'b0, tb_reg_addr("ID") | 2, 0, '0, data, error);
-    check(data == 32'h54445201, "the two low address bits are ignored");
+    check(data == 32'h54445210, "the two low address bits are ignored");
 
     // D outside 0 and 8 to 32 is refused and changes nothing
     addr = tb_reg_addr("LINK_POL_DELAY");

@@ -14,7 +14,7 @@ module tb;
 
   localparam int SAMPLES = 2 * SYM_PER_CLK;
   localparam int RESET_CLOCKS = 8;
-  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h5444_5201;
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h5444_5210;
 
   bit clk;
   logic rst_n;
