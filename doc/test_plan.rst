@@ -29,10 +29,9 @@ clock the testbench does the following at the falling edge:
 
 The chain model is held in reset while ``rst_ni`` is low and for the two
 clocks of the reset synchronizer after it rises. After reset every run writes
-the link registers (with ``LINK_FLIP_TIMEOUT`` cut to eight frames, so that a
-wrong first polarization assignment is corrected quickly) and a soft restart,
-then the format and frame length by load-now where they differ from the reset
-values.
+the link registers and a soft restart, then the format and frame length by
+load-now where they differ from the reset values. ``LINK_FLIP_TIMEOUT`` is cut
+to eight frames to correct a wrong first polarization assignment quickly.
 
 .. list-table:: Testbench parts
    :header-rows: 1
@@ -70,8 +69,8 @@ Link model
 ----------
 
 The transmitter maps framed bits with the tables of the format
-specification, so differential references carry across a format switch, and
-delays y by D. A frame of ``frame_len`` symbols starts with a 64-bit header
+specification and delays y by D. Differential references carry across a
+format switch. A frame of ``frame_len`` symbols starts with a 64-bit header
 (alignment word 0x1ACFFC1D, frame number, and its complement, LSB first),
 followed by random bits. A format switch on the transmitter happens at the
 first symbol of a chosen frame. A PM-2-PPM-QPSK frame holds whole slot pairs.
@@ -79,10 +78,10 @@ first symbol of a chosen frame. A PM-2-PPM-QPSK frame holds whole slot pairs.
 The channel shapes both polarizations with raised-cosine pulses (roll-off
 0.2), rotates them with a unitary Jones matrix, applies the carrier offset
 and Wiener phase noise common to both, and adds white Gaussian noise to every
-T/2 sample. The noise is white over the sample rate, so its variance per
-complex sample is twice the symbol energy over Es/N0, and a matched filter
-sees exactly the stated Es/N0. A receiver that takes only the symbol-centred
-sample sees 3 dB less. The ADC scales every lane to an RMS of 32 LSB and
+T/2 sample. The noise is white over the sample rate. Its variance per
+complex sample is twice the symbol energy over Es/N0, which gives a matched
+filter the stated Es/N0 and a receiver that takes only the symbol-centred
+sample 3 dB less. The ADC scales every lane to an RMS of 32 LSB and
 rounds and clips to 8 bits.
 
 All rates are normalized to the symbol rate. The transmit symbol clock runs
@@ -101,18 +100,12 @@ after four clocks.
      - quarter turns added to every later transmitted y symbol
    * - ``slip``
      - moves the transmit clock by one whole symbol over ``slip_length``
-       symbols (+1 sends one symbol more). The timing detector sees no error
-       after a whole symbol, so the loop may settle one symbol on without a
-       slip report, which makes this a timing jump rather than a slip
+       symbols (+1 sends one symbol more). This is a timing jump rather than
+       a slip, because the timing detector sees no error after a whole
+       symbol and the loop may settle one symbol on without a slip report
    * - ``rate_ppm`` beyond +/-1953 ppm
      - the synthesizer word saturates and the Farrow phase drifts until it
-       wraps. The tests force a slip this way, ramping towards +2,300 ppm for
-       a drop or -2,300 ppm for an insert, keep the drift for half a slip
-       period after the slip counter moves so that the phase is back at
-       mid-window, then slew back. The ramp is 0.05 ppm per symbol up to
-       N = 8 and 6 / N^2 above, because tr's integrator follows a ramp of at
-       most about 122 / N^2 ppm per symbol, and a loop that loses the ramp
-       slides through whole symbols without a counted slip
+       wraps
    * - ``los``
      - removes the signal and its optical noise, leaving a receiver noise
        floor of 1 LSB RMS per lane
@@ -121,16 +114,24 @@ after four clocks.
    * - ``carrier_target``, ``carrier_slew``, ``rate_target_ppm``, ``rate_slew_ppm``
      - a drift at a fixed rate per symbol that stops at the target
 
+The tests force a slip by ramping the rate beyond the synthesizer range,
+towards +2,300 ppm for a drop or -2,300 ppm for an insert. They keep the
+drift for half a slip period after the slip counter moves, which brings the
+phase back to mid-window, and then slew back. The ramp is 0.05 ppm per symbol
+up to N = 8 and 6 / N^2 above. It must stay within what tr's integrator
+follows, at most about 122 / N^2 ppm per symbol, because a loop that loses
+the ramp slides through whole symbols without a counted slip.
+
 The framer model looks only at beats with the search flag and forgets its
 history at every beat without it. It skips erased symbols, takes the format of
 each lane from TUSER and the commit mark, and accepts a header with at most
 three wrong bits in the alignment word and a consistent frame number. It
-refuses a header with a drop mark on any symbol after its first, because
-every header bit after a drop has moved by one symbol, and so it never finds
-a frame whose first symbol was dropped. A drop mark on the first symbol
-itself removed a symbol before the frame and leaves the header whole. It
-reports each start ``LINK_REPORT_DELAY`` clocks after the output beat that
-carried it, or later by a programmable extra delay. A start found too late
+refuses a header with a drop mark on any symbol after its first, because the
+header bits after a drop have moved by one symbol. It therefore cannot find a
+frame whose first symbol was dropped. A drop mark on the header's first
+symbol means that a symbol before the frame was removed, and the header is
+whole. It reports each start ``LINK_REPORT_DELAY`` clocks after the output
+beat that carried it, or later by a programmable extra delay. A start found too late
 for its report clock is reported at once and counted as late.
 
 The testbench also measures the input-to-output latency of every frame
@@ -144,23 +145,39 @@ a beat shows at once.
 
 The bit checker maps each output symbol to a transmitted symbol from the last
 frame start that the framer found, moves one symbol on at a drop (except on
-the symbol where it has just anchored a frame), and counts
-bit and symbol errors only in beats whose not-locked flag is low. It compares
+the symbol where it has just anchored a frame), and counts bit and symbol
+errors only in beats whose not-locked flag is low. It compares
 the whole 8-bit field, so unused bits must be zero.
 
-The link models have their own test (``make -f dv/dv.mk test-channel``): an
-ideal receiver decodes every format after transmission through the channel
-and ADC, the points of the format specification's examples are checked, all
-20 ordered format switches decode without error on D = 0 and D = 9 links,
-the PM-QPSK BER of a one-sample receiver at 10 dB matches the closed form at
-7 dB within 10%, the synthesizer and LO words cancel a 50 ppm and 0.05 Rs
-offset, a pi/2 step in y costs one or two symbols, a one-symbol timing jump
-moves the received frames by exactly one symbol, and a lost signal leaves the
-1 LSB floor. In every format a drop inside a frame header or on the frame's
-first symbol keeps the framer from finding that frame, while a frame just
-after a drop is found on its exact symbol with its own number, and the bit
-checker counts no error across any of them (``dropped_header``, 640 frames
-per format fed to the framer as ideal decisions).
+The link models have their own test (``make -f dv/dv.mk test-channel``).
+
+.. list-table:: Link model test
+   :header-rows: 1
+
+   * - case
+     - pass
+   * - every format through the channel and ADC
+     - decoded by the ideal receiver
+   * - the points of the format specification's examples
+     - checked
+   * - all 20 ordered format switches on D = 0 and D = 9 links
+     - decoded without error
+   * - PM-QPSK BER of a one-sample receiver at 10 dB
+     - the closed form at 7 dB within 10%
+   * - synthesizer and LO words against a 50 ppm and 0.05 Rs offset
+     - offset cancelled
+   * - pi/2 step in y
+     - costs one or two symbols
+   * - one-symbol timing jump
+     - the received frames move by one symbol
+   * - lost signal
+     - the 1 LSB floor
+   * - a drop inside a frame header or on the frame's first symbol, in every
+       format (``dropped_header``, 640 frames per format fed to the framer as
+       ideal decisions)
+     - the framer does not find that frame, a frame just after a drop is
+       found on its exact symbol with its own number, and the bit checker
+       counts no error across any of them
 
 Checks in every run
 -------------------
@@ -220,15 +237,16 @@ search flag clear. Every test that brings up a link does a soft restart
 during bring-up, where the output has not been valid yet and the same clock
 applies. The restart and inflight tests add one in mid-traffic.
 
-Tags are never reordered against the data because the model places every
-mark on the same symbol and beat, and the beat-for-beat comparison fails on
+A tag reordered against the data fails the run, because the model places
+each mark on its symbol and beat and the beat-for-beat comparison fails on
 any difference.
 
 Tests
 -----
 
 Every test prints ``NAME: N passed, M failed`` and exits non-zero on a
-failure. CI runs them at N = 8 with seed 1 unless noted.
+failure. CI runs them at N = 8 with seed 1 unless noted. A BER within the
+target means a BER of at most 3.8e-3.
 
 .. list-table::
    :header-rows: 1
@@ -242,7 +260,8 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
      - PM-QPSK with random Jones matrix, +/-0.078 Rs carrier offset,
        +/-50 ppm, linewidth-symbol-time product 1e-5, Es/N0 12 dB, random
        sampling phase
-     - link up, BER <= 3.8e-3 over 200,000 symbols, no slip, model match
+     - link up, BER within the target over 200,000 symbols, no slip, model
+       match
      - CI, and N = 64 smoke
    * - offset_edge
      - lock at +/-0.09 Rs, then a drift of 1e-6 Rs per symbol through the
@@ -265,9 +284,8 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
        two of each). With ``+no_slips`` the rate is held for as long as
        each forcing takes instead
      - slips counted both ways, one overrun beat per drop, an erased symbol
-       per insert, at most 8 symbol errors per slip above the background in
-       each slip's window and over the whole run (see Slip cost), the link
-       up throughout, frame marks on every found frame, model match. With
+       per insert, symbol errors within the bound of Slip cost in each
+       slip's window and over the whole run, the link up throughout, frame marks on every found frame, model match. With
        ``+no_slips``, no slip
      - CI. The formats group repeats it in every format on D = 0, 8, 16
        and 32 wherever no other run slips that pair (PS-QPSK only on a
@@ -399,13 +417,8 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
        polarization after it (``+sop_rate`` in radians per symbol, 0 unless
        given). The weak polarization sinks into the noise and CMA draws the
        y output onto the x source. STATUS is read back to back until the
-       state leaves ACQ_UP, then the loss ends. The guard fired after 20 and
-       30 dB without rotation (22,200 and 12,508 clocks), but not within
-       80,000 clocks after 10 or 15 dB, and not with any rotation tried,
-       which the equalizer follows instead: 12 dB at 1e-3, 20 dB at 1e-4,
-       3e-3 and 3e-2 and 25 dB at 1e-2 radians per symbol for 20,000
-       clocks, 30 dB at 1e-4 and 40 dB at 1e-3 for 40,000 clocks, and 40 dB
-       at 1e-2 for 60,000 clocks
+       state leaves ACQ_UP, then the loss ends (see the table of losses
+       below)
      - the state leaves ACQ_UP within 40,000 clocks and straight for
        ACQ_CARRIER, CNT_EQ_SINGULAR counts a rebuild, LINK_DOWN is set, link
        up again within the link timeout, BER within the target over 200,000
@@ -584,8 +597,8 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
        reports with wrong numbers while an arm is pending far ahead,
        same-format commits, a loss of signal, a search timeout of 24 clocks,
        drops beyond the synthesizer range, a symbol rate of 4,500 ppm
-       reached and left at 0.05 ppm per symbol for TRACK_LOST) while W1C writes of its bit
-       follow one another every four clocks. Attempt k puts the clear
+       reached and left at 0.05 ppm per symbol for TRACK_LOST) while W1C
+       writes of its bit follow one another every four clocks. Attempt k puts the clear
        clocks on phase k mod 4 of the cycle count and keeps them there
        until the link is up again, so any four attempts in a row offer
        every clock to an event that stays on the frame grid
@@ -595,9 +608,8 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
        when the two meet, and irq_o is the OR of the bits that IRQ_ENABLE
        enables. IRQ_STATUS reads equal the mirror. Every cause is set and
        cleared, and every cause but ARM_REFUSED, ARM_LATE and LOAD_DONE is
-       raised by an event in the clock of a clear. Those three are judged
-       in the clock that a CTRL write reaches ctl, so the earliest clear on
-       the same bus acts one clock after the event. Model match
+       raised by an event in the clock of a clear (Cover points gives the
+       reason for those three). Model match
      - CI (readouts)
    * - irq_again
      - PM-QPSK at 14 dB. Each cause that the link raises is set by one event
@@ -622,9 +634,47 @@ failure. CI runs them at N = 8 with seed 1 unless noted.
        drift to its end. ``+foe_block_log2`` loads another foe block length at
        bring-up and ``+carrier_slew`` sets another drift rate
      - every FREQ read lies within 8,192 units (half the Rs/4 alias
-       spacing) of the channel's offset at the read, FREQ within 10% of
-       0.139 * 65536 at the end, BER, frames, model match
+       spacing) of the channel's offset at the read, and the checks of
+       offset_edge at the end
      - CI (readouts) at N = 8 and 64
+
+pdl_step was tried at the losses (``+pdl_db``) and rotations (``+sop_rate``)
+below. With any rotation tried, the equalizer followed the rotation instead
+and the singularity guard did not fire.
+
+.. list-table:: pdl_step losses tried
+   :header-rows: 1
+
+   * - loss (dB)
+     - rotation (radians per symbol)
+     - singularity guard
+   * - 20
+     - 0
+     - fired after 22,200 clocks
+   * - 30
+     - 0
+     - fired after 12,508 clocks
+   * - 10, 15
+     - 0
+     - not within 80,000 clocks
+   * - 12
+     - 1e-3
+     - not within 20,000 clocks
+   * - 20
+     - 1e-4, 3e-3, 3e-2
+     - not within 20,000 clocks
+   * - 25
+     - 1e-2
+     - not within 20,000 clocks
+   * - 30
+     - 1e-4
+     - not within 40,000 clocks
+   * - 40
+     - 1e-3
+     - not within 40,000 clocks
+   * - 40
+     - 1e-2
+     - not within 60,000 clocks
 
 The slip accounting of the track tests follows every output beat. It takes
 the symbols that the channel sent before sample 0 of the ADC beat that the
@@ -643,9 +693,8 @@ the three symbols above.
 
 The link tests (report_ambiguous, report_rows, track_ramp and track_force)
 sit in ``dv/tb/test_link.svh`` and take ``+row``, ``+slip_rate_ppm``,
-``+ramp_target``,
-``+ramp_slope``, ``+ramp_hold``, ``+force_ppm``, ``+force_ramp`` and
-``+force_hold``.
+``+ramp_target``, ``+ramp_slope``, ``+ramp_hold``, ``+force_ppm``,
+``+force_ramp`` and ``+force_hold``.
 
 Two slips closer than D cannot be made at the top level. tr's wrap
 hysteresis needs more than a sample of travel between slips, at least five
@@ -707,24 +756,24 @@ from a mark, so a window that misses part of a slip's cost cannot hide it.
 Compared symbols are the indices of a range less its erased ones. For
 example, a PM-16-QAM run at 24 dB on D = 0 has a background of 0 in 51,016
 quiet symbols, one error in each of its four windows and one elsewhere, 5
-over the run. Before tr's recentring term was held beyond the synthesizer
-range, the same run failed the second rule with 176 errors over the run,
-because the loop's recovery from the forcing cost a burst away from the
-marks.
+over the run. Without the hold of tr's recentring term beyond the
+synthesizer range (design review R-10), the same run failed the second rule
+with 176 errors over the run, a burst away from the marks while the loop
+recovered from the forcing.
 
 BER acceptance
 --------------
 
-Sweeping the RTL itself in 0.1 dB steps over millions of symbols per point
-would take days in simulation, so we sweep the chain model instead.
-``dv/channel/ber_sweep.c`` runs the chain over the link model with every
+We sweep the chain model rather than the RTL, because sweeping the RTL in
+0.1 dB steps over millions of symbols per point would take days in
+simulation. ``dv/channel/ber_sweep.c`` runs the chain over the link model with every
 impairment of the traffic use case, walking up from 6 dB in 0.1 dB steps
-until the BER falls below 3.8e-3, and interpolates the crossing in log BER.
+until the BER falls below the target, and interpolates the crossing in log BER.
 It is built once against the fixed-point model and once against the double
 model. A format passes when the two crossings lie within 0.3 dB and an RTL
 ``ber_point`` run at the fixed-point crossing matches the fixed-point model
-beat for beat. The RTL therefore has exactly the fixed-point model's BER
-curve wherever the two have been compared.
+beat for beat. The RTL therefore shares the fixed-point model's BER curve
+wherever the two have been compared.
 
 Cover points
 ------------
@@ -742,7 +791,7 @@ commit mark on the output.
 the CI runs (``pass cover NAME (N hits)``). A point that no run reaches
 prints ``FAIL cover NAME`` and fails the target, unless
 ``dv/tests/known_failures.txt`` names it with its reason. Line and branch
-coverage must stay at 90% or above on their own.
+coverage must each stay at 90% or above.
 
 .. list-table::
    :header-rows: 1
@@ -792,8 +841,7 @@ coverage must stay at 90% or above on their own.
    * - every register read and written, with each strobe pattern
      - ``register_cg.read``, ``register_cg.write``, ``register_cg.strobe``,
        ``register_read_only_write``
-     - registers, which writes every RW register with all 16 strobe
-       patterns
+     - registers
    * - each equalizer rule in use
      - ``rule_cg.rule`` (CMA, radius-directed, decision-directed, slot-pair
        energy, power decision, PS-CMA)
@@ -857,9 +905,9 @@ results table.
      - offset_edge, offset_drift
      - passes at N = 8, where FREQ stays within 642 units of the offset
        through the drift. At N = 64 it stays within 818 units with a block
-       of 32 beats, the reset value there. With the earlier reset of 256
-       beats (16,384 symbols) the drift outran foe's lock step and the
-       estimate took the Rs/4 alias at the edge
+       of 32 beats, the reset value there. With a block of 256 beats
+       (16,384 symbols) the drift outran foe's lock step and the estimate
+       took the Rs/4 alias at the edge
    * - wrong PPM pair phase after a timing slip
      - ppm_slips
      - passes on a D = 9 link with the pair phase right and no correction
@@ -872,14 +920,7 @@ results table.
        foe block, which holds only the outage residue and is dropped for its
        zero average. foe still restarts its lock count at such a block, so
        the lock falls and the link comes back (1,545 clocks after the second
-       loss in the first run). Outside CI, single losses (``+outages=1``)
-       of 1,544 to 1,551 clocks in seeds 1 and 2, of 1,545, 1,547 and 1,550
-       clocks in seed 3, of 3,083 and 3,339 clocks (the same end phase) and
-       of 1,547 clocks in PM-16-QAM all pass with the model matched, as does
-       seed 3 at ``+los_gap=21839``. The link is back 1,542 to 1,804 clocks
-       after the loss in seed 1, 2,822 to 3,082 in seed 3 and 5,125 to 5,132
-       in seed 2, and the lengths just outside the window (1,544 and 1,551)
-       take about as long as those inside it
+       loss in the first run). Single losses outside CI are listed below
    * - switch armed during a slip
      - slip_switch
      - passes for drops and inserts on a D = 32 link
@@ -896,6 +937,15 @@ results table.
    * - random initial state
      - restart from a random start state of tdr_top
      - passes
+
+Outside CI, los_repeat also ran with single losses (``+outages=1``). Losses
+of 1,544 to 1,551 clocks in seeds 1 and 2, of 1,545, 1,547 and 1,550 clocks
+in seed 3, of 3,083 and 3,339 clocks (the same end phase) and of 1,547
+clocks in PM-16-QAM all pass with the model matched, as does seed 3 at
+``+los_gap=21839``. The link is back 1,542 to 1,804 clocks after the loss in
+seed 1, 2,822 to 3,082 in seed 3 and 5,125 to 5,132 in seed 2. The lengths
+just outside the window (1,544 and 1,551) take about as long as those inside
+it.
 
 Netlist checks
 --------------
@@ -920,8 +970,8 @@ Design review cases
 -------------------
 
 ``doc/design_review.rst`` names the run that covers each case of the design
-review, and every run it names is in CI or in one of the acceptance targets
-above.
+review, and every run it names is in CI or in one of the acceptance
+targets.
 
 Known failures
 --------------
@@ -936,7 +986,7 @@ known_failures.txt: NAME`` and fails its group, so a line is removed as soon
 as its run passes. A run that has passed once is never listed, so any
 regression fails CI. The model self-test and the link model test report no
 single runs, so each counts as one run (``model selftest`` and
-``channel test``). The list itself is the record of which runs fail today.
+``channel test``). The list itself records which runs fail.
 
 Running
 -------
@@ -948,8 +998,8 @@ Running
      - what it runs
    * - ``make test``
      - link model test, model tests, unit tests, the top-level, control,
-       PM-16-QAM, format, case, swap and readout tests at N = 8, the
-       random-start run and the N = 64 smoke run, four groups at a time
+       PM-16-QAM, format, case, swap and readout tests at N = 8, the link
+       tests, the random-start run and the N = 64 smoke run
    * - ``make coverage``
      - the CI runs at N = 8 in the Verilator build, ``COVERAGE_PARALLEL``
        (default 4) at a time, each with its own data file and log, with the
@@ -1002,8 +1052,8 @@ and the tap snapshot, capture, interrupt and foe drift tests in
 
 ``make -f dv/dv.mk test`` runs its groups (``test-top``, ``test-control``,
 ``test-smoke``, ``test-qam16``, ``test-formats``, ``test-cases``,
-``test-swap``, ``test-readouts``, ``ci-unit``, ``ci-model``, ``ci-channel``
-and ``test-random-start``) as many at a time as ``DV_JOBS`` sets (4 by
+``test-swap``, ``test-readouts``, ``test-link``, ``ci-unit``, ``ci-model``,
+``ci-channel`` and ``test-random-start``) as many at a time as ``DV_JOBS`` sets (4 by
 default), and shows each group's output in one piece when it ends. Every
 group closes with ``NAME: N passed, M failed``, and the whole set with
 ``dv: N passed, M failed``, counting groups. The ``ci-`` groups run the model
@@ -1020,4 +1070,4 @@ The testbench lints clean with the design under Verilator at every size:
     verilator --lint-only -Wall --timing rtl/lint.vlt -f rtl/tdr_sim.f \
       dv/tb/tb_top.sv --top-module tb -GSYM_PER_CLK=8
 
-Its few waivers sit in the file, each with its reason.
+Its waivers sit in the testbench sources, each with its reason.
