@@ -1,15 +1,14 @@
 Design review
 =============
 
-The receiver plan was reviewed against the requirements before design work
-started, by working concrete cases through it: operations that meet on the
-same state, errors and resets in mid-operation, mode changes and the budgets.
-A second reading of the plan added the cases R-1 to R-6, and faults found
-later in verification add R-7 onward. Each row below gives
-the failing case, its severity, how the design answers it and the test or run
-that covers it, by its top-level test name (``dv/dv.mk``) or make target.
-A test is named only if it exists and passes. "Not yet" means no passing
-test covers the case, and the test plan says what exists.
+The review worked concrete cases through the receiver plan against the
+requirements before design work started: operations that meet on the same
+state, errors and resets in mid-operation, mode changes and the budgets. It
+found the cases DR-01 to DR-15, a second reading of the plan found R-1 to
+R-6, and R-7 onward are faults found in verification. Each row gives the
+failing case, its severity, how the design answers it and the test or run
+that covers it, by its top-level test name (``dv/dv.mk``) or make target. A
+test is named only if it exists and passes.
 
 .. list-table::
    :header-rows: 1
@@ -103,8 +102,8 @@ test covers the case, and the test plan says what exists.
      - The decision-directed equalizer error used the cpe phase alone, at the
        wrong position for the delayed polarization, and diverges at 1 GHz.
      - high
-     - cpe returns the foe ramp plus its own phase for each polarization at
-       that polarization's own position after pal. The eq history covers the
+     - cpe returns, for each polarization, the foe ramp plus the cpe phase
+       at that polarization's position after pal. The eq history covers the
        return delay plus ceil(32/N) beats.
      - the D = 32 PM-16-QAM run at 2 GHz (``make -f dv/dv.mk test-long``,
        BER below the target and bit exact)
@@ -119,7 +118,7 @@ test covers the case, and the test plan says what exists.
      - A timing loop through the synthesizer and the whole sample path
        settles in 16,000 to 25,000 symbols at N = 64, and N = 8 hides it.
      - high
-     - The fast loop closes inside tr on its own Farrow output. The integral
+     - The fast loop closes inside tr, on the Farrow output. The integral
        path alone drives the synthesizer, and a feed-forward estimate presets
        the Farrow phase at acquisition.
      - ``timing_lock`` at N = 64 (``make -f dv/dv.mk accept-timing``, three
@@ -129,7 +128,7 @@ test covers the case, and the test plan says what exists.
        whole-block layout.
      - high
      - Layout runs unit by unit at N = 8 (N = 4 for a unit still too large),
-       synthesis of N = 64 is hierarchical.
+       and synthesis of N = 64 is hierarchical.
      - ``make pnr``, ``make synth`` (the README lists the size of each unit's
        layout)
    * - DR-13
@@ -253,8 +252,8 @@ test covers the case, and the test plan says what exists.
      - The recentring term is held at zero while the integrator lies beyond
        the word's range, except while the track is lost.
      - ``slips`` in PM-16-QAM on D = 0, 8, 16 and 32 (``make test``,
-       formats), each slip's window and the whole run within 8 errors per
-       slip above the background
+       formats), each slip's window and the whole run within the slip cost
+       bound of the test plan
    * - R-11
      - A loss of signal that ends with the last ACQ_TIMING beat in the last
        six beats of a foe block leaves that block with outage residue alone.
