@@ -246,7 +246,7 @@ Tests
 
 Every test prints ``NAME: N passed, M failed`` and exits non-zero on a
 failure. CI runs them at N = 8 with seed 1 unless noted. A BER within the
-target means a BER of at most 3.8e-3.
+target is at most 3.8e-3.
 
 .. list-table::
    :header-rows: 1
@@ -285,8 +285,8 @@ target means a BER of at most 3.8e-3.
        each forcing takes instead
      - slips counted both ways, one overrun beat per drop, an erased symbol
        per insert, symbol errors within the bound of Slip cost in each
-       slip's window and over the whole run, the link up throughout, frame marks on every found frame, model match. With
-       ``+no_slips``, no slip
+       slip's window and over the whole run, the link up throughout, frame
+       marks on every found frame, model match. With ``+no_slips``, no slip
      - CI. The formats group repeats it in every format on D = 0, 8, 16
        and 32 wherever no other run slips that pair (PS-QPSK only on a
        delayed link), at 24 dB in PM-16-QAM and 128-SP-QAM. The PM-16-QAM
@@ -373,10 +373,10 @@ target means a BER of at most 3.8e-3.
        lateness of the slips so far, each taken within half a period of
        where it was aimed
      - a slip before the boundary beat, in it, inside D and after D, each
-       reached at least once; every commit where the last one, the
-       transmitter's length and the slips between put it; the framer finds
-       each committed frame with its mark unless a drop hit its header; at
-       most 16 symbol errors per switch; model match
+       reached at least once. Every commit where the last one, the
+       transmitter's length and the slips between put it, and the framer
+       finds each committed frame with its mark unless a drop hit its
+       header. At most 16 symbol errors per switch, model match
      - CI (both directions), longer runs in test-long
    * - capture
      - D = 16 link, captures of the cpe output with SHIFT 0 at SYM_COUNT plus
@@ -386,10 +386,10 @@ target means a BER of at most 3.8e-3.
        a soft restart, reset in WAIT
      - the captured words, decided by the link models' reference demapper,
        give the output stream's bits symbol for symbol, and the arm over a
-       waiting capture leaves STATE in WAIT without CANCELLED; REFUSED and PSLVERR
-       on data for a past index; CANCELLED and STATE IDLE in the first
-       access after a soft restart; DONE survives a soft restart; reset
-       values in the first clock after reset
+       waiting capture leaves STATE in WAIT without CANCELLED. REFUSED and
+       PSLVERR on data for a past index, CANCELLED and STATE IDLE in the
+       first access after a soft restart, DONE kept through a soft restart,
+       and reset values in the first clock after reset
      - CI at N = 8, test-long at N = 64
    * - switch
      - the format order of ``+order`` (default all 20 ordered pairs and back),
@@ -489,28 +489,13 @@ target means a BER of at most 3.8e-3.
        reports are muted and the testbench drives its own, with numbers
        1,000 ahead of the framer's. Report A names a start on a drop, or a
        few symbols after it, and becomes the candidate. Report B names the
-       next frame where the row of ctl's candidate table needs it, taken
-       from the first drop that lies at the right distance after A's (each
-       other drop starts a new A). ``+row=0``: B on a drop on the
-       candidate's start (ambiguous report, candidate one symbol earlier).
-       ``+row=1``: B on a drop a symbol before the candidate's start
-       (ambiguous report, equal). ``+row=2``: A and B both on drops, B on
-       the candidate's start (two ambiguous reports). ``+row=3``: A on a
-       drop and B off any drop on the candidate's start (ambiguous
-       candidate, equal). ``+row=4``: A a symbol after a drop, B off any
-       drop on the candidate's start, which moves the x prediction there,
-       and C on the next drop if it falls exactly on the next predicted
-       start (ambiguous report, x prediction one symbol earlier). Then the
-       framer's reports return
+       next frame where the row (``+row``) of ctl's candidate table needs
+       it, taken from the first drop that lies at the right distance after
+       A's (each other drop starts a new A). Then the framer's reports
+       return. The rows are listed below
      - the row reached within 400 drops, one mismatch per driven report
        but none for C, equal to the model's count of ``report_mismatch``
-       events. Rows 0, 1 and 3: the frame after B's marked on the start that
-       the table gives (the candidate's for row 0, B's implied start
-       otherwise, moved by the drops before it) and on neither neighbour.
-       Row 4: C's frame marked on its dropped start, and the frame after it
-       one symbol before C's implied start and on neither neighbour. Two
-       mismatches to return to the framer's frames. Row 2: no mark on either start, every frame
-       found still marked, no mismatch on return. Every frame found after
+       events, the row's marks as listed below, every frame found after
        the return marked, model match
      - CI (link group)
    * - track_ramp
@@ -637,6 +622,43 @@ target means a BER of at most 3.8e-3.
        spacing) of the channel's offset at the read, and the checks of
        offset_edge at the end
      - CI (readouts) at N = 8 and 64
+
+.. list-table:: report_rows cases
+   :header-rows: 1
+
+   * - ``+row``
+     - reports
+     - row of ctl's candidate table
+     - marks
+   * - 0
+     - B on a drop on the candidate's start
+     - ambiguous report, candidate one symbol earlier
+     - the frame after B's marked on the candidate's start, moved by the
+       drops before it, and on neither neighbour. Two mismatches to return
+       to the framer's frames
+   * - 1
+     - B on a drop a symbol before the candidate's start
+     - ambiguous report, equal
+     - the frame after B's marked on B's implied start, moved by the drops
+       before it, and on neither neighbour. Two mismatches to return to the
+       framer's frames
+   * - 2
+     - A and B both on drops, B on the candidate's start
+     - two ambiguous reports
+     - no mark on either start, every frame found still marked, no
+       mismatch on return
+   * - 3
+     - A on a drop and B off any drop on the candidate's start
+     - ambiguous candidate, equal
+     - as row 1
+   * - 4
+     - A a symbol after a drop, B off any drop on the candidate's start,
+       which moves the x prediction there, and C on the next drop if it
+       falls exactly on the next predicted start
+     - ambiguous report, x prediction one symbol earlier
+     - C's frame marked on its dropped start, and the frame after it one
+       symbol before C's implied start and on neither neighbour. Two
+       mismatches to return to the framer's frames
 
 pdl_step was tried at the losses (``+pdl_db``) and rotations (``+sop_rate``)
 below. With any rotation tried, the equalizer followed the rotation instead
