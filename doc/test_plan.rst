@@ -829,9 +829,7 @@ coverage must each stay at 90% or above.
    * - slip drop and insert, in each format, on D = 0, 8, 16 and 32
        (PS-QPSK not on D = 0)
      - ``slip_cg.slip``, 38 bins
-     - slips in every format (the formats group), slip_switch. The four
-       PM-16-QAM runs reach their bins but fail their error bound at 24 dB
-       and are listed as known failures
+     - slips in every format (the formats group), slip_switch
    * - a slip before, in and after the boundary beat of a commit, and
        inside D
      - ``slip_before_boundary``, ``slip_in_boundary``,
