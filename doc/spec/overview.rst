@@ -5,10 +5,10 @@ tdr is a coherent receiver for dual-polarization optical links. It runs on
 one clock (``clk_i``, 400 MHz) with one asynchronous active-low reset. The
 top-level parameter ``SYM_PER_CLK``, written N here, sets the width of the
 whole design: 64 for the full-size build, 8 for layout and most simulation,
-and any power of two from 4 to 64 works. Every clock the block takes 2N
+and any power of two from 4 to 64 works. In each clock the block takes 2N
 8-bit samples on each of the four ADC lanes and presents N decided symbols
 to the FEC framer. Nothing stalls, and the latency from input to output is a
-fixed number of clocks for a given N, the same in every format.
+fixed number of clocks for a given N.
 
 .. code-block:: text
 
@@ -30,17 +30,17 @@ symbol lane k, and sample 2k is the one centred on the symbol. From the eq
 output on a beat holds N complex symbols per polarization. Lane 0 is always
 the earliest.
 
-Every unit has a fixed latency in clocks, given by a function of N in
+Each unit has a fixed latency in clocks, given by a function of N in
 ``tdr_pkg`` (``fe_latency`` and so on). The data, the erasure mask and the
-sideband leave a unit exactly that many clocks after they enter it, in every
-format and across a format switch. The total latency is the sum and is
-readable in the ``LATENCY`` register.
+sideband leave a unit that many clocks after they enter it, in all formats
+and across a format switch. The total latency is the sum and is readable in
+the ``LATENCY`` register.
 
 .. list-table:: Units
    :header-rows: 1
 
    * - unit
-     - job
+     - function
      - specification
    * - tdr_fe
      - DC removal, skew, IQ orthogonalization, AGC, loss of signal
@@ -76,8 +76,8 @@ readable in the ``LATENCY`` register.
      - APB4 registers and interrupt
      - ../registers.rst
 
-The rotator shared by several units is in rotate.rst and the five formats'
-constellations and bit tables are in formats.rst.
+The rotator that several units share is described in rotate.rst, and the
+constellations and bit tables of the five formats in formats.rst.
 
 Sideband
 --------
@@ -91,7 +91,7 @@ the tag travels with the data to the output. The tag is ``side_t``:
    * - field
      - meaning
    * - valid
-     - the beat carries data; data in an invalid beat is don't-care
+     - the beat carries data (data in an invalid beat is don't-care)
    * - commit_x, commit_y
      - lane of the first symbol of the pending generation in the transmitted
        x and y polarizations
@@ -100,9 +100,9 @@ the tag travels with the data to the output. The tag is ``side_t``:
    * - slip, slip_drop
      - lane of a timing slip and its direction (drop or insert)
    * - pair_phase
-     - PPM pair phase, set by pal and zero before it: when 0, lane 0 of the
+     - PPM pair phase, set by pal and zero before it. When 0, lane 0 of the
        beat opens a slot pair, and when 1 it closes the pair opened by lane
-       N-1 of the previous beat
+       N-1 of the previous beat.
    * - acq
      - acquisition state that ctl assigned to the beat
 
@@ -110,8 +110,8 @@ Before pal the x and y marks differ, because the transmitter delays y by D
 symbols. pal aligns the polarizations, so from its output on only the x marks
 are used and the y marks are zero. The erasure mask (one bit per lane) travels
 beside the tag. It is set on a symbol that tr inserted at a slip and on the
-one 4D symbol that pal cannot pair after a slip, and erased lanes are left
-out of every estimator and every adaptation.
+one 4D symbol that pal cannot pair after a slip. Erased lanes are left out
+of all estimators and all adaptation.
 
 Symbol index
 ------------
@@ -120,8 +120,8 @@ ctl counts valid beats at its output. The index of lane L of beat b is
 N*b + L, counted from the first valid beat after reset or a soft restart, and
 ``sym_count`` is the index of lane 0 of the current beat. A timing slip
 changes no index: an inserted symbol has an index and is erased, and a
-dropped symbol has none. Every other point in the pipeline finds the index of
-its beat from the counter and the fixed latencies.
+dropped symbol has none. Any other point in the pipeline finds the index of
+a beat from the counter and the fixed latencies.
 
 Numbers
 -------
@@ -141,7 +141,7 @@ Numbers
        ``agc_target`` (reset value 16384, an RMS of 128)
    * - symbol (``sym_t``)
      - 12-bit signed real and imaginary parts
-     - PM-QPSK points at +/-256 per component, every format at the same mean
+     - PM-QPSK points at +/-256 per component, all formats at the same mean
        power per polarization, 131072
    * - phase (``phase_t``)
      - 16-bit unsigned, modulo 2^16
@@ -165,19 +165,20 @@ At arm ctl freezes the shadow set as the pending generation and places the
 commit token on the first symbol of that frame. fe and tr take their pending
 settings at the beat strobe in the clock the token is inserted. From eq on a
 unit uses the pending generation for the lanes at or above the commit mark in
-the beat that carries it and for every later beat. A force (reset default,
-load-now, or a restart after the token was inserted) loads it into every unit
-at once. ctl.rst gives the arm, refusal and cancel rules.
+the beat that carries it and for all later beats. A force loads the pending
+generation into all units at once. The forces are the reset default, a
+load-now and a restart after the token was inserted. ctl.rst gives the arm,
+refusal and cancel rules.
 
 Transmitter conventions
 -----------------------
 
-The transmitter delays its y polarization by D symbols (0 on a link that never
-carries PS-QPSK, otherwise 8 to 32) in every format on that link, so a frame
-or commit boundary reaches the receiver D symbols later in y than in x. D is a
-link setting and changes only through reacquisition. Which equalizer output
-carries the transmitted x polarization is the polarization assignment that
-ctl holds.
+The transmitter delays the y polarization by D symbols in all formats on a
+link, and a frame or commit boundary therefore reaches the receiver D symbols
+later in y than in x. D is 0 on a link that never carries PS-QPSK and 8 to 32
+otherwise. It is a link setting and changes only through reacquisition. Which
+equalizer output carries the transmitted x polarization is the polarization
+assignment that ctl holds.
 
 Output stream
 -------------
@@ -211,13 +212,14 @@ the low bits:
    * - bits
      - field
    * - 0
-     - overrun: a symbol was dropped at a slip in this beat
+     - overrun, set when a symbol was dropped at a slip in this beat
    * - 1
-     - not locked: the acquisition state is not link up
+     - not locked, set when the acquisition state is not link up
    * - 2
-     - search: the framer should search for frames (state SEARCH or UP)
+     - search, set when the framer should search for frames (state SEARCH
+       or UP)
    * - 5:3
      - format of the last lane of the beat
 
-``m_axis_tvalid`` is high for every beat that carries data, and there is no
-``tready`` because the line cannot stall.
+``m_axis_tvalid`` is high for each beat that carries data. There is no
+``tready``, because the line cannot stall.
