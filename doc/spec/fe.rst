@@ -5,10 +5,10 @@ The front end takes the four 8-bit ADC lanes (XI, XQ, YI, YQ) and hands
 timing recovery two streams of complex samples at a fixed power. Each real
 lane first has its DC removed and its skew corrected by a short
 interpolator. Each polarization is then made orthogonal by Gram-Schmidt
-(Q loses its projection on I), and every real lane gets its own gain, so the
-four components leave at the same mean power. Because each lane is scaled
-on its own, the gains finish the normalization step of Gram-Schmidt as
-well. Every loop in the unit converges by small steps. Nothing is divided.
+(Q loses its projection on I), and a separate gain on each real lane brings
+the four components to the same mean power. Because the lanes are scaled
+separately, the gains also do the normalization step of Gram-Schmidt. All
+loops in the unit converge by small steps, and nothing is divided.
 
 All arithmetic is two's complement. ``x >>> s`` is an arithmetic shift
 right (a floor division by 2^s), ``sat_w(x)`` clips x to the signed range of
@@ -121,12 +121,13 @@ later. In every cycle
 where sum is the tree output of that cycle and ``dc_shift`` is the active
 setting. The sum readable in cycle t belongs to beat t - 5. The register
 written at the end of cycle t is first used by beat t in stage 2, so the DC
-subtracted from beat b includes the block means of beats up to b - 5. For N = 64 the mean is ``sum << 1``, for N = 4 it is ``sum << 5``.
+subtracted from beat b includes the block means of beats up to b - 5. For
+N = 64 the mean is ``sum << 1``, and for N = 4 it is ``sum << 5``.
 
 Skew correction
 ---------------
 
-Each real lane has its own skew setting (``skew_xi`` and so on), a signed
+Each real lane has a skew setting (``skew_xi`` and so on), a signed
 8-bit delay in units of 1/64 sample. A positive value delays the lane, so
 output sample j is the input at position ``j - skew/64``. The range is -2
 to +1.98 samples. With ``n = -skew`` (9 bits),
@@ -154,7 +155,7 @@ Gram-Schmidt orthogonalization
 
 Each polarization has a coefficient ``c`` [16] (Q14, reset 0). Stage 9
 removes ``c`` times I from Q. The coefficient is trained on the output
-samples: the products ``out_I * out_Q`` of the 2N samples of a
+samples. The products ``out_I * out_Q`` of the 2N samples of a
 polarization are taken in the cycle the beat is on the output ports,
 registered, and summed by a 4-stage tree. In the cycle after the tree's
 output is readable, ``C = sum >>> L`` [20] is registered, and in the next
@@ -177,30 +178,26 @@ the next cycle (unless it is the cycle of the gain preset below)
 
 ``g <= (live && power < los_threshold) ? g : satu_16(g + (err >>> agc_shift))``
 
-(except in the one cycle of the gain preset below)
-
 where ``power`` is the input power register of the same cycle (see Loss of
 signal), ``los_threshold`` the active setting, and ``live`` a flag that is
 cleared by reset and clear and set at the end of the first cycle whose
 ``power`` is at or above the threshold. The gains therefore hold while the
 input is below the loss-of-signal threshold once a signal has been seen,
-and a start is not affected. Without the hold,
-an outage would wind them up towards the maximum, and the first beats after
-it would be far too large for eq, which then takes thousands of clocks to
-converge again. With it, reacquisition starts from the gain of the live
-signal.
+and a start is not affected. Without the hold, an outage would wind them
+up towards the maximum, and the first beats after it would be far too large
+for eq, which then takes thousands of clocks to converge again. With it,
+reacquisition starts from the gain of the live signal.
 
 The timing is that of the coefficient, so the power of output beat b
 updates the gains used by beat b + 9 in stage 10. The error register itself
 resets to zero, and from cycle 1 on it holds ``agc_target`` minus the power
 of the (zero) blocks ahead of the first one, so the gains start to rise
-before real data reaches the output. ``live`` is still clear then, so the
-hold does not stop them. The output then settles
-at ``agc_target`` mean power per real component (RMS 128 for 16384). The
-step per beat is about ``2 * agc_target / (g * 2^agc_shift)`` of the
-remaining error, so we keep agc_shift at 9 or above to avoid ringing when
-the gain is small (a strong input) against the loop delay of about 10
-beats.
+before real data reaches the output. ``live`` is still clear then, and the
+hold does not stop them. The output then settles at ``agc_target`` mean
+power per real component. The step per beat is about
+``2 * agc_target / (g * 2^agc_shift)`` of the remaining error, so we keep
+agc_shift at 9 or above to avoid ringing when the gain is small (a strong
+input) against the loop delay of about 10 beats.
 
 Gain preset
 ~~~~~~~~~~~
@@ -315,4 +312,4 @@ Status
    * - ``gain_xi``, ``gain_xq``, ``gain_yi``, ``gain_yq``
      - the gain ``g`` of each real lane, Q12, as used in stage 10
 
-Every status field is a register output.
+All status fields are register outputs.
