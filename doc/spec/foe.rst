@@ -4,15 +4,15 @@ Frequency offset estimator
 ``tdr_foe`` measures the carrier frequency offset left after the equalizer and
 removes it with a phase ramp. The estimate is feed-forward: we average the
 fourth-power differential s[k]^4 * conj(s[k-1]^4) over a block of beats, take
-its angle, and divide by four. Every beat is then derotated by a ramp that
-advances by exactly the estimate per symbol, in integer phase arithmetic, so
-nothing is rounded or accumulated per lane. A slow integrator of the estimate
-gives the LO offset word.
+its angle, and divide by four. Each beat is then derotated by a ramp that
+advances by the estimate per symbol in integer phase arithmetic, and nothing
+is rounded or accumulated per lane. A slow integrator of the estimate gives
+the LO offset word.
 
-The latency is ``foe_latency(N)`` = 4 clocks for every N and format: one input
-register and the rotator (rotate.rst). Data, erase mask and sideband pass
-through unchanged apart from the rotation, except for the beats that a clear
-drops (see Clear).
+The latency is ``foe_latency(N)`` = 4 clocks at any N and in any format, made
+up of one input register and the rotator (rotate.rst). Data, erase mask and
+sideband pass through unchanged apart from the rotation, except for the beats
+that a clear drops (see Clear).
 
 Ports
 -----
@@ -54,8 +54,8 @@ Units
 The frequency estimate f is a signed 16-bit count of phase units per symbol,
 where 2^16 phase units are one turn. One unit is Rs/65536 (390.625 kHz at
 25.6 GBd), and positive f means the received constellation turns
-counter-clockwise. The requirement of +/-2.5 GHz is +/-6400 units. The range of
-a blind fourth-power estimator is +/-Rs/8 (+/-8192 units).
+counter-clockwise. The specified offset range of +/-2.5 GHz is +/-6400 units.
+The range of a blind fourth-power estimator is +/-Rs/8 (+/-8192 units).
 
 Fourth power
 ------------
@@ -116,9 +116,8 @@ block the accumulator A (the exact sum of the beat sums of the block) gives the
 average m = A >>> block_log2 for each component, and A restarts at zero.
 
 If m is (0, 0) the block is dropped. The estimate, F and the LO integrator
-keep their values, and so does the lock count, except that a dropped block
-that holds a valid beat tagged ACQ_RESET or ACQ_TIMING still sets the lock
-count to zero (see Lock).
+keep their values, and Lock gives what a dropped block does to the lock
+count.
 
 Angle
 -----
@@ -179,6 +178,9 @@ Through a V&V stage with a window of 96 symbols and D = 16, the PM-16-QAM
 symbol error rate at 16 dB falls from 8.2e-2 with gain 1 to 8.5e-3 with gain
 1/4, while PM-QPSK at 9 dB with a window of 32 is unchanged at 5.5e-3.
 
+Lock
+----
+
 ``stat_o.freq`` is e. ``stat_o.locked`` is set after four blocks in a row with
 ``|e' - e|`` <= 256 and cleared by any block with ``|e' - e|`` > 256 (and by reset or
 clear). Once locked, a step above 256 needs an error of more than 1024 units,
@@ -197,8 +199,9 @@ carry that lock into the next acquisition. A lock therefore forms only on
 four blocks in a row that lie wholly after the last beat tagged ACQ_TIMING,
 while eq adapts.
 
-A dropped block that holds such a beat sets the lock count to zero too, in
-the same clock as if the block had given an estimate. ``stat_o.locked``
+A dropped block keeps the lock count, except that a dropped block that holds
+a valid beat tagged ACQ_RESET or ACQ_TIMING also sets the lock count to zero,
+in the same clock as if the block had given an estimate. ``stat_o.locked``
 therefore falls one clock after the clock in which ``stat_o.freq`` would have
 first shown that estimate. Nothing else changes on a dropped block, and the
 step of the next update is taken against the estimate held before it. This
@@ -236,10 +239,10 @@ after e changes. For the beat entering foe in clock c, with base B(c):
 
 all modulo 2^16, with D = ``link_i.pol_delay``. B starts at zero after reset or
 clear and advances after every valid beat, B(c+1) = B(c) + N*F(c). Invalid
-beats do not advance it. So the x ramp is continuous when F changes: the lane
-after the last lane of one beat always gets exactly one more step of the old F.
+beats do not advance it. The x ramp is therefore continuous when F changes,
+and the lane after the last lane of one beat gets one more step of the old F.
 
-The D term places each polarization at its own received position. pal pairs
+The D term places each polarization at its received position. pal pairs
 the x symbol at position n with the y symbol received at position n + D, so the
 y symbol has seen D more steps of the offset. The y ramp therefore steps by
 D times the change of F when F changes, which cpe follows like any other phase
@@ -289,16 +292,19 @@ Status
 ========  ==========================================================
 Field     Meaning
 ========  ==========================================================
-locked    estimate stable for four blocks (see above)
+locked    estimate stable for four blocks (see Lock)
 freq      current estimate e in frequency units
 ========  ==========================================================
 
 Assertions
 ----------
 
-The module asserts that the estimate never leaves +/-10240, that the
-sideband leaves exactly ``foe_latency(N)`` clocks after it enters (with
-``valid`` only falling), that no beat leaves valid or erased in the four
-clocks after a clear, that the outputs of valid beats are known, and that
-``stat_o.locked`` is low in the clock after a block that holds a beat tagged
-ACQ_RESET or ACQ_TIMING sets the lock count to zero.
+The module asserts that:
+
+* the estimate never leaves +/-10240,
+* the sideband leaves ``foe_latency(N)`` clocks after it enters, with
+  ``valid`` only falling,
+* no beat leaves valid or erased in the four clocks after a clear,
+* the outputs of valid beats are known,
+* ``stat_o.locked`` is low in the clock after a block that holds a beat tagged
+  ACQ_RESET or ACQ_TIMING sets the lock count to zero.
