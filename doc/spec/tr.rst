@@ -12,7 +12,7 @@ reach is applied to the Farrow phase instead. A slow third path feeds the
 Farrow phase's distance from mid-window into the synthesizer word, which
 keeps the phase centred through a Doppler ramp. At acquisition a
 feed-forward block estimate presets the Farrow phase. A second square-law
-estimate on tr's own output watches for the case in which the loop cannot
+estimate on the output of tr watches for the case in which the loop cannot
 follow and the sampling phase slides through a whole symbol without a wrap.
 Such a slide is reported as a slip and raises the ``track_lost`` flag.
 
@@ -167,13 +167,13 @@ cycle:
 range, that is when ``acc >>> 16`` is above 2^23 - 1 or below -2^23 (the
 test that makes ``over`` below non-zero), and ``track_lost`` is the flag
 held in the cycle (see Track loss). Beyond the synthesizer range the Farrow
-phase sweeps the window from wrap to wrap on purpose, so recentring it
-would only integrate that sweep into ``acc``. After a drop the phase spends
-most of its time on one side of mid-window, which wound ``acc`` 140 to
-210 ppm past the line rate, and when the rate came back inside the range
-the loop held a standing Gardner error of several thousand that cost
-PM-16-QAM thousands of symbols. While ``track_lost`` is set the term is
-kept, because the slide count at 4,500 ppm and N = 64 relies on it.
+phase sweeps the window from wrap to wrap, and recentring it would only
+integrate that sweep into ``acc``. After a drop the phase spends most of
+its time on one side of mid-window, and recentring would wind ``acc`` 140 to
+210 ppm past the line rate. When the rate came back inside the range, the
+loop would then hold a standing Gardner error of several thousand, which
+costs PM-16-QAM thousands of symbols. While ``track_lost`` is set the term
+is kept, because the slide count at 4,500 ppm and N = 64 relies on it.
 
 A wrap down (t at or above 3 * 2^17) is an insert and a wrap up (t below
 -3 * 2^17) is a drop. The flag is held beside ``tau``. In a cycle in which
@@ -250,7 +250,7 @@ symbol the Gardner detector pulls it on towards the next symbol, so a
 symbol is lost or repeated and the detector mean comes back to zero. We
 catch this with the square-law timing vector of "A New Non-Data-Aided
 Feedforward Symbol Timing Estimator Using Two Samples per Symbol" (Lee), the
-same estimator as the preset, run on tr's own output. Its angle is the
+same estimator as the preset, run on the output of tr. Its angle is the
 sampling error modulo one symbol (zero on time, positive for late samples),
 so a slide turns it once round the circle. The vector of output beat b is,
 over every output sample o_j of the beat (j = 0 to 2N-1) and the last
@@ -265,13 +265,13 @@ sample o_{-1} of the beat before, both polarizations added:
 As in the Gardner detector, o_{-1} is sample 2N-1 of the output beat held
 in the cycle before, which is zero in the first cycle after reset or clear.
 The j = 0 term is added with a positive sign, so every pair of neighbouring
-output samples enters Vi exactly once. Note that the preset's sum starts at
+output samples enters Vi once. Note that the sum of the preset starts at
 j = 1. Such a sum has one more negative term than positive ones, which
 biases Vi by about the power of one sample per beat. Against the 2N terms
-of a beat that bias is small at N = 64, but at N = 8 it moved the vector's
-circle so far off the origin that a slide swung the vector back and forth
-between sectors 3 and 0 instead of turning it round, and no slide was
-found. In lock the biased vector also sat near the edge of sector 3 at
+of a beat that bias is small at N = 64, but at N = 8 it moves the circle of
+the vector so far off the origin that a slide swings the vector back and
+forth between sectors 3 and 0 instead of turning it round, and no slide is
+found. In lock the biased vector also sits near the edge of sector 3 at
 N = 8 and inside it at N = 4.
 
 The products are held in cycle b + 7, the signed sums of each sample index
@@ -292,58 +292,74 @@ in a cycle is
 
     sector = Ar > |Ai| ? 0 : -Ar > |Ai| ? 2 : Ai >= 0 ? 1 : 3
 
-so sector 0 is on time, 1 late, 2 half a symbol off and 3 early. Three
-registers follow it: ``previous``, the sector of the cycle before, ``side``
-(none, 1 or 3), the last of sectors 1 and 3 visited, and ``armed``, which
-is set at the end of every cycle in which ``locked`` is high and cleared at
-the end of a cycle with ``acquire_i`` high (the clear wins). A counter
-``settle`` [S + 2] gives the time since the averages last started from
-zero. It is cleared at the end of every cycle in which the loop is held,
-and at the end of every other cycle it counts up by one until it holds
-``2^(S+2) - 1`` (255 at N = 8, 31 at N = 64), where it stays. A further
-register, ``on_time``, is set at the end of every cycle in which ``armed``
-is set, the loop is not held, ``settle`` holds ``2^(S+2) - 1`` and
-``sector`` is 0, and cleared at the end of a cycle with ``acquire_i`` high
-(the clear wins). At the end of every cycle in
-which ``armed`` and ``on_time`` are set, the loop is not held, ``acquire_i``
-is low and ``sector`` is 1 or 3:
+so sector 0 is on time, 1 late, 2 half a symbol off and 3 early. The
+registers below follow it. Each is updated at the end of a cycle, and reset
+and clear set it to the value in the second column.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - reset and clear
+     - meaning and update
+   * - ``previous``
+     - 0
+     - the sector of the cycle before, takes ``sector`` in every cycle
+   * - ``side``
+     - none
+     - the last of sectors 1 and 3 visited (none, 1 or 3), takes
+       ``sector`` in the slide test below and is set to none by
+       ``acquire_i``
+   * - ``armed``
+     - 0
+     - set in every cycle in which ``locked`` is high, cleared in a cycle
+       with ``acquire_i`` high (the clear wins)
+   * - ``settle`` [S + 2]
+     - 0
+     - the time since the averages last started from zero. It is cleared in
+       every cycle in which the loop is held, and in every other cycle it
+       counts up by one until it holds ``2^(S+2) - 1`` (255 at N = 8, 31 at
+       N = 64), where it stays.
+   * - ``on_time``
+     - 0
+     - set in every cycle in which ``armed`` is set, the loop is not held,
+       ``settle`` holds ``2^(S+2) - 1`` and ``sector`` is 0, cleared in a
+       cycle with ``acquire_i`` high (the clear wins)
+
+At the end of every cycle in which ``armed`` and ``on_time`` are set, the
+loop is not held, ``acquire_i`` is low and ``sector`` is 1 or 3:
 
 * a slide is found if ``previous`` is 2 and ``side`` is the other one of 1
   and 3. It is a drop if ``sector`` is 3 (the samples came ever later) and
   an insert if it is 1.
 * ``side`` takes ``sector``.
 
-``previous`` takes ``sector`` at the end of every cycle. ``acquire_i`` sets
-``side`` to none. ``previous``, ``side``, ``armed``, ``settle`` and
-``on_time`` reset to 0, none, 0, 0 and 0, and a clear sets them to the same
-values. The slide flag (valid,
-drop) is registered from this test and so held in the cycle after it, and
-is zero in every other cycle. The
-vector of beat b is therefore tested in cycle b + 13 and its slide flag
-held in b + 14, the cycle in which it kicks the integrator (see Loop).
+The slide flag (valid, drop) is registered from this test and so held in
+the cycle after it, and is zero in every other cycle. The vector of beat b
+is therefore tested in cycle b + 13 and its slide flag held in b + 14, the
+cycle in which it kicks the integrator (see Loop).
 
 The averages start from zero after every hold, and zero lies in sector 1,
 so without ``on_time`` a pull-in from half a symbol off (sector 2 towards 3)
 would look like a slide from 1 to 3 and report a slip before the link is up.
 A real slide always leaves a locked loop from sector 0. Just after the
 preset hold the averages are still small and noisy while ``locked`` can
-already be high (see Lock time), and a vector that passed through sector 0
-by chance then gave a false slide during pull-in at N = 8. So ``on_time``
-waits for ``settle``, four time constants of the average. The side rule gives
-the test a quarter of a symbol of hysteresis. The
-vector has to pass from sector 1 through sector 2 into sector 3, which is
-five eighths of a symbol from on time, and it must come back through 2 into
-1 to count the other way. In lock the averaged vector stays in sector 0,
-and a slide moves it steadily round.
+already be high (see Lock time), and a vector that passes through sector 0
+by chance could then give a false slide during pull-in at N = 8.
+``on_time`` therefore waits for ``settle``, four time constants of the
+average. The side rule gives the test a quarter of a symbol of hysteresis.
+The vector has to pass from sector 1 through sector 2 into sector 3, which
+is five eighths of a symbol from on time, and it must come back through 2
+into 1 to count the other way. In lock the averaged vector stays in sector
+0, and a slide moves it steadily round.
 
-A slide is reported as a slip on the outputs exactly as a wrap: ``slip_o``
-is ``{valid: 1, drop, lane: 0}``, ``erase_o[0]`` is set for an insert, and
-``slip_drop`` or ``slip_insert`` pulse. The slide flag held in cycle c goes
-with the beat on the outputs in cycle c, unless that beat carries a wrap.
-It then waits one cycle in a pending register and goes with the next beat,
-which never carries a wrap because wraps are at least five beats apart. The
-symbol that was lost or repeated left some beats earlier, so the report is
-late by the detector's delay and averaging. A slide never masks lane 0 of
+A slide is reported on the outputs as a slip, in the same way as a wrap
+(see Slips). The slide flag held in cycle c goes with the beat on the
+outputs in cycle c, unless that beat carries a wrap. It then waits one
+cycle in a pending register and goes with the next beat, which never
+carries a wrap because wraps are at least five beats apart. The symbol that
+was lost or repeated left some beats earlier, so the report is late by the
+delay and averaging of the detector. A slide never masks lane 0 of
 the Gardner detector, because no lane of the reporting beat spans it.
 
 The kick is the frequency of one symbol per 256 beats. ``2^(40 - L2N)`` in
