@@ -135,7 +135,8 @@ Loop
 ----
 
 In cycle b + 12 three values are registered from E (``pstep`` and
-``istep`` are registered as zero while the loop is held, see below):
+``istep`` are registered as zero while the loop is held, see Hold through a
+loss of signal):
 
 .. code-block:: text
 
@@ -437,7 +438,7 @@ so the flag is held in cycles c + 1 to c + 58. While the flag is set, the
 zero, so ``tau`` and ``acc`` stand still. ``avg`` and the lock logic keep
 running.
 
-CORDIC, one step per cycle, widths 24 bits:
+The CORDIC takes one step per cycle, with 24-bit widths:
 
 .. code-block:: text
 
@@ -448,21 +449,6 @@ CORDIC, one step per cycle, widths 24 bits:
     A = 8192 4836 2555 1297 651 326 163 81 41 20 10 5 3 1
 
 z is kept modulo 2^16.
-
-Hold through a loss of signal
------------------------------
-
-Without a signal the detector sees only the noise floor, but the recentring
-term still feeds the Farrow phase into the integrator, and over an outage of
-a thousand clocks that walks the synthesizer word by a hundred ppm and
-more. While ``los_i`` is high in a cycle, the ``pstep``, ``istep``,
-``fsum`` and ``fstep`` registered in that cycle are therefore zero, exactly
-as in the preset hold, so ``tau``, ``acc`` and the word stand still. In
-short, the loop is held in every cycle in which the preset hold flag is set
-or ``los_i`` is high.
-``avg``, the lock logic, the boost counter and the preset keep running.
-When the signal returns, ctl starts a new acquisition, which presets
-``tau`` and boosts the gains again from the word the link had.
 
 Acquisition boost
 -----------------
@@ -505,6 +491,21 @@ at the end of the same cycle, so ``locked`` is never high while
 
 After ``track_lost`` falls, ``locked`` rises by the same rule, at the
 earliest 32 cycles later.
+
+Hold through a loss of signal
+-----------------------------
+
+Without a signal the detector sees only the noise floor, but the recentring
+term still feeds the Farrow phase into the integrator, and over an outage of
+a thousand clocks that walks the synthesizer word by a hundred ppm and
+more. While ``los_i`` is high in a cycle, the ``pstep``, ``istep``,
+``fsum`` and ``fstep`` registered in that cycle are therefore zero, as in
+the preset hold, and ``tau``, ``acc`` and the word stand still. In short,
+the loop is held in every cycle in which the preset hold flag is set or
+``los_i`` is high. ``avg``, the lock logic, the boost counter and the
+preset keep running. When the signal returns, ctl starts a new
+acquisition, which presets ``tau`` and boosts the gains again from the word
+the link had.
 
 Settings
 --------
@@ -644,11 +645,11 @@ the phase settles at ``r / k_c`` instead of drifting. The reset value
 centre. It adds a slow pole near ``k_c * g_p / k_i`` = 2^-9 per beat for
 every N, far enough below w_n to leave the damping alone.
 
-We checked this in closed loop with the fixed-point definition above
-(which matches the RTL beat for beat) and a synthesizer that follows the
-contract, on root-raised-cosine PM-QPSK with roll-off 0.2 and the fe
-latency in the sample path. The table gives the results at N = 64 over
-three runs per row (two in the last), with acquisition started at beat 20.
+The table gives closed-loop results at N = 64 from the fixed-point
+definition above, which matches the RTL beat for beat, with a synthesizer
+that follows the contract. The signal is root-raised-cosine PM-QPSK with
+roll-off 0.2, the fe latency is in the sample path, and acquisition starts
+at beat 20. Each row covers three runs (two in the last).
 
 .. list-table::
    :header-rows: 1
@@ -676,14 +677,14 @@ three runs per row (two in the last), with acquisition started at beat 20.
 
 The largest excursions come from the pull-in of the start offset, and the
 ramp itself holds the phase at ``r / k_c`` (0.27 sample in the faster
-ramp). The RMS sampling error after lock is 0.007 to 0.013 symbol. These
-runs were made with the wrap at one sample each way, and two of the eight
-slipped once during pull-in, before ``locked`` was set. The phase does not
-depend on where the wrap lies as long as none occurs, so against the
-present window the same excursions keep at least 0.54 sample of margin. A
-frequency preset from the phase drift of the block estimate would remove
-most of the pull-in travel. At N = 8 the same ramp stays within -0.06 to
-+0.23 sample.
+ramp). The RMS sampling error after lock is 0.007 to 0.013 symbol. The
+runs used a wrap at one sample each way, and two of the eight slipped once
+during pull-in, before ``locked`` was set. The phase does not depend on
+where the wrap lies as long as none occurs, so against the window of one
+and a half samples each way the same excursions keep at least 0.54 sample
+of margin. A frequency preset from the phase drift of the block estimate
+would remove most of the pull-in travel. At N = 8 the same ramp stays
+within -0.06 to +0.23 sample.
 
 Tracking limits
 ~~~~~~~~~~~~~~~
@@ -717,7 +718,7 @@ synthesizer range, lets the sampling phase slide through whole symbols
 without a wrap. The slide detector (see Slides) reports each of them as a
 slip, raises ``track_lost`` and kicks the integrator towards the rate. Note
 that the detector mean of a sliding phase averages out close to zero, so
-the old lock rule alone would keep ``locked`` set.
+a lock rule on ``avg`` alone would keep ``locked`` set.
 
 The count of slides is exact as long as the averaged vector turns slowly
 enough to pass through every sector. Its average spans about 512 symbols,
@@ -929,10 +930,10 @@ a wrap or a slide depending on the phase at the onset. Only a slide sets
 symbol to 1,500 ppm) need not lose the track.
 
 A shorter average does not help, because it turns noise into false slides
-in lock. A trial run with the earlier sum from j = 1 and ``S = 3`` (8 beats
-at N = 8) found 291 false slides in 10^6 symbols of the +/-50 ppm ramp at
-9.3 dB, and with the present sum an average of half the span still gave a
-few false slides in 10^6 symbols at N = 4, 8 and 16.
+in lock. With the vector summed from j = 1 and ``S = 3`` (8 beats at
+N = 8), a run of the +/-50 ppm ramp at 9.3 dB found 291 false slides in
+10^6 symbols. With the sum from j = 0, an average of half the span still
+gave a few false slides in 10^6 symbols at N = 4, 8 and 16.
 
 A ramp of at most ``6 / N^2`` ppm per symbol, capped at 0.05 for small N,
 keeps the phase inside the window and the first slip beyond the synthesizer
