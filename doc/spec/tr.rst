@@ -896,19 +896,18 @@ one that moves further has lost symbols without a report ("missed").
      - counted
 
 At N = 64 every slide is counted at 18 dB, and on the ramp also at 12 dB.
-Below that the vector is too noisy for slides as quick as these (one per
-26 beats at 4,500 ppm), and a few are missed, while ``track_lost`` stays up
-as long as the loop cannot follow. At N = 4, 8 and 16 every slide is counted
-at 18 dB. The N = 8 run at 4,500 ppm is marked missed because its distance
-peaks at 1.96 symbols. Beyond twice the synthesizer range a slide comes
-every few hundred beats there, and the distance grows while each waits for
-its report. The track test at the top level, which ramps back, ends where
-it started.
+Below that the vector is too noisy for slides as quick as these, and a few
+are missed, while ``track_lost`` stays up as long as the loop cannot follow.
+At N = 4, 8 and 16 every slide is counted at 18 dB. The N = 8 run at
+4,500 ppm is marked missed because its distance peaks at 1.96 symbols.
+Beyond twice the synthesizer range a slide comes every few hundred beats
+there, and the distance grows while each waits for its report. The track
+test at the top level, which ramps back, ends where it started.
 
-The average spans about 512 symbols at every N, which is 64 beats at N = 8,
-long against the loop's time constants, which are counted in beats. It is
-still short enough, because a loop that cannot follow at small N does not
-slip in quick steps but slides steadily, and the vector turns round once
+At N = 8 the average spans 64 beats, which is long against the time
+constants of the loop, counted in beats. It is still short enough, because
+a loop that cannot follow at small N does not slip in quick steps but slides
+steadily, and the vector turns round once
 per slide at that pace. The first slides that are found kick the integrator
 towards the rate, so a steep ramp inside the synthesizer range (3.2 ppm per
 symbol to 1,500 ppm in the top-level test ``track_ramp`` at N = 8) costs a
