@@ -191,7 +191,7 @@ synthesizer cannot take goes to the Farrow phase as a steady step per beat,
 so the loop follows a symbol rate up to twice the synthesizer range, and
 between the synthesizer range and twice that range it slips exactly once
 per symbol of drift. The rate must get there slowly enough for the
-integrator to follow, see Tracking limits below. ``fstep`` is registered
+integrator to follow (see Tracking limits). ``fstep`` is registered
 every cycle from the ``acc`` held in that cycle, and as zero while the loop
 is held:
 
@@ -578,8 +578,8 @@ position is continuous across a slip, because a wrap changes ``phase`` by
 exactly two samples and the symbol in each lane by one. The timing error of
 that symbol is the ADC time at position p, interpolated between the true
 times of the samples around it, minus the time of the symbol's ideal
-sampling instant, in symbol periods. Any constant offset of the channel's
-pulse and filters is the testbench's to remove.
+sampling instant, in symbol periods. The testbench must remove any
+constant offset of the channel pulse and filters.
 
 For example, at N = 8 a read that returns TR_PHASE = -65536 and
 TR_PHASE_INDEX = 80,000 says that symbol 80,000 was read at ADC position
@@ -729,8 +729,9 @@ so the slides come as fast as the rate demands (one per 26 beats at
 4,500 ppm and N = 64).
 
 The table lists closed-loop runs of the bit-exact models of fe and tr over
-the testbench's channel (``make -f dv/model/model.mk track-study``,
-PM-QPSK, roll-off 0.2, seed 1 unless stated). The symbol rate was moved from
+the channel of the testbench, with PM-QPSK at roll-off 0.2 and seed 1
+unless stated. The runs are made by the ``track-study`` target of
+``dv/model/model.mk``. The symbol rate was moved from
 0 ppm towards the target at the given ramp once the loop had locked, or
 swept as a triangle across +/-50 ppm. The distance is that between the
 symbols the channel sent into each beat leaving tr, less the drops plus
