@@ -52,7 +52,7 @@ zero state and treat the blocks before beat 0 as all zero. Note that the
 output of beat -1 (in cycle 10) already carries samples of beat 0 through
 the skew interpolator, and its power and correlation count in the loops.
 Beat b sits in pipeline stage k during cycle b + k, and it leaves on
-``x_o``/``y_o`` in cycle b + 11, so ``fe_latency(N)`` is 11 for every N.
+``x_o``/``y_o`` in cycle b + 11, so ``fe_latency(N)`` is 11 at any N.
 
 A load (``cfg_load_i`` high in cycle c) changes the active settings from
 cycle c + 1 on. Each setting is read in one stage, given below, so the first
