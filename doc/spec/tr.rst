@@ -365,7 +365,7 @@ the Gardner detector, because no lane of the reporting beat spans it.
 
 The kick is the frequency of one symbol per 256 beats. ``2^(40 - L2N)`` in
 the integrator is ``2^(24 - L2N)`` word LSB, which moves the sampling phase
-by 1/128 sample per beat at every N (61 ppm at N = 64, 488 ppm at N = 8).
+by 1/128 sample per beat at any N (61 ppm at N = 64, 488 ppm at N = 8).
 A loop that slides has a detector mean near zero and its integrator barely
 moves, so without the kick it would slide on long after the rate has
 stopped changing. Each slide moves the frequency one step towards the rate,
@@ -400,7 +400,7 @@ Feed-forward preset
 The preset uses the square-law estimator for two samples per symbol from
 "A New Non-Data-Aided Feedforward Symbol Timing Estimator Using Two
 Samples per Symbol" (Lee), with its weighting factor set to 1, which is
-unbiased for every roll-off. It runs on the first P = min(2N, 32) input
+unbiased for any roll-off. It runs on the first P = min(2N, 32) input
 samples s_j of each beat, both polarizations added:
 
 .. code-block:: text
@@ -560,7 +560,7 @@ Sampling instant readout
 
 ``phase`` says where the interpolator put the symbols of the beat on the
 outputs, so a testbench that knows when the ADC took each sample can
-measure the timing error of every readout against the channel's true
+measure the timing error of each readout against the channel's true
 symbol timing. mon reads it as TR_PHASE together with the index S of lane
 0 of that beat (TR_PHASE_INDEX).
 
@@ -627,7 +627,7 @@ A word step of one LSB moves the sampling phase by ``G = 2N * 2^-32``
 sample per beat, and the integral path adds ``k_i = K * 2^(8 - ki_shift)``
 word LSB per beat and sample of error. The pair forms a type-2 loop with
 ``w_n^2 = G * k_i`` and ``2 * zeta * w_n = g_p``. The reset value
-``ki_shift = 4 + L2N`` makes ``G * k_i = 2^-11`` for every N, so w_n is
+``ki_shift = 4 + L2N`` makes ``G * k_i = 2^-11`` at any N, so w_n is
 1/45 per beat and zeta is 1.4. The integral path goes round the
 synthesizer, the ADC and fe, about 30 clocks in all, and one step more
 integral gain leaves too little margin for that delay. Settling takes
