@@ -266,10 +266,10 @@ The integrator L is a signed 32-bit register, zero after reset or clear. After
 each block that updates e, if ``lo_enable`` of the beat that ended the block is
 set, L = sat32(L + ((e' * 2^16) >>> lo_shift)). ``lo_offset_o`` is L[31:16].
 
-Its LSB is one frequency unit (Rs/65536, 390.625 kHz at 25.6 GBd). A positive
-value asks the LO controller to raise the LO frequency by that amount, because
-the signal sits above the LO. With the LO following the word, e falls to the
-residual offset and the word holds the total correction.
+Its LSB is one frequency unit (see Units). A positive value asks the LO
+controller to raise the LO frequency by that amount, because the signal sits
+above the LO. With the LO following the word, e falls to the residual offset
+and the word holds the total correction.
 
 Clear
 -----
