@@ -138,7 +138,7 @@ Numbers
    * - fe and tr sample (``smp_t``)
      - 10-bit signed real and imaginary parts
      - AGC holds the mean power per real component per sample at
-       ``agc_target`` (reset value 16384, an RMS of 128)
+       ``agc_target`` (fe.rst), an RMS of 128 at the reset value
    * - symbol (``sym_t``)
      - 12-bit signed real and imaginary parts
      - PM-QPSK points at +/-256 per component, all formats at the same mean
