@@ -12,12 +12,11 @@ same source.
 Outputs are not swapped here. ``x_o`` is output 0 and ``y_o`` is output 1,
 and pal maps them to the transmitted polarizations with the assignment bit.
 
-This page defines the arithmetic exactly. All sums are exact integer sums
-unless a rounding or a saturation is named. ``>>>`` is an arithmetic
-(floor) shift, ``sat_W(v)`` clamps v to the W-bit signed range, and
-``M(t)`` is the content of a register during cycle t, that is after the
-clock edge that ends cycle t-1. Cycle c is the clock in which input beat c
-is on ``x_i``, and cycle 0 is the first clock after reset.
+All sums below are exact integer sums unless a rounding or a saturation is
+named. ``>>>`` is an arithmetic (floor) shift, ``sat_W(v)`` clamps v to the
+W-bit signed range, and ``M(t)`` is the content of a register during cycle
+t, that is after the clock edge that ends cycle t-1. Cycle c is the clock in
+which input beat c is on ``x_i``, and cycle 0 is the first clock after reset.
 
 Ports
 -----
@@ -144,9 +143,9 @@ the earliest. Output lane k reaches 4 samples back into beat c-1 (k = 0) and
 
 The input registers are zero after reset. A clear in cycle c also zeroes
 them at the edge that ends the cycle, in place of beat c, beat c-1 and the
-last four samples of beat c-2. Every output computed after that edge (beat
-c-1 and later) therefore sees those samples as zero, and beat c-1 comes out
-as exactly zero.
+last four samples of beat c-2. The outputs computed after that edge (beat
+c-1 and later) therefore see those samples as zero, and beat c-1 comes out
+as zero.
 
 Products and sum
 ~~~~~~~~~~~~~~~~
@@ -252,15 +251,15 @@ CMA radius and a 16-QAM bit chosen for each output, and a flag that is set when
 PM-2-PPM-QPSK rules it also holds, per output, the neighbours of the update
 lane (see Pair rules) and the lane's pair bit, and once per row the count
 bit of the pair phase correction. For PS-CMA it holds the lead fields (see
-PS-CMA of PS-QPSK). The row
-comes back out of the history in cycle h = c + 7 + RB, with RB =
+PS-CMA of PS-QPSK).
+
+The row comes back out of the history in cycle h = c + 7 + RB, with RB =
 ``return_delay(N)`` from the package. This is the cycle in which cpe returns
-the carrier phase of the same beat, so decision-directed errors can be formed
-from the row and the phase together. cpe defines the delay (cpe.rst, Phase
-return), and we take it from the package function, which is always even. The
-even value lets the history use two one-port RAMs: even rows go to one bank
-and odd rows to the other, and each clock one bank is written while the other
-is read.
+the carrier phase of the same beat, and the decision-directed errors are
+formed from the row and the phase together. The delay is defined by cpe
+(*Carrier phase estimator*, Phase return) and is always even. The even value
+lets the history use two one-port RAMs. Even rows go to one bank and odd rows
+to the other, and in each clock one bank is written while the other is read.
 
 Return contract with cpe
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -268,12 +267,12 @@ Return contract with cpe
 In cycle t, ``phase_x_i[u]`` must hold the total carrier phase (foe ramp plus
 cpe estimate) of the transmitted x symbol that left eq in lane k_u of the
 beat that left in cycle t - RB, and ``phase_y_i[u]`` the same for the
-transmitted y symbol. Each phase is taken at that symbol's own position at the
-pal output, which is why RB includes ceil(32/N) beats for the largest delay
-D = 32. ``phase_valid_i`` is high when the phases belong to a valid beat.
-For a PS-QPSK lane cpe returns in ``phase_x_i[u]`` the phase of transmitted x
-at the pal position of the aligned y symbol instead (cpe.rst), which only
-PS-CMA reads.
+transmitted y symbol. Each phase is taken at the position of its symbol at
+the pal output, which is why RB includes ceil(32/N) beats for the largest
+delay D = 32. ``phase_valid_i`` is high when the phases belong to a valid
+beat. For a PS-QPSK lane cpe returns in ``phase_x_i[u]`` the phase of
+transmitted x at the pal position of the aligned y symbol instead (*Carrier
+phase estimator*, Phase return), which only PS-CMA reads.
 
 We map the phases to our outputs with ``pol_swap_i`` as it is in cycle h.
 Output 0 takes ``phase_x_i[u]`` when it is low and ``phase_y_i[u]`` when it
@@ -314,11 +313,11 @@ the beat.
      - POWER (power decision)
      - POWER
 
-The states ACQ_RESET and ACQ_TIMING hold the taps (see below) whatever the
+The states ACQ_RESET and ACQ_TIMING hold the taps (see Hold) whatever the
 format. The rule then chosen is the one of ACQ_SEARCH for the 16-QAM formats,
-PAIR for PM-2-PPM-QPSK, PSCMA for PS-QPSK and CMA for PM-QPSK, and it only
-matters to the
-convergence filter and the pair phase count, which both ignore these beats.
+PAIR for PM-2-PPM-QPSK, PSCMA for PS-QPSK and CMA for PM-QPSK. It matters only
+to the convergence filter and the pair phase count, which both ignore these
+beats.
 A format code outside the five gives the rule ``none``, a zero error, so the
 taps are frozen.
 
@@ -392,16 +391,15 @@ and ``phase_valid_i`` was low in cycle h.
 Pair rules of PM-2-PPM-QPSK
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-In PM-2-PPM-QPSK each polarization powers exactly one slot of every slot
+In PM-2-PPM-QPSK each polarization powers one slot of every slot
 pair, at ``|y|^2 = 262144`` on the symbol scale, and leaves the other empty. A
 single slot is then either empty or a QPSK point of twice the power, which has
 the kurtosis of a Gaussian, so the CMA cost is flat and CMA cannot acquire.
 The energy of a whole pair is constant, though, and that is what we acquire
 on. Once the pair is known, a power decision (which slot of the pair carries
-the symbol) gives each slot its own radius, as the PPM detection of the
-reference on power-efficient formats (Practical Detection Schemes for Power
-Efficient Modulation Formats, sections 3.1 and 3.3) does with its partial
-decisions.
+the symbol) gives each slot a radius of its own, as the PPM detection of
+Practical Detection Schemes for Power Efficient Modulation Formats (sections
+3.1 and 3.3) does with its partial decisions.
 
 Each row keeps, for update lane k = k_u and output o, the symbols
 ``y = out_o[k]``, ``next = out_o[k+1]`` of the same beat and ``prev``, which
@@ -477,25 +475,29 @@ the last toggle, with reset counting as a clear in cycle 0. A clear in cycle
 c0, or a toggle at the edge that ends cycle c0, makes beat c0+1 the first one
 that can count. Without the rule for the toggle, the rows still in the
 history, written with the old phase, would find the new phase cheaper and
-toggle it straight back. The count bit of beat c is set when, in
-cycle c, ``side_i.valid`` is high, no update lane is erased, both outputs of
-every update lane have the rule PAIR or POWER, ``side_i.acq`` is neither
-ACQ_RESET nor ACQ_TIMING, the beat carries none of the marks ``commit_x``,
-``commit_y`` and ``slip``, and ``cfg_force_i`` and ``clear_i`` are low.
+toggle it straight back.
+
+The count bit of beat c is set when all of the following hold in cycle c:
+
+* ``side_i.valid`` is high and no update lane is erased.
+* Both outputs of every update lane have the rule PAIR or POWER.
+* ``side_i.acq`` is neither ACQ_RESET nor ACQ_TIMING.
+* The beat carries none of the marks ``commit_x``, ``commit_y`` and ``slip``.
+* ``cfg_force_i`` and ``clear_i`` are low.
 
 A 4-bit run counter R is updated at the edge that ends cycle h+6 for a row
 that counts. It is incremented when C_o < C_f, cleared when C_o > C_f and
 kept when they are equal. When the increment would reach 16 (``PAIR_RUN``), R
-is cleared instead and t = 1, so the held phase toggles at that edge and input
-beat h+7 is the first one that uses it (and the first one that can count). Rows already in the history keep the
-phase they were written with. Reset and a clear clear R, at the same edges as
-the phase.
+is cleared instead and t = 1. The held phase then toggles at that edge, and
+input beat h+7 is the first one that uses it (and the first one that can
+count). Rows already in the history keep the phase they were written with.
+Reset and a clear clear R, at the same edges as the phase.
 
 With the right phase and a converged equalizer C_f holds the noise only, while
 a pair that straddles two slot pairs has energy 0 or 2 times the target half
 of the time, so a wrong phase is left after 16 rows. During acquisition the
-two costs are close and the phase may toggle. That is intended: PAIR then
-follows whichever phase has the lower cost.
+two costs are close and the phase may toggle. This is intended, because PAIR
+then follows whichever phase has the lower cost.
 
 PS-CMA of PS-QPSK
 ~~~~~~~~~~~~~~~~~
@@ -503,10 +505,9 @@ PS-CMA of PS-QPSK
 The transmitter sends PS-QPSK as the 8-SP-QAM point set with y delayed by D
 symbols, so the two streams we see have PM-QPSK statistics, and plain CMA
 acquires them (ACQ_EQUALIZE and ACQ_CARRIER). Once the carrier is up we
-adapt on the aligned 4D pair instead, with the modified CMA for PS-QPSK that
-the reference on power-efficient formats names for this purpose (Practical
-Detection Schemes for Power Efficient Modulation Formats, section 3.1). In
-the polarization-switched basis of the pair exactly one polarization carries
+adapt on the aligned 4D pair instead, with the modified CMA for PS-QPSK of
+Practical Detection Schemes for Power Efficient Modulation Formats (section
+3.1). In the polarization-switched basis of the pair one polarization carries
 the symbol, at twice the power, and the other is empty. The cost::
 
     J = (|u|^2 + |v|^2 - 2R)^2 + 2 |u|^2 |v|^2
@@ -554,8 +555,8 @@ phase drift over D symbols, far too slowly for two rows to matter::
     psi(h) = (phase_y_i - phase_x_i) mod 2^16 in cycle h - 2 (update lane u),
              or 0 when phase_valid_i was low in cycle h - 2
 
-Let c and s be the rotator's coefficients of psi (rotate.rst, c(k) and s(k)
-with k = psi[15:6]). In cycle h, for an output o with the rule PSCMA, b is
+Let c and s be the coefficients of psi in the rotator (*Rotator*, c(k) and
+s(k) with k = psi[15:6]). In cycle h, for an output o with the rule PSCMA, b is
 turned by -psi (as ``rot(b, psi)`` without its rounding) and a by +psi::
 
     B_re = b_re*c + b_im*s          A_re = a_re*c - a_im*s
@@ -648,9 +649,10 @@ Block accumulation
 ~~~~~~~~~~~~~~~~~~
 
 The beat gradient of beat c reaches the accumulator in cycle a = c + RB + 18
-(h + 11). The DD path takes two rotations and a decision, and the CMA, RDE, PAIR,
-POWER and PSCMA errors are delayed to match it. Holds and rebuilds restart the adaptation at a clock edge, called a
-restart edge below. A 15-bit block counter is zero in the cycle after a
+(h + 11). The DD path takes two rotations and a decision, and the CMA, RDE,
+PAIR, POWER and PSCMA errors are delayed to match it. Holds and rebuilds
+restart the adaptation at a clock edge, called a restart edge below. A 15-bit
+block counter is zero in the cycle after a
 restart edge and counts every cycle. With B = ``block_log2``, cycle a ends a
 block when the low B bits of the counter are all ones.
 
@@ -685,7 +687,7 @@ Hold
 
 A cycle c is a hold cycle when ``clear_i`` is high or ``side_i.acq`` is
 ACQ_RESET or ACQ_TIMING, whether or not the beat is valid. The flag is
-registered, because it fans out to every tap and accumulator, so the hold
+registered because it fans out to every tap and accumulator, and the hold
 acts at the edge that ends cycle c+1. That restart edge loads the initial
 set into the master taps, clears the accumulator, block counter, step stages
 and singularity test, and loads 65535 into the filtered error. Beat c+1 is
@@ -737,16 +739,32 @@ arrived after the last restart edge::
     sample = (w_0 + w_1) >> 1
     f = f + ((sample - f) >>> 6)
 
-with w_o the weight of output o of lane 0. For PM-QPSK and PS-QPSK under CMA
-it is ``|d|``, the magnitude of the clamped modulus error d of that output.
-For PM-2-PPM-QPSK it is ``|d_f|``, the pair energy error of the followed pair
-phase, under both rules. Under PSCMA it is ``|d_u|`` when mu >= mv and
-``|d_v|`` otherwise, the error of the stronger basis component of the
-chosen hypothesis. For PM-16-QAM
-and 128-SP-QAM it is ``min(3 * |d_ring|, 65535)`` under every rule, where
-``d_ring = sat_16(T_ring - m)`` and T_ring is the nearest ring from the table
-under Error. ``stat.converged`` is high in cycle t+1 when f <
-``converge_threshold`` in cycle t.
+with w_o the weight of output o of lane 0, which depends on the format and
+the rule.
+
+.. list-table::
+   :header-rows: 1
+
+   * - format
+     - rule
+     - weight w_o
+   * - PM-QPSK, PS-QPSK
+     - CMA
+     - ``|d|``, the magnitude of the clamped modulus error d of that output
+   * - PS-QPSK
+     - PSCMA
+     - ``|d_u|`` when mu >= mv and ``|d_v|`` otherwise, the error of the
+       stronger basis component of the chosen hypothesis
+   * - PM-2-PPM-QPSK
+     - PAIR, POWER
+     - ``|d_f|``, the pair energy error of the followed pair phase
+   * - PM-16-QAM, 128-SP-QAM
+     - every rule
+     - ``min(3 * |d_ring|, 65535)``, where ``d_ring = sat_16(T_ring - m)`` and
+       T_ring is the nearest ring from the table under Error
+
+``stat.converged`` is high in cycle t+1 when f < ``converge_threshold`` in
+cycle t.
 
 The 16-QAM formats use the ring distance because their CMA modulus error
 stays high even with ideal taps (about 18,000 on average at 24 dB Es/N0), so
@@ -769,26 +787,26 @@ Reset and clear
 ---------------
 
 Reset sets every control register of the unit, including the history
-pointers, and loads the initial taps. The history RAMs are not reset. The rows read before
-they have been written belong to no beat after the restart edge, so their
-gradients never reach the accumulator.
+pointers, and loads the initial taps. The history RAMs are not reset. The rows
+read before they have been written belong to no beat after the restart edge,
+and their gradients do not reach the accumulator.
 
 A clear (``clear_i`` high in cycle c0) drops every beat inside the unit.
 Every beat that entered in cycle c0 or earlier leaves in cycles c0+1 to c0+7
 with ``side_o.valid`` low and ``erase_o`` zero, and its data is don't-care.
 The other sideband fields of these beats (marks, ``acq`` and slip) pass
-unchanged, because our own generation trackers have already acted on the
-marks and the units after us should do the same. The lane flags and the
+unchanged, because the generation trackers of eq have already acted on the
+marks and the units downstream should do the same. The lane flags and the
 pair count bit in their history rows are cleared as well.
 
 The clear also returns the state to its reset value. The input registers are
 zeroed at the edge that ends cycle c0 (see Alignment), the history pointers
 restart at the same edge, and the hold restarts the adaptation at the edge
 that ends cycle c0+1. The generations held by the two trackers are kept, and
-so is ``taps_o``. Beat c0+1 is therefore filtered and adapted exactly as
-beat 0 after a reset. Only the status can still show the state from before
-the clear: ``stat.converged`` in cycles c0+1 and c0+2 follows the old
-filtered error, and a rebuild at the edge that ends cycle c0 still pulses
+so is ``taps_o``. Beat c0+1 is therefore filtered and adapted as beat 0 is
+after a reset. Only the status can still show the state from before the
+clear. ``stat.converged`` in cycles c0+1 and c0+2 follows the old filtered
+error, and a rebuild at the edge that ends cycle c0 still pulses
 ``stat.singular`` in cycle c0+1.
 
 For example, with a clear in cycle 100, the beats that entered in cycles 94
@@ -843,8 +861,8 @@ error stages.
      - 3,732
      - 298,560
 
-The values follow the latencies of pal, foe and cpe in the package as they
-stand now, and change with them. Flops hold the two row registers, the master
+The values follow from the latencies of pal, foe and cpe in the package and
+change with them. Flops hold the two row registers, the master
 taps (1,728 bits), the accumulators (72 x 44 bits), N/4 registered tap copies
 (1,152 bits each), the lead delay lines and the pipeline. The first three
 samples of each input beat are registered twice (120 more bits), once for the
@@ -853,10 +871,3 @@ beat, so that no flop serves both ends of the row. The lead regressors
 wait in one delay line per update lane and input polarization, ceil(32/N) + 5
 entries of 180 bits (2,340 bits at N = 4), and the lead symbols in ceil(32/N)
 entries of 48 bits per update lane.
-
-Rules not yet complete
-----------------------
-
-Every rule of the table is built. PSCMA takes psi from the phases that cpe
-returns for PS-QPSK rows, before the joint lock, and settles the quarter turn
-that they leave open row by row (see PS-CMA of PS-QPSK).
