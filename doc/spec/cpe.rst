@@ -1,14 +1,14 @@
 Carrier phase estimator
 =======================
 
-``tdr_cpe`` removes the carrier phase left after foe's ramp with a parallel
-feed-forward estimator in two stages. The coarse stage is Viterbi-and-Viterbi:
-for every symbol we sum the fourth powers over a window centred on it, take the
-angle and divide by four. In PM-16-QAM and 128-SP-QAM a fine stage follows, the
-second stage of the QPSK partitioning of "Rice, Rice and Cowley, Carrier phase
-estimation for 16QAM using QPSK partitioning" (section 2). Every symbol is
-derotated by its coarse estimate and decided to the nearest 16-QAM point, and
-the correction is the angle of the sum of z*conj(d) over a second window. The
+``tdr_cpe`` removes the carrier phase left after the foe ramp with a parallel
+feed-forward estimator in two stages. The coarse stage is a
+Viterbi-and-Viterbi estimator over a window centred on each symbol. In
+PM-16-QAM and 128-SP-QAM a fine stage follows, the second stage of the QPSK
+partitioning of Rice, Rice and Cowley (A New Algorithm for 16QAM Carrier Phase
+Estimation Using QPSK Partitioning, section 2). Every symbol is derotated by
+its coarse estimate and decided to the nearest 16-QAM point, and the
+correction is the angle of the sum of z*conj(d) over a second window. The
 coarse estimate plus the correction is unwrapped against the previous symbol.
 Both windows cross lane and beat boundaries, so each stage keeps a look-ahead
 of 128 symbols. In 128-SP-QAM and PS-QPSK a joint lock follows, which turns y
@@ -61,11 +61,11 @@ With TQ = ceil(log2(N)/2) and LA = 1 + floor(14/N),
     cpe_latency(N) = 62 + 3*TQ + 256/N + LA
 
 which is 133, 102, 85, 80 and 76 clocks for N = 4, 8, 16, 32 and 64. Data,
-erase mask, ramps and sideband entering in clock c leave in clock
-c + cpe_latency(N), in every format. In PM-QPSK, PS-QPSK and PM-2-PPM-QPSK
-the fine correction is zero, outside 128-SP-QAM and PS-QPSK the joint lock
-never turns y, and the data only waits. Only the rotations change the data,
-and only a clear changes the sideband (see Clear).
+erase mask, ramps and sideband entering in clock c leave in clock c +
+cpe_latency(N), in every format. The fine correction is zero in PM-QPSK,
+PS-QPSK and PM-2-PPM-QPSK, and the joint lock turns y only in 128-SP-QAM and
+PS-QPSK. Where a stage changes nothing, the data only waits. Only the
+rotations change the data, and only a clear changes the sideband (see Clear).
 
 The stages sit at fixed offsets from the input clock, which the timing rules
 below refer to:
@@ -89,11 +89,12 @@ unwrap run over clocks, and an invalid beat simply contributes nothing.
 Fourth power
 ------------
 
-Each symbol gives v[n] with exactly the arithmetic and the format-dependent
-selection of foe (foe.rst, Fourth power), for both polarizations separately. v
-is zero when the symbol is not selected, when the lane is erased, when the beat
-is invalid, and for beats that entered at or before a clear (below). The
-format of a lane follows the generation rule at ``commit_x`` of the input beat.
+Each symbol gives v[n] with the arithmetic and the format-dependent selection
+of foe (*Frequency offset estimator*, Fourth power), for both polarizations
+separately. v is zero when the symbol is not selected, when the lane is
+erased, when the beat is invalid, and for beats that entered at or before a
+clear (below). The format of a lane follows the generation rule at
+``commit_x`` of the input beat.
 
 Window sum
 ----------
@@ -121,9 +122,9 @@ arms until the token has left dif.
 Angle and quarter
 -----------------
 
-theta[n] is the CORDIC angle of S[n] (foe.rst, Angle, with 21-bit inputs held
-in 23 bits). The coarse estimate is valid when S[n] is not (0, 0) and the beat
-entered after the last clear. Then
+theta[n] is the CORDIC angle of S[n] (*Frequency offset estimator*, Angle,
+with 21-bit inputs held in 23 bits). The coarse estimate is valid when S[n] is
+not (0, 0) and the beat entered after the last clear. Then
 
     e[n] = ((theta[n] + 32768) mod 2^16, read as signed 16-bit) >>> 2
 
@@ -134,16 +135,16 @@ An invalid estimate has e[n] = 0.
 Fine stage
 ----------
 
-Every symbol is first derotated by its own coarse estimate with tdr_rotate
-(rotate.rst), z[n] = rotate(x[n], e[n] mod 2^16), and likewise for y with the
+Every symbol is first derotated by its coarse estimate with tdr_rotate
+(*Rotator*), z[n] = rotate(x[n], e[n] mod 2^16), and likewise for y with the
 estimate of y. An invalid e derotates by 0. Because the decision grid is
 symmetric under pi/2, z*conj(d) does not change when e moves by a multiple of
 pi/2, so neighbouring symbols whose coarse estimates sit on either side of
 +/-pi/4 still add up coherently.
 
 Each component c of z (re and im, a 12-bit signed value) is decided on the
-16-QAM grid at the symbol scale of overview.rst, with the decision level in
-units of b:
+16-QAM grid at the symbol scale (*Receiver overview*), with the decision level
+in units of b:
 
 * s_c = +1 when c >= 0, else -1
 * m_c = 3 when abs(c) >= 229, else 1
@@ -162,7 +163,7 @@ rule at ``commit_x`` of its input beat) is other than PM-16-QAM or 128-SP-QAM,
 and for beats that entered at or before a clear.
 
 For output position n with fine window Wf and Hf = floor(Wf/2), the window
-covers positions n - Hf to n - Hf + Wf - 1, exactly as the coarse window does
+covers positions n - Hf to n - Hf + Wf - 1, as the coarse window does
 (Wf = 20 covers n-10 to n+9, and Wf = 21 covers n-10 to n+10), and
 
     F[n] = sum of p[k] over the window
@@ -171,8 +172,8 @@ separately for re and im. The sums are exact in 23 bits. Positions before the
 first clock after reset contribute zero. The window length of a beat follows
 the rule of the coarse window, with the fine configuration read at A_f.
 
-phi_f[n] is the CORDIC angle of F[n] (foe.rst, Angle, with 23-bit inputs held
-in 25 bits). The correction is
+phi_f[n] is the CORDIC angle of F[n] (*Frequency offset estimator*, Angle,
+with 23-bit inputs held in 25 bits). The correction is
 
     delta[n] = phi_f[n] read as signed 16-bit
 
@@ -198,7 +199,8 @@ previous position (lane N-1 of the previous clock for lane 0):
 
 * diff = f[n] - f[n-1]
 * if both estimates are valid, c[n] = -1 when diff >= 8192, +1 when
-  diff < -8192, and 0 otherwise; if either is invalid, c[n] = 0
+  diff < -8192, and 0 otherwise
+* if either estimate is invalid, c[n] = 0
 * step[n] = diff + 16384*c[n], always within -8192 to 8192
 * M[n] = (M[n-1] + c[n]) mod 4
 * phi[n] = (f[n] + 16384*M[n]) mod 2^16
@@ -232,8 +234,8 @@ fourth-power estimator sees it. The joint lock counts the parity of the
 derotated symbols over a window of 32 symbols centred on each symbol and
 turns y back by a quarter turn where odd parity dominates. This keeps the
 phases of x and y locked to each other, as the joint phase estimation of
-PS-QPSK needs (see "Practical detection schemes for power efficient
-formats", section 3.2).
+PS-QPSK needs (Practical Detection Schemes for Power Efficient Modulation
+Formats, section 3.2).
 
 A position is used when its lane is not erased, its beat is valid, its format
 (by the generation rule at ``commit_x`` of its input beat) is 128-SP-QAM or
@@ -254,7 +256,7 @@ not n is used):
 The window reaches 16 positions across a format switch, and the format test
 keeps the old format's parity out of the new one. For example, after a switch
 from PS-QPSK to PM-2-PPM-QPSK on lane 3, J is 0 from lane 3 on, so a quarter
-turn of y ends exactly where the new format's differential reference starts
+turn of y ends where the new format's differential reference starts
 instead of 16 positions into its frame header.
 
 Positions before the first clock after reset contribute nothing, and J[n] is
@@ -270,11 +272,10 @@ Cycle slips
 -----------
 
 A slip is counted at position n when both estimates are valid, the beat is
-valid, and ``|step[n]|`` > ``slip_threshold``. A threshold of 8192 or more counts
-nothing. A change of J at n in a valid beat, counted as in Joint lock, is a
-slip of y as well.
-``stat_o.slip_x`` (``slip_y``) is high in the clock that a valid beat with at
-least one counted slip in x (y) leaves cpe.
+valid, and ``|step[n]|`` > ``slip_threshold``. A threshold of 8192 or more
+counts nothing. A change of J at n in a valid beat, counted as in Joint lock,
+is a slip of y as well. ``stat_o.slip_x`` (``slip_y``) is high in the clock
+that a valid beat with at least one counted slip in x (y) leaves cpe.
 
 The invariant is that ``|phi[n] - phi[n-1]|``, taken modulo 2^16 as a signed
 value, is at most 8192 (pi/4) except at a counted slip. phi is the final
@@ -404,31 +405,34 @@ its reset value. With L = cpe_latency(N), the beats that entered in clocks
 c0 - L + 1 to c0 leave in clocks c0 + 1 to c0 + L with ``side_o.valid`` low and
 ``erase_o`` zero, and their data is don't-care. Their other sideband fields
 (marks, ``acq`` and slip) pass unchanged, because the generation trackers have
-already acted on the marks. A dropped beat counts no slip, so it raises no
+already acted on the marks. A dropped beat counts no slip. It raises no
 ``slip_x`` or ``slip_y`` pulse and adds nothing to the lock count, which
-restarts at c0. Its phase return is dropped as well, so ``phase_valid_o`` is
+restarts at c0. Its phase return is dropped as well, and ``phase_valid_o`` is
 low for every return of a beat that entered in clock c0 or earlier and is read
-after c0. Every beat that entered in clock c0 or earlier contributes v = 0 to the
+after c0. The generations held by the trackers are kept.
+
+Every beat that entered in clock c0 or earlier contributes v = 0 to the
 windows of later beats, as the positions before reset do. The unwrap of a beat
 takes place A_u clocks after it entered, and a dropped beat that reaches it
-after c0 is derotated by 0 and leaves M at 0, so the first beat after the clear
-sees an invalid predecessor and M = 0. The fine stage follows the same rule:
-a beat that entered in clock c0 or earlier contributes p = 0 to the fine
-windows of later beats, and is not used by the joint lock. The generations
-held by the trackers are kept. For example, at N = 8 (L = 102) with a clear in
-clock 200, the beats that entered in clocks 99 to 200 leave invalid in clocks
-201 to 302, and the beat entering in clock 201 leaves in clock 303 as the first
-beat after a reset would.
+after c0 is derotated by 0 and leaves M at 0. The first beat after the clear
+therefore sees an invalid predecessor and M = 0. The fine stage follows the
+same rule. A beat that entered in clock c0 or earlier contributes p = 0 to
+the fine windows of later beats, and is not used by the joint lock.
+
+For example, at N = 8 (L = 102) with a clear in clock 200, the beats that
+entered in clocks 99 to 200 leave invalid in clocks 201 to 302, and the beat
+entering in clock 201 leaves in clock 303 as the first beat after a reset
+would.
 
 Formats
 -------
 
 =================  ==================================================================
-Format             Built
+Format             Estimator
 =================  ==================================================================
-PM-QPSK            complete (coarse stage only)
+PM-QPSK            V&V (coarse stage only)
 PS-QPSK            V&V per polarization, then the parity-based joint lock
-PM-16-QAM          complete: ring-selected V&V, then the fine stage
+PM-16-QAM          ring-selected V&V, then the fine stage
 128-SP-QAM         as PM-16-QAM, then the parity-based joint lock
 PM-2-PPM-QPSK      V&V over powered slots, with the empty slot of each pair dropped
                    by its power
@@ -439,7 +443,8 @@ Reading the estimate
 
 A testbench that drives tdr_cpe directly reads the estimate on the phase
 return ports. In PM-16-QAM, with ``ramp_x_i``, ``ramp_y_i`` and
-``link_i.pol_delay`` held at 0, ``phase_x_o[u]`` in clock t is phi of x at position N*c + k_u, with
+``link_i.pol_delay`` held at 0, ``phase_x_o[u]`` in clock t is phi of x at
+position N*c + k_u, with
 c = t - return_delay(N) + pal_latency(N) + foe_latency(N), and ``phase_y_o``
 the same for y, for every clock where ``phase_valid_o`` is high. The estimate
 carries the four-fold ambiguity, so the error against the applied phase is
@@ -454,21 +459,21 @@ first beats after a configuration change.
 Storage
 -------
 
-Each stage keeps the prefix sums of its window input for the two window
-edges, 21 bits per component for v and 23 bits for p. The data, erase mask,
-ramps and four lane flags (fine stage, joint lock, the 16-QAM grid of the
-lock and PS-QPSK for the return) wait in a first delay up to the coarse
-derotation, and the same without the fine-stage flag in a second delay up to
-the final derotation. The coarse estimates (14 bits and a
-valid bit per polarization) wait for the fine correction in a third delay, and
-the derotated symbols and erase mask wait for the joint lock in
-a fourth. Each store is built from ping-pong pairs of one-port RAMs through
-``tdr_ram_sp``. In a window history one pair is written in the clock the beat
-arrives and the other one clock later, so that every clock one RAM of each
-parity is free and any two neighbouring beats can be read. A fixed delay
-needs one pair. Every history and delay registers its input before the RAMs,
-so the RAMs are written from registers of their own store. The parity counts of the joint lock (two 6-bit running counts
-per lane over at most ten beats) are kept in registers.
+Each stage keeps the prefix sums of its window input for the two window edges,
+21 bits per component for v and 23 bits for p. The data, erase mask, ramps and
+four lane flags (fine stage, joint lock, the 16-QAM grid of the lock and
+PS-QPSK for the return) wait in a first delay up to the coarse derotation, and
+the same without the fine-stage flag in a second delay up to the final
+derotation. The coarse estimates (14 bits and a valid bit per polarization)
+wait for the fine correction in a third delay, and the derotated symbols and
+erase mask wait for the joint lock in a fourth. Each store is built from
+ping-pong pairs of one-port RAMs through ``tdr_ram_sp``. In a window history
+one pair is written in the clock the beat arrives and the other one clock
+later, so that every clock one RAM of each parity is free and any two
+neighbouring beats can be read. A fixed delay needs one pair. Every history
+and delay registers its input before the RAMs, and the RAMs are written from
+registers of the same store. The parity counts of the joint lock (two 6-bit
+running counts per lane over at most ten beats) are kept in registers.
 
 =====  ============  ============  ============  ============  ============  ============  ============  ==========  ========
 N      coarse lead   coarse trail  fine lead     fine trail    first delay   second delay  estimates     lock        total
@@ -482,9 +487,8 @@ N      coarse lead   coarse trail  fine lead     fine trail    first delay   sec
 
 Each entry is RAMs x rows x bits. A fixed delay whose RAM is small enough
 (4,096 bits or less) to be built from flops gets a power-of-two number of
-rows. A lead or trail row holds the four prefix
-sums of every lane. Per lane, a first-delay row holds both symbols, both
-ramps, the erase bit and the four flags (85 bits), a second-delay row the
-same without the fine-stage flag (84 bits), an estimate row both coarse
-estimates with their valid bits (30 bits), and a lock row both derotated
-symbols and the erase bit (49 bits).
+rows. A lead or trail row holds the four prefix sums of every lane. Per lane,
+a first-delay row holds both symbols, both ramps, the erase bit and the four
+flags (85 bits), a second-delay row the same without the fine-stage flag (84
+bits), an estimate row both coarse estimates with their valid bits (30 bits),
+and a lock row both derotated symbols and the erase bit (49 bits).
