@@ -34,6 +34,9 @@ side_o            out    sideband with ``commit_y`` and ``frame_y`` cleared and
 stat_o            out    ``lead_swap``, ``ppm_fix`` (pulses), ``ppm_phase`` (level)
 ================= ====== ===========================================================
 
+The configuration follows the generation switch at ``side_o.commit_x``
+through ``tdr_gen_track``.
+
 Alignment
 ---------
 
@@ -62,9 +65,9 @@ and 3 clocks for N = 4, 8, 16, 32 and 64) is, for lane k and ``n = N*c + k``:
 
 ``o(n)`` and ``z(n)`` are 0 except near a slip, as below. ``D`` is
 ``link_i.pol_delay`` through one register (values above 32 are taken as
-32), and it must only change while the link is down.
-The output in every cycle is defined by this formula, including cycles in
-which the input beats it draws on were invalid.
+32), and it must only change while the link is down. The output in every
+cycle is defined by this formula, including cycles in which the input beats
+it draws on were invalid.
 
 Slips
 -----
@@ -140,10 +143,11 @@ already holds. A drop costs up to two errors. The y half of pair
 same y symbol, and the x half of pair s against the x symbol before the
 dropped one. With D = 0 only the second one remains.
 
-Example at D = 8, a drop marked at s = 100: pairs 93 to 99 read y from 100 to
-106 (one behind the normal 101 to 107), pair 92 is erased, and from pair 100
-on y is read at n + 8 again. The received y symbol at 100 carries transmitted
-y of x position 93, so every pair around the slip is matched.
+For example, at D = 8 with a drop marked at s = 100, pairs 93 to 99 read y
+from 100 to 106 (one behind the normal 101 to 107), pair 92 is erased, and
+from pair 100 on y is read at n + 8 again. The received y symbol at 100
+carries transmitted y of x position 93, so every pair around the slip is
+matched.
 
 pal computes f from a running count of inserts less drops that it keeps
 beside the sideband history, and picks y through a one-hot select over the
@@ -167,7 +171,8 @@ beat then give the phase ``p_k`` of each lane k:
 * The other lanes keep p.
 
 Lane k is a first slot when ``k + p_k`` is even. det applies the same two
-rules to the marks it receives (det.rst). Only valid beats carry marks.
+rules to the marks it receives (*Detector*, PM-2-PPM-QPSK). Only valid beats
+carry marks.
 
 The p of a valid beat is ``p_{N-1}`` of the valid beat before it, so pairs
 run on across beats and across invalid ones. Three things change it:
@@ -204,16 +209,6 @@ lanes 0 to 4 phase 0 and lanes 5 to 7 phase 1. The pairs are (0, 1), (2, 3),
 (5, 6) and lane 7 with lane 0 of the next beat, whose p is 1. Lane 4 opens a
 pair that is never closed, the one pair that the slip breaks.
 
-Reset and clear
----------------
-
-Reset and ``clear_i`` clear the slip history, the erase history, the pair
-phase and the hold counter. The data buffers are not reset, and the output is
-don't-care until ``side_o.valid`` rises. A clear in cycle c0 drops every beat
-inside pal, so each beat that entered in cycle c0 or earlier leaves with
-``side_o.valid`` low and ``erase_o`` zero. The configuration follows the
-generation switch at ``side_o.commit_x`` through ``tdr_gen_track``.
-
 PS-QPSK lead test
 -----------------
 
@@ -225,12 +220,12 @@ to zero. pal measures this for the current assignment and for the other one
 on lane 0 of every output beat, and reports ``lead_swap`` when the other one
 is clearly stronger. ctl then flips the assignment.
 
-A beat is checked when ``side_o.valid`` is set, lane 0 is not erased, D is
-not 0 and lane 0 is PS-QPSK. The format is that of the beat on the output,
-so it switches at ``side_o.commit_x``, and a force switches it for the beat
-that leaves in the clock of the force. With n the position of lane 0, the current pair
-is (``x_o[0]``, ``y_o[0]``) and the other pair is (b[n], a[n + D]). For each
-pair (u, v):
+A beat is checked when ``side_o.valid`` is set, lane 0 is not erased, D is not
+0 and lane 0 is PS-QPSK. The format is that of the beat on the output. It
+switches at ``side_o.commit_x``, and a force switches it for the beat that
+leaves in the clock of the force. With n the position of lane 0, the current
+pair is (``x_o[0]``, ``y_o[0]``) and the other pair is (b[n], a[n + D]). For
+each pair (u, v):
 
 .. code-block:: text
 
@@ -246,8 +241,11 @@ after the last beat of the block was on ``x_o``. The sums start again after
 every block, at ``clear_i``, and whenever ``pol_swap_i`` changes, so a block
 never mixes two assignments.
 
-Status of the implementation
-----------------------------
+Reset and clear
+---------------
 
-Alignment with any sequence of slips, the PPM pair phase in the sideband with
-its correction, and the PS-QPSK lead test are complete.
+Reset and ``clear_i`` clear the slip history, the erase history, the pair
+phase and the hold counter. The data buffers are not reset, and the output is
+don't-care until ``side_o.valid`` rises. A clear in cycle c0 drops every beat
+inside pal, so each beat that entered in cycle c0 or earlier leaves with
+``side_o.valid`` low and ``erase_o`` zero.
