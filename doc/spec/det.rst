@@ -27,9 +27,7 @@ evm_o             out    EVM sums of one beat (``evm_t``)
 ================= ====== ==========================================================
 
 ``dec_o``, ``erase_o`` and ``side_o`` leave ``det_latency(N) = 3`` clocks after
-the beat enters. A clear in cycle c0 drops every beat inside det, so each beat
-that entered in cycle c0 or earlier leaves with ``side_o.valid`` low and
-``erase_o`` zero. Every lane is decided with its own format: lanes at or above
+the beat enters. Each lane is decided in its format. Lanes at or above
 ``side_i.commit_x`` in the commit beat and every later beat use the pending
 format (``tdr_gen_track``).
 
@@ -95,6 +93,18 @@ equal), the margin of the symbol is ``g2 - g1`` when P was 1 and ``g1 + g2``
 when P was 0. These are the distances, in the same units, to the runner-up
 even-parity candidate.
 
+The rounding and the parity correction form a separate module,
+``tdr_det_d4``, with the component width and the threshold as parameters, so
+that ``make formal`` can prove them against a brute-force search of the lattice.
+A bounded proof of depth 3, which reaches every state of the two-stage
+pipeline, shows for every input and both QPSK and 16-QAM levels that the
+output has even parity, follows the tie rule above and gives the symbol margin
+above, with 6-bit components and thresholds 7 and 4. The nearest-point
+property is proved over all 256 points with 3-bit components (threshold 2)
+and over the minimum of each parity class with 4-bit components
+(threshold 5). The same properties run as assertions in a full-width
+simulation of 10^6 random symbols.
+
 PS-QPSK
 -------
 
@@ -128,9 +138,9 @@ signs ``s_c`` (+1 or -1) as ``C(c) = sum of s_c * v_c`` over the four
 components. The squared distance to c is ``|v|^2 + 4 * 256^2 - 2 * 256 * C(c)``,
 so the nearest point is the one with the largest correlation, and the same
 holds after the rotation, which keeps distances. On u the best correlation
-is ``Su`` (each sign matched to its component) and on v it is ``Sv``, so
-comparing ``Su`` with ``Sv`` and taking the signs of the larger is exactly the
-nearest-point decision, and so is the parity-corrected rounding. With the
+is ``Su`` (each sign matched to its component) and on v it is ``Sv``.
+Comparing ``Su`` with ``Sv`` and taking the signs of the larger is therefore
+the nearest-point decision, and so is the parity-corrected rounding. With the
 identity ``|a + b| - |a - b| = 2 * sgn(a) * sgn(b) * min(|a|, |b|)`` we get
 
 .. code-block:: text
@@ -142,12 +152,12 @@ likewise si. When the rounded point has even parity, sr = si, and both rules
 keep the rounded point. When it is odd, sr = -si, and the rotated rule picks
 the polarization whose pair has the larger minimum, which flips the component
 with the smallest margin, as the D4 rule does. The rules part only where two
-candidates are exactly as near, for example a zero x with an even rounded
-point on v, where ``Su = Sv`` sends the rotated rule to u. For example x = (10, 100),
-y = (10, -100) has both at the same distance: the D4 rule flips x.re (first
-in the order) and decides x = (-1, 1) * 256, while the rotated rule finds
-``Sv = 200 > Su = 20`` with a zero difference on the real part and decides
-x = (1, 1) * 256, y = (-1, -1) * 256.
+candidates are equally near, for example a zero x with an even rounded point
+on v, where ``Su = Sv`` sends the rotated rule to u. As a second example,
+x = (10, 100), y = (10, -100) has both at the same distance. The D4 rule
+flips x.re (first in the order) and decides x = (-1, 1) * 256, while the
+rotated rule finds ``Sv = 200 > Su = 20`` with a zero difference on the real
+part and decides x = (1, 1) * 256, y = (-1, -1) * 256.
 
 The same relation gives the margin. On u the runner-up is either one sign
 flipped on u, at ``2 * 256 * 2 * min(|x.re + y.re|, |x.im + y.im|)`` more
@@ -157,24 +167,12 @@ In units of ``4 * 256`` that is ``min(|x.re + y.re|, |x.im + y.im|,
 sum of the two smallest of four magnitudes grouped in pairs is the smallest of
 the two pair sums and the sum of the two pair minima.
 
-The rotated decision is its own module, ``tdr_det_ps``, with the component
+The rotated decision is a separate module, ``tdr_det_ps``, with the component
 width as a parameter and the two register stages of ``tdr_det_d4``.
 ``make formal`` runs it over every input with 5-bit components against a
 brute-force search of the eight points. It checks that the decision has even
 parity and the largest correlation, that the D4 margin is half the gap to the
 second largest, and that the two rules differ only on ties.
-
-The rounding and the parity correction form their own module, ``tdr_det_d4``,
-with the component width and the threshold as parameters, so that
-``make formal`` can prove them against a brute-force search of the lattice.
-A bounded proof of depth 3, which reaches every state of the two-stage
-pipeline, shows for every input and both QPSK and 16-QAM levels that the
-output has even parity, follows the tie rule above and gives the symbol margin
-above, with 6-bit components and thresholds 7 and 4. The nearest-point
-property is proved over all 256 points with 3-bit components (threshold 2)
-and over the minimum of each parity class with 4-bit components
-(threshold 5). The same properties run as assertions in a full-width
-simulation of 10^6 random symbols.
 
 PM-2-PPM-QPSK
 -------------
@@ -217,7 +215,7 @@ Reliability
 
 The reliability is ``min(15, g >> r)`` of the symbol margin g, with r = 3 in
 PM-16-QAM and 128-SP-QAM and r = 4 in the other formats. det does not apply
-the acquisition state; dif sets the reliability to 0 while the link is not
+the acquisition state. dif sets the reliability to 0 while the link is not
 up.
 
 EVM sums
@@ -242,7 +240,8 @@ is registered and holds the sums of the beat that was on ``dec_o``
 ``2 + ceil(log4(N))`` clocks earlier (3 clocks at N = 4, 4 at N = 8 and 16,
 5 at N = 32 and 64). It is 0 for beats with no counted lane.
 
-Status of the implementation
-----------------------------
+Clear
+-----
 
-All five formats are implemented as above.
+A clear in cycle c0 drops every beat inside det, so each beat that entered in
+cycle c0 or earlier leaves with ``side_o.valid`` low and ``erase_o`` zero.
