@@ -1,11 +1,11 @@
 Differential decoder and output (tdr_dif)
 =========================================
 
-dif turns det's labels into data bits with the mappings of formats.rst and
-builds the AXI4-Stream beat. Each lane is decoded against the reference
-quadrants left by the last lane before it that updates them, so the
-differential chain runs across lanes and across beats. The format of each
-lane follows the commit mark through ``tdr_gen_track``.
+dif turns the labels from det into data bits with the mappings of *Formats and
+bit mapping* and builds the AXI4-Stream beat. Each lane is decoded against the
+reference quadrants left by the last lane before it that updates them, so the
+differential chain runs across lanes and across beats. The format of each lane
+follows the commit mark through ``tdr_gen_track``.
 
 Ports
 -----
@@ -26,17 +26,15 @@ stat_o            out    ``overrun`` and ``erased`` pulses with the output beat
 
 Everything leaves ``dif_latency(N) = 3`` clocks after the beat enters. Lanes
 at or above ``side_i.commit_x`` in the commit beat and every later beat use
-the pending format. A clear in cycle c0 drops every beat inside dif, so each
-beat that entered in cycle c0 or earlier leaves with ``axis_valid_o`` low and
-raises no status pulse.
+the pending format.
 
 Quadrants and references
 ------------------------
 
-From a label the quadrants are ``q_x = {l[1], l[0] ^ l[1]}`` and
-``q_y = {l[5], l[4] ^ l[5]}`` (bits of the label l, as in the quadrant table
-of formats.rst). A lane updates the references when its format is not
-PM-2-PPM-QPSK, or when it is and label bit 3 is set (the lane completes a
+From a label the quadrants are ``q_x = {l[1], l[0] ^ l[1]}`` and ``q_y =
+{l[5], l[4] ^ l[5]}`` (bits of the label l, as in the quadrant table of
+*Formats and bit mapping*). A lane updates the references when its format is
+not PM-2-PPM-QPSK, or when it is and label bit 3 is set (the lane completes a
 pair). Such a lane is an updater.
 
 The references (r_x, r_y) of lane k are the quadrants of the nearest updater
@@ -53,7 +51,7 @@ Bit demapping
 
 With ``d_x = (q_x - r_x) mod 4``, ``gray(d) = {b0 = d[1] ^ d[0], b1 = d[1]}``
 and the within-quadrant bits ``(w0, w1)`` taken from the magnitude bits as in
-formats.rst (swapped in odd quadrants), the byte of a lane is:
+*Formats and bit mapping* (swapped in odd quadrants), the byte of a lane is:
 
 =============== ==========================================================
 Format          Bits [7:0], bit 0 first
@@ -105,7 +103,9 @@ cycle, and only beats with ``axis_valid_o`` high carry meaning.
 ``stat_o.overrun`` is the user bit 0 of a valid beat and ``stat_o.erased`` is
 set when a valid beat has an erased lane, both in the cycle the beat leaves.
 
-Status of the implementation
-----------------------------
+Clear
+-----
 
-All five formats are implemented.
+A clear in cycle c0 drops every beat inside dif, so each beat that entered in
+cycle c0 or earlier leaves with ``axis_valid_o`` low and raises no status
+pulse.
