@@ -61,7 +61,8 @@ Ports
      - eq_stat_t
      - ``converged`` level, ``singular`` and ``snapshot_done`` pulses
 
-The configuration (``eq_cfg_t``) comes with each generation.
+D is ``link_i.pol_delay`` through one register, with values above 32 taken as
+32, as in pal. The configuration (``eq_cfg_t``) comes with each generation.
 
 .. list-table::
    :header-rows: 1
@@ -436,10 +437,8 @@ Pair phase
 eq keeps one pair phase bit p for the transmitted x polarization at its
 input. Lane k of an input beat is a first slot of transmitted x when k + p(k)
 is even, where p(k) is the phase that applies to lane k. Transmitted y was
-sent D symbols later, so its phase is p XOR D0, where D0 is the low bit of D
-(``link_i.pol_delay`` through one register, with values above 32 taken as 32,
-as pal does). The outputs take the phases through the assignment of the input
-cycle::
+sent D symbols later, so its phase is p XOR D0, where D0 is the low bit of
+D. The outputs take the phases through the assignment of the input cycle::
 
     p_0 = p XOR (pol_swap_i AND D0)
     p_1 = p XOR (NOT pol_swap_i AND D0)
@@ -535,14 +534,13 @@ format the row holds these lead fields:
    * - lead symbol
      - the symbol of output l in lane k' of beat c'
 
-D is ``link_i.pol_delay`` through one register, with values above 32 taken as
-32, and the lead fields are exact while D and ``pol_swap_i`` have held their
-values for the ceil(32/N) + 8 cycles before the row is written. D changes
-only while the link is down, and the assignment changes rarely, so only rows
-next to such a change can differ. The lead regressors follow Alignment with
-the samples that a reset or a clear zeroes, except that after a clear in
-cycle c0 the lead regressors of every beat before c0 are zero. A lead symbol
-of a beat that entered at or before the last clear, or before beat 0, is 0.
+The lead fields are exact while D and ``pol_swap_i`` have held their values
+for the ceil(32/N) + 8 cycles before the row is written. D changes only while
+the link is down, and the assignment changes rarely, so only rows next to such
+a change can differ. The lead regressors follow Alignment with the samples
+that a reset or a clear zeroes, except that after a clear in cycle c0 the lead
+regressors of every beat before c0 are zero. A lead symbol of a beat that
+entered at or before the last clear, or before beat 0, is 0.
 
 The relative phase psi of the aligned pair comes from cpe. In PS-QPSK cpe
 returns both phases of a row at the pal position m - D of its aligned pair,
