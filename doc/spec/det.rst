@@ -177,15 +177,13 @@ second largest, and that the two rules differ only on ties.
 PM-2-PPM-QPSK
 -------------
 
-pal decides where the slot pairs start and sends the pair phase p of lane 0
-of every beat in ``side_i.pair_phase`` (pal.rst). det takes the lane phases
-from p and the marks of the beat with pal's rules: in a commit beat the lanes
-at or above the commit lane take the commit lane's lowest bit, and the lanes
-at or above a slip mark toggle unless the slip lies below the commit lane.
-Marks count only in valid beats. Lane k is a first slot when
-``(k + phase_k)`` is even. det keeps no phase of its own, so a force, a clear
-or a correction by pal's violation counts reaches det with the beat it
-applies to.
+pal decides where the slot pairs start and sends the pair phase p of lane 0 of
+every beat in ``side_i.pair_phase``. det takes the lane phases from p and the
+marks of the beat with the rules of pal (*Polarization aligner*, PPM pair
+phase). Marks count only in valid beats. Lane k is a first slot when
+``(k + phase_k)`` is even. det keeps no phase of its own. A force, a clear or
+a correction by the violation counts of pal therefore reaches det with the
+beat it applies to.
 
 The pair of a second-slot lane k is lanes (k-1, k), and for k = 0 the first
 slot is lane N-1 of the previous valid beat, which det carries in a register.
