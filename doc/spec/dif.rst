@@ -31,11 +31,11 @@ the pending format.
 Quadrants and references
 ------------------------
 
-From a label the quadrants are ``q_x = {l[1], l[0] ^ l[1]}`` and ``q_y =
-{l[5], l[4] ^ l[5]}`` (bits of the label l, as in the quadrant table of
-*Formats and bit mapping*). A lane updates the references when its format is
-not PM-2-PPM-QPSK, or when it is and label bit 3 is set (the lane completes a
-pair). Such a lane is an updater.
+From a label the quadrants are ``q_x = {l[1], l[0] ^ l[1]}`` and
+``q_y = {l[5], l[4] ^ l[5]}`` (bits of the label l, as in the quadrant table
+of *Formats and bit mapping*). A lane updates the references when its format
+is not PM-2-PPM-QPSK, or when it is and label bit 3 is set (the lane completes
+a pair). Such a lane is an updater.
 
 The references (r_x, r_y) of lane k are the quadrants of the nearest updater
 before it, looking back at most three lanes through lanes k-1, k-2 and k-3 of
