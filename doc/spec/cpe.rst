@@ -378,9 +378,9 @@ D is ``link_i.pol_delay``, registered, with values above 32 read as 32. The
 returned phases are in the transmitted polarizations, and the equalizer maps
 them to its outputs with the polarization assignment.
 
-The return is taken before the joint lock, so its delay does not grow with
-the lock's look-ahead, which keeps the equalizer's decision-directed loop as
-short as it is without the lock:
+The return is taken before the joint lock. Its delay then does not grow with
+the look-ahead of the lock, and the decision-directed loop of the equalizer
+stays as short as it is without the lock:
 
     return_delay(N) = pal_latency(N) + foe_latency(N) + (A_u + 4)
                       + ceil(32/N) + ROTATE_LATENCY + 2, rounded up to even
