@@ -2,7 +2,7 @@ Adaptive equalizer (tdr_eq)
 ===========================
 
 The equalizer is a 2x2 butterfly of four complex FIR filters with 9 taps at
-half the symbol period. Every clock it takes 2N complex samples per
+half the symbol period. Each clock it takes 2N complex samples per
 polarization from tr and gives N complex symbols per polarization. The taps
 adapt by block delayed LMS on a few update lanes of every beat, using the
 rule that the format and the acquisition state select. A singularity guard
@@ -703,7 +703,7 @@ cycle 0 is served at that edge (``taps_o`` holds the initial filter taps and
 Singularity guard
 -----------------
 
-After every step the determinant of the centre filter taps (complex, filter
+After each step the determinant of the centre filter taps (complex, filter
 precision) is tested::
 
     det = (h_xx[4]*h_yy[4] - h_xy[4]*h_yx[4]) >>> 13   (per component)
