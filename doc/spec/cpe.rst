@@ -6,7 +6,7 @@ feed-forward estimator in two stages. The coarse stage is a
 Viterbi-and-Viterbi estimator over a window centred on each symbol. In
 PM-16-QAM and 128-SP-QAM a fine stage follows, the second stage of the QPSK
 partitioning of Rice, Rice and Cowley (A New Algorithm for 16QAM Carrier Phase
-Estimation Using QPSK Partitioning, section 2). Every symbol is derotated by
+Estimation Using QPSK Partitioning, section 2). Each symbol is derotated by
 its coarse estimate and decided to the nearest 16-QAM point, and the
 correction is the angle of the sum of z*conj(d) over a second window. The
 coarse estimate plus the correction is unwrapped against the previous symbol.
@@ -135,7 +135,7 @@ An invalid estimate has e[n] = 0.
 Fine stage
 ----------
 
-Every symbol is first derotated by its coarse estimate with tdr_rotate
+Each symbol is first derotated by its coarse estimate with tdr_rotate
 (*Rotator*), z[n] = rotate(x[n], e[n] mod 2^16), and likewise for y with the
 estimate of y. An invalid e derotates by 0. Because the decision grid is
 symmetric under pi/2, z*conj(d) does not change when e moves by a multiple of
