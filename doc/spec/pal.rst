@@ -158,7 +158,7 @@ PPM pair phase
 
 In PM-2-PPM-QPSK two consecutive symbols form a slot pair. pal decides where
 the pairs start and hands that on in the sideband, so that det pairs the same
-lanes. Every output beat carries the pair phase p of its lane 0 in
+lanes. Each output beat carries the pair phase p of its lane 0 in
 ``side_o.pair_phase``: with p = 0 lane 0 opens a pair, and with p = 1 it
 closes the pair that lane N-1 of the beat before opened. The marks of the
 beat then give the phase ``p_k`` of each lane k:
