@@ -1,7 +1,7 @@
 Detector (tdr_det)
 ==================
 
-det decides every aligned, phase-corrected 4D symbol and hands dif a label of
+det decides each aligned, phase-corrected 4D symbol and hands dif a label of
 the decided point with a 4-bit reliability. PM-QPSK and PM-16-QAM are rounded
 per component (Z4). 128-SP-QAM, the even-parity half of PM-16-QAM, uses the
 two-candidate D4 rule, and PS-QPSK the polarization-switched rule after a 45
@@ -219,7 +219,7 @@ up.
 EVM sums
 --------
 
-For every lane the decided point p has integer components: +/-256 in the
+For each lane the decided point p has integer components: +/-256 in the
 QPSK formats, +/-114 and +/-343 in the 16-QAM formats, and in PPM +/-362 on a
 powered slot (with the signs of the lane's own components) and 0 on an empty
 one. In PPM a first-slot lane takes its slot decision from its pair when the
