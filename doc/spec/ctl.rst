@@ -100,9 +100,9 @@ beats processed before it since reset or the last soft restart, modulo 2^48.
 is not valid it shows the index that the next valid beat will get. Lane L of
 the beat has index S + L.
 
-tr raises its valid once after reset or a clear and keeps it high, so valid
-beats are contiguous. ctl relies on this when it converts a framer report to
-an index.
+Valid beats are contiguous, because tr raises its valid once after reset or
+a clear and keeps it high. ctl relies on this when it converts a framer report
+to an index.
 
 Slips
 -----
@@ -112,7 +112,7 @@ processing clock, and its index is s = S + l. The two directions are defined
 as follows:
 
 - An insert at s means lane l holds an inserted symbol. The transmitted symbol
-  that would have been at s is now at s + 1, and everything after it moves one
+  that would have been at s moves to s + 1, and everything after it moves one
   index later.
 - A drop at s means one transmitted symbol was removed just before lane l. The
   symbol at s is the one that followed the dropped symbol, and everything after
@@ -137,11 +137,11 @@ beat or later as follows.
      - otherwise
      - p
 
-A start on the dropped symbol itself (p = s) has lost its first symbol, so
+A start on the dropped symbol itself (p = s) has lost its first symbol, and
 its mark goes on the symbol that followed, at s. The start after it is still
-counted from p, so it moves one earlier like every later start. In short,
-every start after the slip moves by one, and only the mark of a start on a
-dropped symbol stays put.
+counted from p and moves one earlier like any later start. In short, each
+start after the slip moves by one, and only the mark of a start on a dropped
+symbol stays put.
 
 The slip mark on ``side_o`` is a copy of ``slip_i`` (valid, lane, drop) for
 the same beat, with lane 0 when no slip is reported. Every mark that is not
@@ -155,9 +155,9 @@ Prediction
 
 The tracker keeps, for each polarization, the next predicted frame start and
 its frame number. It holds the start as a countdown c, the distance in symbols
-from lane 0 of the beat being processed, so that it never needs a 48-bit
-comparison per beat. In the processing clock of every valid beat, for the x
-tracker and then the same way for the y tracker:
+from lane 0 of the beat being processed, to avoid a 48-bit comparison per
+beat. In the processing clock of each valid beat, for the x tracker and then
+the same way for the y tracker:
 
 1. The mark position m is c moved by the beat's slip as in the table above,
    with p - s taken as c - l. In the beat right after a start, c is far
@@ -180,7 +180,7 @@ predicted 2047 symbols later.
 Frame numbers are 16 bits and wrap. The frame length is ``frame_len`` of the
 generation that the frame following the start belongs to. The x tracker uses
 the active generation's length, or the pending one's at the start where the
-token is inserted. The y tracker keeps its own copy of the length, which
+token is inserted. The y tracker keeps a copy of the length, which
 switches at the y start that carries ``commit_y``. A force (below) sets both
 lengths at once.
 
@@ -237,8 +237,8 @@ its implied start.
 - In any other state the report is ignored.
 
 The candidate is a third prediction of the x start that produces no marks.
-It is anchored to the implied start and number n + 1 exactly as the x tracker
-would be, advanced by every valid beat with the same rules (steps 1 to 5)
+It is anchored to the implied start and number n + 1 in the same way as the
+x tracker, advanced by each valid beat with the same rules (steps 1 to 5)
 and dropped at a soft restart and whenever the state is not ACQ_UP. Its frame
 length is the x length held at the start of each clock, so the pending length
 of an armed frame reaches the candidate only after the token has been
@@ -271,16 +271,16 @@ these holds. The confirmed start is the one given in the last column.
      - equal or one symbol later
      - the implied start
 
-An ambiguous report never agrees with an ambiguous candidate. So the start
-that a confirmation anchors always comes from a report or a candidate that
+An ambiguous report does not agree with an ambiguous candidate. The start
+that a confirmation anchors therefore comes from a report or a candidate that
 was not ambiguous, and it is exact.
 
-So a single wrong report costs one mismatch and moves nothing. When the
-framer settles on a new alignment, its first two reports each count a
+A single wrong report costs one mismatch and moves nothing. When the framer
+settles on a different alignment, its first two reports each count a
 mismatch and the second moves the trackers. Two wrong reports that do not
 agree with each other count two mismatches and move nothing, and the second
-one is held as the candidate. In every case the mismatch count is the number
-of reports that disagreed with the x prediction.
+one is held as the candidate. The mismatch count is always the number of
+reports that disagreed with the x prediction.
 
 When a report anchors the trackers, the beat of clock t + 4 is still
 processed with the old prediction. The trackers take the implied starts,
@@ -289,15 +289,15 @@ mark that can move is on ``side_o`` in clock t + 6. Both clocks, t + 4 and
 t + 5, refuse arms. A candidate is taken at the start of clock t + 5 in the
 same way, and it refuses no arm.
 
-A report whose compare beat is the beat right after a predicted start never
-agrees with that prediction, because within the limits below its implied
+A report whose compare beat is the beat right after a predicted start does
+not agree with that prediction, because within the limits below its implied
 start lies at least K + 3 beats after the reported one.
 
 Slip history
 ~~~~~~~~~~~~
 
-A late report must see every slip after its start, so ctl keeps the last
-eight slips (index and direction, ``SLIP_HISTORY``) in a history that a soft
+A late report must see the slips after its start. ctl keeps the last eight
+slips (index and direction, ``SLIP_HISTORY``) for it in a history that a soft
 restart or reset empties. At the specified rate offset of at most 50 ppm tr
 slips at most once in 20,000 symbols, so eight slips cover a report window of
 160,000 symbols. Software must keep N * K at or below that (report_delay up
@@ -377,8 +377,9 @@ start in the latency window. Software must therefore program
     frame_len >= N * (R + total_latency(N) + 4)
 
 For example, with R = 16 and the total latency of 144 clocks at N = 8 that
-is 1,312 symbols, and with 114 clocks at N = 64 it is 8,576 symbols. A shorter frame is not refused, but marks and commits after it
-are unspecified until two reports in a row agree with each other.
+is 1,312 symbols, and with 114 clocks at N = 64 it is 8,576 symbols. A
+shorter frame is not refused, but marks and commits after it are unspecified
+until two reports in a row agree with each other.
 
 The y boundary
 --------------
@@ -448,10 +449,10 @@ cycle 0, so the reset force looks like this:
 The units load the set at the edge that ends cycle 1 and run on their own
 reset settings in cycles 0 and 1.
 
-Load-now is accepted only when the state is not ACQ_UP. Otherwise
-``arm_refused`` pulses and nothing changes. A token is only ever in flight in
-ACQ_UP, so a load-now never meets one. A load-now lets acquisition start in
-the far end's format after an outage.
+A load-now lets acquisition start in the far end's format after an outage.
+It is accepted only when the state is not ACQ_UP. Otherwise ``arm_refused``
+pulses and nothing changes. A token is in flight only in ACQ_UP, and a
+load-now therefore cannot meet one.
 
 Arm
 ~~~
@@ -488,9 +489,6 @@ the pending frame number at the end of clock t. If an arm was already pending
 it is replaced (no cancel event). A refused or late arm changes nothing, and
 an earlier pending arm stays pending.
 
-A disarm cancels a pending arm (``arm_cancelled``). It has no effect on a
-token already inserted.
-
 Insertion
 ~~~~~~~~~
 
@@ -514,17 +512,18 @@ Cancel and restart
 ~~~~~~~~~~~~~~~~~~
 
 A pending arm that was not inserted is cancelled (``arm_cancelled``) by a
-disarm, by any exit from ACQ_UP (soft restart, loss of signal, track loss,
-singularity)
-and by a confirmed re-anchor (not by a single mismatching report). A token already inserted is never cancelled, it
-counts as committed. If the state leaves ACQ_UP while the token is in flight,
-ctl ends the flight and forces the in-flight generation into every unit, so
-every unit ends up on the new generation whether or not the token reached
-it. A unit that the token reaches later loads the same set again, which
-changes nothing.
+disarm, by a confirmed re-anchor and by any exit from ACQ_UP (soft restart,
+loss of signal, track loss or singularity). A single mismatching report does
+not cancel it. A token that has been inserted is not cancelled and counts as
+committed. If the state leaves ACQ_UP while the token is in flight, ctl ends
+the flight and forces the in-flight generation into every unit. All units
+then run the new generation whether or not the token reached them, and a
+unit that the token reaches later loads the same set again, which changes
+nothing.
 
-If one write holds several commands, only the first of soft restart,
-load-now, disarm and arm acts.
+``cmd_i`` carries at most one command in a clock. When a CTRL write sets
+several, csr passes only the first of soft restart, load-now, disarm and arm
+(Register map, CTRL side effects).
 
 Acquisition sequencer
 ---------------------
@@ -566,8 +565,8 @@ units see it with the data.
      - 
      - 
 
-These override the table. The first that applies acts and the later ones
-do not:
+The following rules override the table. Only the first rule that applies
+acts:
 
 1. A soft restart puts the state in ACQ_RESET, with ``clear_o`` high in the
    next clock.
@@ -597,18 +596,29 @@ do not:
    when the active format is 128-SP-QAM, D is not 0 and the pair timer
    (below) has reached H = total_latency(N) + 512.
 
+The active format is the format in ``cfg_pend_o`` in the last clock in which
+``cfg_force_o`` or ``cfg_load_o`` was high, and PM-QPSK before the first such
+clock. It is the format that every unit runs outside ACQ_UP, because no token
+is in flight there. A pending arm that was cancelled does not change it,
+although it leaves its set in ``cfg_pend_o``.
+
+Locks that drop in later states are not followed. Once past a state, only the
+rules above bring the sequencer back, and tr's lock is followed only through
+``track_lost``. ``pol_swap_o`` is 0 after reset and is held across format
+switches and restarts.
+
 The pair timer counts clocks and saturates at H. It returns to zero at the
 end of every clock in which the assignment flips (by any rule), in which
 ``cpe_stat.locked`` is low, or in which the state is neither ACQ_CARRIER nor
 ACQ_SEARCH. cpe raises ``pair_random`` when the pairs of its last block of
 256 beats have a random 128-SP-QAM parity, which is what a wrong assignment
-gives on a delayed link (cpe.rst, Pair test). After a flip the pairs formed
-on the new assignment need total_latency(N) clocks to reach cpe and at most
-two blocks to fill a whole one, so H keeps the cue from acting again on a
-block that still holds pairs of the old assignment, or pairs taken before
-the carrier was locked. A wrong first assignment then costs about H clocks
-plus cpe's lock time instead of the search timeout of rule 5, which still
-applies.
+gives on a delayed link (Carrier phase estimator, Pair test). After a flip
+the pairs formed on the new assignment need total_latency(N) clocks to reach
+cpe and at most two blocks to fill a whole one. H keeps the cue from acting
+again on a block that still holds pairs of the old assignment, or pairs
+taken before the carrier was locked. A wrong first assignment then costs
+about H clocks plus cpe's lock time instead of the search timeout of rule 5,
+which still applies.
 
 ACQ_EQUALIZE also ends when foe locks, because the convergence flag alone
 cannot end it in the 16-QAM formats. The flag is a level test of a filtered
@@ -627,8 +637,10 @@ shrinks to its rounding residue, which can hold a steady fourth-power tone,
 and foe could lock on it and keep that lock after the signal returns. foe
 therefore restarts its lock count at every block that holds a beat tagged
 ACQ_RESET or ACQ_TIMING, including a block that it drops because its average
-is zero (foe.rst), so the lock falls during the outage or right after it and
-forms again only on blocks that eq has started to adapt.
+is zero (Frequency offset estimator, Block average). As a result the lock
+falls during the outage or right after it and forms again only on blocks that
+eq has started to adapt.
+
 ctl counts a foe lock, in ACQ_EQUALIZE and in ACQ_CARRIER alike, only when it
 is fresh: ``foe_stat.locked`` must have been low in an earlier clock since the
 state last left ACQ_TIMING (a clock in ACQ_EQUALIZE or later). This covers
@@ -641,8 +653,8 @@ Track loss
 
 tr raises ``tr_stat.track_lost`` while its loop cannot follow the drift, and
 ``tr_stat.locked`` is low whenever it is high. tr may then lose symbols that
-it does not report as slips, so the frame prediction and the equalizer input
-can no longer be trusted. Rule 3 takes the state back to ACQ_TIMING from
+it does not report as slips, and then neither the frame prediction nor the
+equalizer input can be trusted. Rule 3 takes the state back to ACQ_TIMING from
 ACQ_EQUALIZE, ACQ_CARRIER, ACQ_SEARCH or ACQ_UP in the clock after the flag
 is seen, and the state stays there while the flag is high. From there the
 link comes back by the normal sequence, without a clear and without a new
@@ -661,9 +673,10 @@ timing preset:
 - ACQ_SEARCH waits for the next report that is neither ambiguous nor stale,
   with the search timeout of rule 5.
 
-Rule 3 comes after a soft restart and a loss of signal and before every other
-rule, so in that clock no assignment flip acts. A track loss that leaves
-ACQ_UP acts on the arm, the token and the trackers like any exit from ACQ_UP:
+Only a soft restart and a loss of signal take precedence over rule 3, and
+no assignment flip acts in a clock in which rule 3 acts. A track loss that
+leaves ACQ_UP acts on the arm, the token and the trackers like any exit
+from ACQ_UP:
 
 - A pending arm that was not inserted is cancelled (``arm_cancelled``), and
   the frame whose start is in the beat of that clock gets no token.
@@ -689,30 +702,20 @@ In ACQ_RESET and ACQ_TIMING the flag has no effect beyond holding ACQ_TIMING.
 ``status.track_lost`` shows it one clock late, and csr raises the TRACK_LOST
 interrupt cause on its rising edge.
 
-The active format is the format in ``cfg_pend_o`` in the last clock in which
-``cfg_force_o`` or ``cfg_load_o`` was high, and PM-QPSK before the first such
-clock. It is the format that every unit runs outside ACQ_UP, because no token
-is in flight there. A pending arm that was cancelled does not change it,
-although it leaves its set in ``cfg_pend_o``.
-
-Locks that drop in later states are not followed: once past a state, only the
-rules above bring the sequencer back. tr's lock is followed only through
-``track_lost``. ``pol_swap_o`` is 0 after reset and is
-held across format switches and restarts.
-
 Soft restart
 ~~~~~~~~~~~~
 
-A soft restart command in clock t sets ``clear_o`` in clock t + 1. ctl's own
+A soft restart command in clock t sets ``clear_o`` in clock t + 1. ctl's
 stream state (symbol count, trackers, slip history, report stages and the
 sideband register) returns to its reset value at the end of clock t.
 Configuration, ``pol_swap_o`` and the commit record are kept.
 
 Neither the beat processed in clock t nor the one in clock t + 1 is tagged
 or counted. ``side_o`` is not valid in clocks t + 1 and t + 2, and it carries
-ACQ_RESET from clock t + 1 until the state moves on. The beat that tr delivers in clock t + 1 is
-still high on ``tr_valid_i``, but it is not a valid beat because ``clear_o``
-is high, so it cannot move the sequencer out of ACQ_RESET. The state leaves
+ACQ_RESET from clock t + 1 until the state moves on. The beat that tr
+delivers in clock t + 1 is still high on ``tr_valid_i``, but it is not a
+valid beat because ``clear_o`` is high, and it cannot move the sequencer out
+of ACQ_RESET. The state leaves
 ACQ_RESET on the first beat that tr delivers after its own clear. That beat
 gets index 0, and its sideband still carries ACQ_RESET.
 
