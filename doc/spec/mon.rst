@@ -8,7 +8,7 @@ registered once on entry, so the counters, windows and readouts lag the
 units by one clock. csr passes every access in the counter, monitor, tap and
 capture regions to mon as a ``mon_req_t``, and mon answers each one in the
 next clock. The register map gives the addresses. The capture is built in
-its own module, ``tdr_mon_capture``.
+a separate module, ``tdr_mon_capture``.
 
 Ports
 -----
@@ -51,17 +51,19 @@ A request has ``read`` or ``write`` high for one clock with the address,
 write data and byte strobes. In the next clock ``rsp_o.ready`` is high, with
 ``rdata`` for a read and ``error`` for an address that mon does not map, a
 write to a read-only register or a capture data read that the capture
-refuses. A read returns the values held at the end of the request clock. A write is registered at that edge and takes effect at
-the end of the next clock, to keep the bus decode off the counter and
-accumulator paths. A request with an error changes nothing.
+refuses. A read returns the values held at the end of the request clock. A
+write is registered at that edge and takes effect at the end of the next
+clock, to keep the bus decode off the counter and accumulator paths. A
+request with an error changes nothing.
 
 Event counters
 --------------
 
-Each counter is 32 bits and stops at 0xFFFFFFFF. It adds one for every clock
-in which its event input was high one clock earlier. A write of 1 to
-CNT_CLEAR sets all counters to zero at the end of the clock after the
-request, and an event that would have counted at that edge is lost.
+Each counter adds one for every clock in which its event input was high one
+clock earlier. The register map gives the width and the saturation value. A
+write of 1 to CNT_CLEAR sets all counters to zero at the end of the clock
+after the request, and an event that would have counted at that edge is
+lost.
 
 .. list-table::
    :header-rows: 1
@@ -91,8 +93,7 @@ det delivers, with every beat, the sums over that beat of the error power
 and the reference power of each polarization (``evm_t``, four 32-bit
 values). mon adds them over a window of EVM_BEATS valid beats, a beat being
 valid when ``det_side_i.valid`` is high. We report the two sums rather than
-their ratio, so no divider is needed, and software forms
-EVM^2 = error / reference.
+their ratio to avoid a divider, and software forms EVM^2 = error / reference.
 
 The four accumulators are 48 bits, which holds 65,535 beats of full-scale
 sums. In the clock after a valid beat arrives:
@@ -126,7 +127,7 @@ Readouts
      - sign-extended
    * - SYNTH_WORD
      - ``tr_stat.synth_word``
-     - offset in ppm is (word - 2^23) * 2^-32 * 10^6
+     - sample rate offset, converted to ppm as the register map gives
    * - TIMING_ERROR
      - ``tr_stat.timing_error``
      - sign-extended
@@ -166,9 +167,9 @@ specification says where the phase puts the sampling instant.
 TR_LOCK_INDEX records when the lock flag rose. If ``tr_stat.locked`` is high
 in clock t and was low in clock t - 1, mon copies ``sym_count_i`` of clock
 t + 1 into TR_LOCK_INDEX, which is the index of the beat that left tr in
-clock t. The register is zero after reset and after a soft restart,
-until the next rise, and the flag cannot rise within the first 32 beats,
-so zero means that the loop has not locked yet.
+clock t. The register is zero after reset and after a soft restart, until
+the next rise. The flag cannot rise within the first 32 beats, and zero
+therefore means that the loop has not locked yet.
 
 Tap readback
 ------------
@@ -246,8 +247,8 @@ it through every unit. mon does not delay ``sym_count_i`` to the taps.
 Instead each tap has its own beat counter, which counts the valid beats of
 that tap and returns to zero in every clock in which the tap has no valid
 beat. Valid beats are contiguous from the first beat after reset or a soft
-restart (a clear drops every beat in flight in every unit), so this gives
-exactly ctl's index.
+restart, because a clear drops every beat in flight in every unit, and the
+count therefore equals ctl's index.
 
 Each tap lags the eq input by a fixed number of clocks: ``eq_latency(N)``
 for the eq tap, and the sum of the eq, pal, foe and cpe latencies for the
@@ -324,7 +325,7 @@ CANCELLED is set, and what the buffer holds is not defined.
 
 - CAPTURE_CTRL.CANCEL, in the clock it acts.
 - A soft restart, in the clock in which csr passes the command to ctl
-  (``req_i.restart``). The index restarts at zero, so T no longer names the
+  (``req_i.restart``). The index restarts at zero, and T would not name the
   symbol that software meant.
 - Reset, which also returns every capture register to its reset value and
   clears CANCELLED.
@@ -333,21 +334,21 @@ An ARM in any state starts a new capture and ends the old one without
 setting CANCELLED. If a write sets both ARM and CANCEL, CANCEL acts. A
 completed capture stays in DONE through a soft restart, so its data can be
 read afterwards. Loss of signal and format switches do not touch the
-capture: the index runs on through both, and the buffer holds whatever the
+capture. The index runs on through both, and the buffer holds whatever the
 tap carried, for example old-format symbols before the commit index and
 new-format ones from it.
 
 Reading the buffer
 ~~~~~~~~~~~~~~~~~~
 
-The capture and the register port share the RAM's one port, with a fixed
-rule: the capture owns the port from the arm until DONE, and a read of the
-data window is served only while STATE is DONE. A read in any other state,
-including a read while the buffer fills, ends with PSLVERR and reads
-nothing. No row is written in DONE, so a served read never meets a write,
-and a read never delays or drops a captured symbol. Software arms, polls
-CAPTURE_STATUS until DONE (or IDLE with REFUSED or CANCELLED), and reads the
-4,096 words.
+Software arms, polls CAPTURE_STATUS until DONE (or IDLE with REFUSED or
+CANCELLED), and reads the 4,096 words. The capture and the register port
+share the single port of the RAM. The capture holds the port from the arm
+until DONE, and a read of the data window is served only while STATE is
+DONE. A read in any other state, including a read while the buffer fills,
+ends with PSLVERR and reads nothing. No row is written in DONE. A served
+read therefore cannot meet a write, and reads do not delay or drop a
+captured symbol.
 
 A served read addresses the RAM in the request clock with row k / N. The
 RAM returns the row in the next clock, and mon answers with word k mod N of
