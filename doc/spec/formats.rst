@@ -104,8 +104,8 @@ Differential reference
 
 Transmitter and receiver keep one reference quadrant per polarization,
 ``r_x`` and ``r_y``. Every format uses them and updates them with the
-quadrants it sends. Both start at 0: the transmitter when it starts and the
-receiver (dif) at reset and at a datapath clear.
+quadrants it sends. Both start at 0, in the transmitter when it starts and
+in the receiver (dif) at reset and at a datapath clear.
 
 At a generation switch the references are kept. The first symbol of the new
 format is encoded and decoded against the quadrants that the old format left,
@@ -115,8 +115,8 @@ is differenced against x in quadrant 3 and y in quadrant 1.
 
 The references step on every symbol that the receiver outputs, erased ones
 included, and in PM-2-PPM-QPSK once per pair. A timing slip therefore costs
-a few symbol errors at most (pal.rst gives the count for an insert and a
-drop).
+a few symbol errors at most (the polarization aligner specification gives
+the count for an insert and a drop under Slips).
 
 PM-QPSK
 -------
@@ -203,8 +203,8 @@ b4, b5       y: quadrant change d_y
 b6           y: w0
 ============ ===================================
 
-The receiver demaps the decided even-parity point exactly as PM-16-QAM and
-drops w1_y. Example from reset, in units of b:
+The receiver demaps the decided even-parity point in the same way as
+PM-16-QAM and drops w1_y. Example from reset, in units of b:
 
 ====== ===== ===== ====== ============ ============
 Byte   q_x   q_y   w1_y   x            y
@@ -264,16 +264,16 @@ After cpe's joint lock the remaining ambiguities are quarter turns
 the two switched polarizations, and (1, 3) is that swap with a common quarter
 turn. Each of them shifts q_x by a constant and p by a constant, so only the
 symbol at the step is in error. An exchange of the x and y outputs of the
-equalizer is not absorbed. pal resolves it with its lead test.
+equalizer is not absorbed, and pal resolves it with its lead test.
 
 PM-2-PPM-QPSK
 -------------
 
-Two consecutive symbols form a slot pair, and each polarization places its own
-QPSK symbol in one of the two slots and leaves the other empty. So x and y can
-be powered in the same slot or in different ones. A pair carries three bits
-per polarization: a slot bit, sent as it is, and a quadrant change against the
-powered slot of the previous pair.
+Two consecutive symbols form a slot pair, and each polarization places a
+QPSK symbol in one of the two slots and leaves the other empty. x and y can
+therefore be powered in the same slot or in different ones. A pair carries
+three bits per polarization: a slot bit, sent as it is, and a quadrant
+change against the powered slot of the previous pair.
 
 ============ ===================================
 Byte bits    Use
