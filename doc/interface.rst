@@ -60,11 +60,12 @@ Ports
    * - ``synth_freq_o``
      - out
      - 24
-     - synthesizer frequency word, 2^23 is the nominal rate (tr.rst)
+     - synthesizer frequency word, 2^23 is the nominal rate (Timing
+       recovery, Synthesizer contract)
    * - ``lo_offset_o``
      - out
      - 16 signed
-     - LO offset word (foe.rst)
+     - LO offset word (Frequency offset estimator, LO offset word)
    * - ``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i``, ``pwdata_i``,
        ``pstrb_i``, ``pprot_i``
      - in
@@ -79,19 +80,20 @@ Ports
      - 1
      - level interrupt, the OR of the enabled sticky causes
 
-The register map, with every field, reset value and access type, is in
-registers.rst, and ``sw/tdr_regs.h`` gives the same map to software.
+The register map gives every field, reset value and access type, and the
+register header ``sw/tdr_regs.h`` gives the same map to software.
 
 Timing
 ------
 
 Input samples are taken in every clock with no valid signal. The output
-stream has no ``tready``: the framer must take every beat. ``m_axis_tvalid_o``
-rises when the first processed beat reaches the output after reset or a soft
-restart and stays high. The latency from an ADC beat to the output beat that
-carries its symbols is ``total_latency(N)`` clocks, the sum of the unit
-latencies in ``tdr_pkg``, the same in every format and across a switch. It is
-readable in the ``LATENCY`` register. At N = 8 it is given in the README.
+stream has no ``tready``, and the framer must take every beat.
+``m_axis_tvalid_o`` rises when the first processed beat reaches the output
+after reset or a soft restart and stays high. The latency from an ADC beat to
+the output beat that carries its symbols is ``total_latency(N)`` clocks, the
+sum of the unit latencies in ``tdr_pkg``. It is the same in every format and
+across a switch, 144 clocks at N = 8, and readable in the ``LATENCY``
+register.
 
 A framer report refers to the output beat presented ``LINK_REPORT_DELAY`` clocks
 before the clock in which ``frame_valid_i`` is high. The framer must search
@@ -106,23 +108,29 @@ and the timing loop is designed for that delay.
 Reset
 -----
 
-``rst_ni`` resets the whole block, as there is only one clock domain. While it
-is low ``pready_o`` is low, so no APB transfer completes, the output stream is
-not valid and ``irq_o`` is low. The reset is released to the logic two clocks
-after ``rst_ni`` rises. Every register then holds its reset value, the shadow
+``rst_ni`` resets the whole block. While it is low the output stream is not
+valid and ``irq_o`` is low. The reset synchronizer releases the logic two
+clocks after ``rst_ni`` rises, and ``pready_o`` stays low from ``rst_ni``
+going low until that release, so no APB transfer completes during reset.
+After the release every register holds its reset value, the shadow
 configuration brings up a PM-QPSK link with the reset settings, and the
 acquisition starts by itself. An APB transfer may start in the first clock
-after the internal reset ends and is served normally.
+after the internal reset ends and is served normally. A transfer whose access
+phase is already waiting at the release completes with ``pready_o`` in the
+second clock after it, like any other.
 
 A soft restart (``SOFT_RESTART`` in ``CTRL``) clears the datapath and ctl's
 stream state but keeps every register, the shadow configuration and the
-polarization assignment. It acts like a reset of the datapath alone: the
+polarization assignment. It acts like a reset of the datapath alone. The
 output stream stops being valid for the pipeline latency and acquisition
-starts again. The register port is never held off by a soft restart, so an
+starts again. A soft restart does not hold off the register port, and an
 access in the clock after it is served normally.
 
 Where requests meet
 -------------------
+
+The table gives the outcome where requests or events can meet on one
+register or resource, and where the block refuses a request.
 
 .. list-table::
    :header-rows: 1
