@@ -11,7 +11,7 @@ and access type below as C macros.
 Bus behaviour
 -------------
 
-Every transfer takes exactly one wait state. PREADY is low in the first
+Every transfer takes one wait state. PREADY is low in the first
 access clock (PSEL and PENABLE high) and high in the second, which completes
 the transfer. A read returns the value the register held at the edge that
 ends the first access clock. A write to the control, status or shadow
@@ -27,11 +27,9 @@ PSLVERR is valid with PREADY and is high for:
 A transfer with PSLVERR changes nothing. The two low address bits are
 ignored, and PPROT is ignored.
 
-PREADY stays low while the block is in reset, which lasts from ``rst_ni``
-going low until the reset synchronizer releases, two clocks after ``rst_ni``
-rises. No transfer completes during reset. A transfer whose access phase is
-already waiting at the release completes with PREADY in the second clock
-after it, like any other.
+No transfer completes while the block is in reset. The interface
+specification (Reset) gives when reset ends and how a transfer that waits at
+the release completes.
 
 Writes honour PSTRB byte by byte. A byte lane whose strobe is low keeps its
 old value, clears nothing and pulses nothing. A write with every strobe low
@@ -177,8 +175,8 @@ CTRL side effects
 ~~~~~~~~~~~~~~~~~
 
 A CTRL write passes a one-clock command to ctl in the second access clock.
-If a write sets several bits, only the first of SOFT_RESTART, LOAD_NOW,
-DISARM and ARM acts.
+The interface specification (Where requests meet) gives which bit acts when a
+write sets several.
 
 .. list-table::
    :header-rows: 1
@@ -201,9 +199,10 @@ DISARM and ARM acts.
 Interrupt
 ~~~~~~~~~
 
-``irq_o`` is a level, high exactly while some bit is set in both IRQ_STATUS
-and IRQ_ENABLE. A cause sets its bit in the clock after the event. If an
-event and a W1C write to the same bit meet in one clock, the bit stays set.
+``irq_o`` is a level that is high when, and only when, some bit is set in
+both IRQ_STATUS and IRQ_ENABLE. A cause sets its bit in the clock after the
+event. The interface specification (Where requests meet) gives the outcome
+when an event and a W1C write meet on one bit.
 
 .. list-table:: Interrupt causes
    :header-rows: 1
@@ -261,14 +260,18 @@ them changes nothing in the datapath by itself. The fields follow ``cfg_t``
 in ``tdr_pkg``, and each unit's specification gives their meaning. Every
 register is RW. The reset values bring up a PM-QPSK link with the default
 settings of every unit, and ctl loads them into the units in the first clock
-after reset. TR_KI_SHIFT and TR_KC_SHIFT reset to values that depend on the
-build (7 and 6 at N = 8, 10 and 9 at N = 64), as the timing recovery
-specification explains. FOE_BLOCK_LOG2 resets to 11 - log2 N (8 at N = 8,
-5 at N = 64), so that a frequency estimator block is 2,048 symbols in every
-build. At N = 64 a block of 256 beats would let a drifting offset move by
-more than the lock step from one block to the next near the Rs/8 edge. EQ_CONVERGE_THRESHOLD lies between the filtered
-modulus error of a converged PM-QPSK equalizer near the sensitivity limit
-(about 12,500) and that of two fully mixed polarizations (16,384).
+after reset.
+
+Three of these reset values depend on the build. TR_KI_SHIFT and
+TR_KC_SHIFT reset to 7 and 6 at N = 8 and to 10 and 9 at N = 64, as the
+timing recovery specification explains. FOE_BLOCK_LOG2 resets to 8 at N = 8
+and 5 at N = 64, so that a frequency estimator block is 2,048 symbols in
+every build. At N = 64 a block of 256 beats would let a drifting offset move
+by more than the lock step from one block to the next near the Rs/8 edge.
+
+EQ_CONVERGE_THRESHOLD lies between the filtered modulus error of a converged
+PM-QPSK equalizer near the sensitivity limit (about 12,500) and that of two
+fully mixed polarizations (16,384).
 
 .. list-table::
    :header-rows: 1
@@ -419,13 +422,12 @@ signal. A read returns the value written.
 
 LINK_POL_DELAY takes only the values that the transmitter can use (0, or 8
 to 32). csr checks the whole 32-bit word that a write would leave in the
-register, with every byte whose strobe is low taken from the current value.
-If that word is not 0 or 8 to 32, the write ends with PSLVERR and the
-register keeps its old value. Note that this is an exception to the rule
-that bits above a field's width are ignored: a write of 0x48 is refused and
-does not store 8. A write with the byte 0 strobe low keeps the current
-delay, which is always legal, so it is accepted when the strobed upper bytes
-are zero.
+register, taking each byte whose strobe is low from the current value. If
+that word is out of range, the write ends with PSLVERR and the register
+keeps its old value. Note that this is an exception to the rule that bits
+above a field's width are ignored. A write of 0x48 is refused and does not
+store 8. A write with the byte 0 strobe low keeps the current delay, which
+is always legal, and it is accepted when the strobed upper bytes are zero.
 
 .. list-table::
    :header-rows: 1
@@ -667,13 +669,12 @@ Monitor readouts
      - 0
      - [15:0] its high bits
 
-The readouts of unit status are taken every clock and lag the units by one
-clock. The timing recovery specification gives the sampling instant that
-TR_PHASE and TR_PHASE_INDEX describe, and the monitor specification gives
-the latching rules of the timing readouts. The sample rate offset in ppm is (SYNTH_WORD - 2^23) * 2^-32 * 10^6.
-The EVM of a polarization over the last window is
-EVM_ERROR / EVM_REF, which software computes. The monitor specification
-gives the window rules.
+The sample rate offset in ppm is (SYNTH_WORD - 2^23) * 2^-32 * 10^6. The
+EVM of a polarization over the last window is EVM_ERROR / EVM_REF, which
+software computes. The monitor specification gives the lag of the readouts,
+the window rules and the latching rules of the timing readouts, and the
+timing recovery specification gives the sampling instant that TR_PHASE and
+TR_PHASE_INDEX describe.
 
 Tap snapshot
 ------------
@@ -703,9 +704,8 @@ Tap snapshot
      - [0] DONE, the snapshot is complete, [1] BUSY, a request waits for eq
 
 Filters are numbered as in eq (0 h_xx, 1 h_xy, 2 h_yx, 3 h_yy) and taps are
-Q2.13. A SNAPSHOT write sets BUSY and clears DONE. When eq reports the
-snapshot complete, BUSY clears and DONE sets, and the TAP words then hold that
-snapshot until the next one. A SNAPSHOT while BUSY is ignored.
+Q2.13. The TAP words hold a snapshot from DONE until the next one, and the
+monitor specification (Tap readback) gives the handshake.
 
 Capture
 -------
@@ -759,10 +759,8 @@ capture is refused or cancelled.
      - symbol T + k: [7:0] x real, [15:8] x imaginary, [23:16] y real,
        [31:24] y imaginary, each signed. Readable only in DONE.
 
-The capture takes CAPTURE_INDEX and CAPTURE_CONFIG at the arm, so writing
-them later changes nothing until the next ARM. A read of CAPTURE_DATA while
-STATE is not DONE ends with PSLVERR, as do writes to it and every access
-from 0xC000 up. An ARM clears REFUSED and CANCELLED.
+The capture takes CAPTURE_INDEX and CAPTURE_CONFIG at the arm, and writing
+them later changes nothing until the next ARM.
 
 Bring-up sequence
 -----------------
@@ -778,9 +776,9 @@ A typical bring-up on a different link:
    CTRL.ARM. COMMITTED and then COMMIT_DONE follow, and COMMIT_INDEX_LO,
    COMMIT_INDEX_HI and COMMIT_LANE give the first new symbol.
 5. To look at the constellation from a symbol on, write CAPTURE_CONFIG and
-   CAPTURE_INDEX with an index ahead of SYM_COUNT by more than the time
-   software needs to write the arm. Every tap lags the eq input by a fixed
-   number of clocks (the monitor specification gives them), so an index
-   read from SYM_COUNT has not yet reached a tap,
-   write CAPTURE_CTRL.ARM, poll CAPTURE_STATUS until STATE is DONE and read
-   the 4,096 CAPTURE_DATA words.
+   CAPTURE_INDEX, write CAPTURE_CTRL.ARM, poll CAPTURE_STATUS until STATE is
+   DONE and read the 4,096 CAPTURE_DATA words. The index must lie ahead of
+   SYM_COUNT by more than the time software needs to write the arm. An index
+   read from SYM_COUNT has not yet reached a tap, because every tap lags the
+   eq input by a fixed number of clocks (the monitor specification gives
+   them).
