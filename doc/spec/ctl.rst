@@ -521,9 +521,9 @@ then run the new generation whether or not the token reached them, and a
 unit that the token reaches later loads the same set again, which changes
 nothing.
 
-``cmd_i`` carries at most one command in a clock. When a CTRL write sets
-several, csr passes only the first of soft restart, load-now, disarm and arm
-(Register map, CTRL side effects).
+``cmd_i`` carries at most one command in a clock. csr chooses it when a
+CTRL write sets several bits, as the interface specification gives under
+Where requests meet.
 
 Acquisition sequencer
 ---------------------
