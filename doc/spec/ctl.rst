@@ -387,8 +387,8 @@ The y boundary
 The transmitter delays y by D, so the y start of a frame is predicted D
 symbols after the x start and then follows its own slips. When the x tracker
 is anchored at c, the y tracker is anchored at c + D with the same number.
-Every slip is then applied to each tracker by its own comparison, so a slip
-inside the D symbols after an x start moves only the y start.
+Every slip is then applied to each tracker by a separate comparison, so a
+slip inside the D symbols after an x start moves only the y start.
 
 Example (N = 8, D = 16): frame F starts at index 1000 (beat 125, lane 0), so
 ``commit_x`` is on lane 0 of beat 125. With no slip ``commit_y`` is on lane 0
