@@ -266,7 +266,7 @@ T, SOURCE and SHIFT, clears REFUSED and CANCELLED, and judges the index
 against the chosen tap. With B = T >>> log2(N), the beat that holds T:
 
 - If the tap carries a valid beat in that clock and its beat count is B or
-  more, T has already passed. The arm is refused: STATE goes to IDLE and
+  more, T has already passed. The arm is refused. STATE goes to IDLE and
   REFUSED is set.
 - Otherwise the arm is accepted and STATE is WAIT from the next clock.
 
