@@ -181,9 +181,8 @@ the next clock. eq holds ``taps_i`` from then until the next snapshot, so a
 read of the tap window returns one coherent set. A SNAPSHOT write while BUSY
 is ignored.
 
-Tap k of filter f is at word 9f + k of the window, with the real part in
-bits 15:0 and the imaginary part in bits 31:16. The filter numbering and the
-tap format are eq's.
+The register map gives the address and the fields of each tap word. The
+filter numbering and the tap format are eq's.
 
 
 Capture
