@@ -186,23 +186,35 @@ run on across beats and across invalid ones. Three things change it:
 
 The counts check the phase on the output. A slot counts as powered when
 ``|re| + |im| >= 256``. For a hypothesis h (0 or 1), each pair of lanes
-(k, k+1) inside the beat with ``k + h`` even is a violation in x when both or
-neither of its x slots are powered, likewise in y. V(h) is the number of
-violations in the beat. A beat is counted when it is valid, every lane is
-PPM, no lane is erased, it carries no slip or commit mark, and no force falls
-in the clock in which it leaves.
+(k, k+1) with ``k + h`` even and ``k + 2 < N`` is a violation in x when both
+or neither of its x slots are powered, likewise in y. V(h) is the number of
+violations in the beat. Both hypotheses see N/2 - 1 pairs per polarization
+(the last pair of h = 0, lanes N-2 and N-1, is left out), so a beat of
+unrelated slots, as eq gives before it converges, favours neither of them.
+A beat is counted when it is valid, every lane is PPM, no lane is erased, it
+carries no slip or commit mark, and no force falls in the clock in which it
+leaves.
 
 The counts of a beat that leaves in clock t are compared in clock t + 1
 against the beat's own ``pair_phase`` h, taken inverted when ``ppm_fix`` is
 high in clock t + 1. On a counted beat a hold counter is incremented when
-``V(1 - h) < V(h)``, cleared when ``V(1 - h) > V(h)`` and kept when they are
-equal. When it reaches ``cfg.ppm_hold`` in clock t + 1, the counter is
-cleared, ``ppm_fix`` is high in clock t + 2, and p is inverted from the beat
-that leaves in clock t + 2 on. That beat is two beats after the one that
-completed the hold, and the beat between them keeps the old phase, which is
-why its own comparison takes h inverted. ``ppm_hold = 0`` disables the
+``V(1 - h) < V(h)``, decremented when ``V(1 - h) > V(h)`` unless it is 0,
+and kept when they are equal. When it reaches ``cfg.ppm_hold`` in clock
+t + 1, the counter is cleared, ``ppm_fix`` is high in clock t + 2, and p is
+inverted from the beat that leaves in clock t + 2 on. That beat is two beats
+after the one that completed the hold, and the beat between them keeps the
+old phase, which is why its own comparison takes h inverted. ``ppm_hold = 0`` disables the
 correction. ``stat_o.ppm_phase`` is p of the next beat to leave, before any
 correction.
+
+The counter steps down rather than clearing because a wrong phase must be
+found near the BER threshold too, and one is to be expected after a track
+loss, where tr can lose symbols without a slip mark. At 7.8 dB and N = 8,
+empty slots that cross the power threshold make about one counted beat in
+eighteen favour a wrong phase. A run of 256 beats in a row would then take
+some 40 million beats to complete, while the up and down count rises by
+about 0.75 per beat and fixes the phase in some 350 beats. On the right
+phase it falls as fast and stays near 0.
 
 For example at N = 8, a PPM beat with p = 0 and a slip mark on lane 5 gives
 lanes 0 to 4 phase 0 and lanes 5 to 7 phase 1. The pairs are (0, 1), (2, 3),
