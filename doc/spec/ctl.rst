@@ -582,14 +582,15 @@ acts:
    state entered it is the first, and the count starts again at one in the
    clock after a report (ambiguous or stale) reaches the compare stage. If no
    report reaches the compare stage in the T-th clock, with
-   T = ``link.flip_timeout``, the search times out in that clock. A report in
-   the T-th clock wins, and a timeout of 0 never times out. At a timeout the
-   state returns to ACQ_CARRIER after that clock, ``pol_swap_o`` toggles and
-   ``assign_flip`` pulses. While the active format is PS-QPSK and D is not 0,
-   pal's lead test (rule 6) decides the assignment, so a timeout there does
-   not flip. The state stays in ACQ_SEARCH and the search time starts again
-   at one in the next clock. Two timeouts in a row restart acquisition
-   (Search restart, below).
+   T = ``link.flip_timeout``, and none of rules 1 to 4 acts, the search
+   times out in that clock. A report in the T-th clock wins, and a timeout of
+   0 never times out. At a timeout the state returns to ACQ_CARRIER after
+   that clock, ``pol_swap_o`` toggles and ``assign_flip`` pulses. While the
+   active format is PS-QPSK and D is not 0, pal's lead test (rule 6) decides
+   the assignment, so there the rule does not act and rules 6 and 7 are
+   tried as usual. The search time then starts again at one in the next
+   clock. Two timeouts in a row restart acquisition (Search restart,
+   below).
 6. ``pal_stat.lead_swap`` in ACQ_CARRIER or ACQ_SEARCH toggles ``pol_swap_o``,
    pulses ``assign_flip`` and puts the state in ACQ_CARRIER. It is ignored in
    the other states.
@@ -715,19 +716,19 @@ Search restart
 A search that hears no report in either assignment cannot end by any rule
 above, whatever state the datapath has kept from before. ctl therefore
 bounds it with a full reacquisition. A timeout flag is set at the end of
-every clock in which rule 5 acts with a timeout (with or without a flip). It
+every clock in which the search times out (rule 5, with or without a flip). It
 is cleared at the end of every clock in which a report reaches the compare
 stage while the state is ACQ_SEARCH, and in which the state is ACQ_RESET or
 ACQ_UP. Reset clears it. A track loss, a singularity or a flip by rule 6 or
 7 leaves it as it is.
 
-When rule 5 acts with a timeout in clock t while the flag is set, ctl
+When the search times out in clock t while the flag is set, ctl
 restarts acquisition in clock t + 1 exactly as on a soft restart command
 received in clock t + 1 (rule 1 and Soft restart, below). So ``clear_o`` is
 high in clock t + 2, the state is ACQ_RESET from clock t + 2 on, ctl's
 stream state returns to its reset value at the end of clock t + 1, and the
 link comes back through ACQ_TIMING with a new timing preset (``acquire_o``).
-The timeout in clock t flips the assignment as usual. Configuration,
+The timeout in clock t acts by rule 5 as usual. Configuration,
 ``pol_swap_o`` and the commit record are kept, and no arm or token can be
 affected because the state has not been ACQ_UP since the last report.
 
