@@ -430,10 +430,11 @@ module tdr_pal
     end
   end
 
+  // Both phases count N/2 - 1 pairs, so the last even pair is left out
   always_comb begin
     violations_even = '0;
     violations_odd  = '0;
-    for (int k = 0; k + 1 < N; k++) begin
+    for (int k = 0; k + 2 < N; k++) begin
       count_t pair;
       pair = count_t'(powered_x[k] == powered_x[k+1]) + count_t'(powered_y[k] == powered_y[k+1]);
       if (k % 2 == 0) begin
@@ -495,8 +496,8 @@ module tdr_pal
         end else begin
           hold_d = hold_q + HOLD_W'(1);
         end
-      end else if (violations_other > violations_now) begin
-        hold_d = '0;
+      end else if ((violations_other > violations_now) && (hold_q != '0)) begin
+        hold_d = hold_q - HOLD_W'(1);
       end
     end
   end

@@ -730,7 +730,10 @@ stream state returns to its reset value at the end of clock t + 1, and the
 link comes back through ACQ_TIMING with a new timing preset (``acquire_o``).
 The timeout in clock t acts by rule 5 as usual. Configuration,
 ``pol_swap_o`` and the commit record are kept, and no arm or token can be
-affected because the state has not been ACQ_UP since the last report.
+affected because the state has not been ACQ_UP since the last report. A
+command from csr in clock t + 1 acts as in any state other than ACQ_UP, so
+a load-now is accepted and its force comes with ``clear_o``, and an arm is
+refused.
 
 For example, with T = 65,536 and no report, the search times out in the
 first assignment at its 65,536th clock, ctl spends some clocks in
