@@ -6,8 +6,8 @@
 // reports and tr's slips, and a third holds a report that disagreed until a
 // second one confirms it. The commit token rides on the x start of the armed
 // frame. The acquisition sequencer walks the units' lock flags up to
-// link-up, owns the polarization assignment and restarts a search that hears
-// no report in either assignment.
+// link-up, owns the polarization assignment and reacquires after a search
+// that hears no report in either assignment.
 module tdr_ctl
   import tdr_pkg::*;
   import tdr_ctl_pkg::*;
@@ -67,9 +67,9 @@ module tdr_ctl
   logic [COUNT_W-1:0] next_index_q;
   logic [COUNT_W-1:0] count_q;
 
-  logic search_restart_q;
+  logic reacquire_q;
 
-  assign restart = cmd_i.soft_restart || search_restart_q;
+  assign restart = cmd_i.soft_restart || reacquire_q;
   assign beat_valid = tr_valid_i && !clear_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -308,7 +308,7 @@ module tdr_ctl
                  && ((acq_q == ACQ_CARRIER) || (acq_q == ACQ_SEARCH) || (acq_q == ACQ_UP));
   // A lost track sends every state past ACQ_TIMING back there, without a clear
   assign track_lost = tr_stat_i.track_lost && (acq_q != ACQ_RESET) && (acq_q != ACQ_TIMING);
-  // A search timeout counts towards a restart unless an earlier rule acts
+  // A search timeout counts towards a reacquisition unless an earlier rule acts
   assign search_timeout = search_expired && !restart && !(fe_stat_i.los && (acq_q != ACQ_RESET))
                        && !track_lost && !singular;
 
@@ -411,18 +411,18 @@ module tdr_ctl
     end
   end
 
-  // Two search timeouts with no report between them restart acquisition
+  // Two search timeouts with no report between them reacquire
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       timed_out_q <= 1'b0;
-      search_restart_q <= 1'b0;
+      reacquire_q <= 1'b0;
     end else begin
       if ((acq_q == ACQ_RESET) || link_up || (report_valid && (acq_q == ACQ_SEARCH))) begin
         timed_out_q <= 1'b0;
       end else if (search_timeout) begin
         timed_out_q <= 1'b1;
       end
-      search_restart_q <= search_timeout && timed_out_q;
+      reacquire_q <= search_timeout && timed_out_q;
     end
   end
 
@@ -863,9 +863,8 @@ module tdr_ctl
   // A candidate is only ever held on a live link
   `TDR_ASSERT(candidate_needs_link, candidate_valid_q |-> link_up, clk_i, rst_ni)
   `TDR_ASSERT(ambiguous_needs_candidate, candidate_ambiguous_q |-> candidate_valid_q, clk_i, rst_ni)
-  // A search restart finds no link, arm or token to end
-  `TDR_ASSERT(search_restart_off_link, search_restart_q |-> (!link_up && (arm_q == ARM_IDLE)),
-              clk_i, rst_ni)
+  // A reacquisition finds no link, arm or token to end
+  `TDR_ASSERT(reacquire_off_link, reacquire_q |-> (!link_up && (arm_q == ARM_IDLE)), clk_i, rst_ni)
   // tr never shows a lock while it has lost the track
   `TDR_ASSERT(track_lost_unlocked, tr_stat_i.track_lost |-> !tr_stat_i.locked, clk_i, rst_ni)
   // Only an exact, current report brings the link up from the search
