@@ -449,8 +449,7 @@ is always legal, and it is accepted when the strobed upper bytes are zero.
      - 16
    * - 0x2C8
      - LINK_FLIP_TIMEOUT
-     - ``link.flip_timeout``, clocks in ACQ_SEARCH without a report before a
-       flip, and a second timeout in a row reacquires (0 never)
+     - ``link.flip_timeout``, clocks in ACQ_SEARCH before a flip (0 never)
      - [23:0]
      - 65536
 

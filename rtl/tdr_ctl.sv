@@ -6,8 +6,7 @@
 // reports and tr's slips, and a third holds a report that disagreed until a
 // second one confirms it. The commit token rides on the x start of the armed
 // frame. The acquisition sequencer walks the units' lock flags up to
-// link-up, owns the polarization assignment and reacquires after a search
-// that hears no report in either assignment.
+// link-up and owns the polarization assignment.
 module tdr_ctl
   import tdr_pkg::*;
   import tdr_ctl_pkg::*;
@@ -67,9 +66,7 @@ module tdr_ctl
   logic [COUNT_W-1:0] next_index_q;
   logic [COUNT_W-1:0] count_q;
 
-  logic reacquire_q;
-
-  assign restart = cmd_i.soft_restart || reacquire_q;
+  assign restart = cmd_i.soft_restart;
   assign beat_valid = tr_valid_i && !clear_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -138,10 +135,7 @@ module tdr_ctl
   logic acquire_d;
   logic acquire_q;
   logic flip;
-  logic search_expired;
-  logic search_timeout;
   logic timeout;
-  logic timed_out_q;
   logic lead_tested;
   logic foe_unlocked_q;
   logic foe_fresh;
@@ -296,9 +290,8 @@ module tdr_ctl
   assign foe_fresh = foe_stat_i.locked && foe_unlocked_q;
 
   // pal's lead test owns the assignment of a delayed PS-QPSK link
-  assign search_expired = (acq_q == ACQ_SEARCH) && !report_valid && flip_enable_q
-                       && (flip_timer_q == flip_limit_q);
-  assign timeout = search_expired && !lead_tested;
+  assign timeout = (acq_q == ACQ_SEARCH) && !report_valid && flip_enable_q
+                && (flip_timer_q == flip_limit_q) && !lead_tested;
   assign lead_swap = pal_stat_i.lead_swap && ((acq_q == ACQ_CARRIER) || (acq_q == ACQ_SEARCH));
   // cpe's random-pair cue owns a wrong assignment of a delayed 128-SP-QAM link
   assign pair_swap = cpe_stat_i.pair_random && pair_tested
@@ -308,9 +301,6 @@ module tdr_ctl
                  && ((acq_q == ACQ_CARRIER) || (acq_q == ACQ_SEARCH) || (acq_q == ACQ_UP));
   // A lost track sends every state past ACQ_TIMING back there, without a clear
   assign track_lost = tr_stat_i.track_lost && (acq_q != ACQ_RESET) && (acq_q != ACQ_TIMING);
-  // A search timeout counts towards a reacquisition unless an earlier rule acts
-  assign search_timeout = search_expired && !restart && !(fe_stat_i.los && (acq_q != ACQ_RESET))
-                       && !track_lost && !singular;
 
   always_comb begin
     acq_d = acq_q;
@@ -398,7 +388,7 @@ module tdr_ctl
       if (flip) begin
         pol_swap_q <= !pol_swap_q;
       end
-      if ((acq_q == ACQ_SEARCH) && (acq_d == ACQ_SEARCH) && !report_valid && !search_expired) begin
+      if ((acq_q == ACQ_SEARCH) && (acq_d == ACQ_SEARCH) && !report_valid) begin
         flip_timer_q <= flip_timer_q + FLIP_W'(1);
       end else begin
         flip_timer_q <= '0;
@@ -408,21 +398,6 @@ module tdr_ctl
       end else if (pair_timer_q != PAIR_TIMER_W'(PAIR_HOLD)) begin
         pair_timer_q <= pair_timer_q + PAIR_TIMER_W'(1);
       end
-    end
-  end
-
-  // Two search timeouts with no report between them reacquire
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      timed_out_q <= 1'b0;
-      reacquire_q <= 1'b0;
-    end else begin
-      if ((acq_q == ACQ_RESET) || link_up || (report_valid && (acq_q == ACQ_SEARCH))) begin
-        timed_out_q <= 1'b0;
-      end else if (search_timeout) begin
-        timed_out_q <= 1'b1;
-      end
-      reacquire_q <= search_timeout && timed_out_q;
     end
   end
 
@@ -863,8 +838,6 @@ module tdr_ctl
   // A candidate is only ever held on a live link
   `TDR_ASSERT(candidate_needs_link, candidate_valid_q |-> link_up, clk_i, rst_ni)
   `TDR_ASSERT(ambiguous_needs_candidate, candidate_ambiguous_q |-> candidate_valid_q, clk_i, rst_ni)
-  // A reacquisition finds no link, arm or token to end
-  `TDR_ASSERT(reacquire_off_link, reacquire_q |-> (!link_up && (arm_q == ARM_IDLE)), clk_i, rst_ni)
   // tr never shows a lock while it has lost the track
   `TDR_ASSERT(track_lost_unlocked, tr_stat_i.track_lost |-> !tr_stat_i.locked, clk_i, rst_ni)
   // Only an exact, current report brings the link up from the search

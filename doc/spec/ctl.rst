@@ -539,7 +539,7 @@ units see it with the data.
      - leaves for
      - when
    * - ACQ_RESET
-     - after reset, soft restart, reacquisition or loss of signal
+     - after reset, soft restart or loss of signal
      - ACQ_TIMING
      - a valid beat (``tr_valid_i`` high and ``clear_o`` low) with
        ``fe_stat.los`` low (``acquire_o`` pulses in the next clock)
@@ -568,8 +568,8 @@ units see it with the data.
 The following rules override the table. Only the first rule that applies
 acts:
 
-1. A soft restart, by the command or by a reacquisition (below), puts the
-   state in ACQ_RESET, with ``clear_o`` high in the next clock.
+1. A soft restart puts the state in ACQ_RESET, with ``clear_o`` high in the
+   next clock.
 2. ``fe_stat.los`` high in any state other than ACQ_RESET puts it in
    ACQ_RESET. The state stays there while ``los`` is high.
 3. ``tr_stat.track_lost`` high in ACQ_EQUALIZE, ACQ_CARRIER, ACQ_SEARCH or
@@ -582,15 +582,12 @@ acts:
    state entered it is the first, and the count starts again at one in the
    clock after a report (ambiguous or stale) reaches the compare stage. If no
    report reaches the compare stage in the T-th clock, with
-   T = ``link.flip_timeout``, and none of rules 1 to 4 acts, the search
-   times out in that clock. A report in the T-th clock wins, and with T = 0
-   the search never times out. At a timeout the state returns to ACQ_CARRIER after
-   that clock, ``pol_swap_o`` toggles and ``assign_flip`` pulses. While the
-   active format is PS-QPSK and D is not 0, pal's lead test (rule 6) decides
-   the assignment, so there the rule does not act and rules 6 and 7 are
-   tried as usual. The search time then starts again at one in the next
-   clock. Two timeouts in a row start a reacquisition (Silent search,
-   below).
+   T = ``link.flip_timeout``, the state returns to ACQ_CARRIER after that
+   clock, ``pol_swap_o`` toggles and ``assign_flip`` pulses. A timeout of
+   0 never flips. A report in the T-th clock wins. The rule does not act while
+   the active format is PS-QPSK and D is not 0, because pal's lead test
+   (rule 6) decides the assignment there, and the search then goes on until a
+   report arrives.
 6. ``pal_stat.lead_swap`` in ACQ_CARRIER or ACQ_SEARCH toggles ``pol_swap_o``,
    pulses ``assign_flip`` and puts the state in ACQ_CARRIER. It is ignored in
    the other states.
@@ -675,11 +672,6 @@ timing preset:
   ACQ_TIMING. Neither state can wait on a lock that cannot fall.
 - ACQ_SEARCH waits for the next report that is neither ambiguous nor stale,
   with the search timeout of rule 5.
-- In PM-2-PPM-QPSK the pair phase that eq and pal carry through the loss is
-  wrong whenever tr lost an odd number of symbols without a slip mark. Both
-  units correct it from the data (Equalizer, Pair phase, and Polarization
-  aligner, PPM pair phase), pal within some 350 beats near the BER
-  threshold, which is well inside ACQ_CARRIER.
 
 Only a soft restart and a loss of signal take precedence over rule 3, and
 no assignment flip acts in a clock in which rule 3 acts. A track loss that
@@ -709,42 +701,6 @@ from ACQ_UP:
 In ACQ_RESET and ACQ_TIMING the flag has no effect beyond holding ACQ_TIMING.
 ``status.track_lost`` shows it one clock late, and csr raises the TRACK_LOST
 interrupt cause on its rising edge.
-
-Silent search
-~~~~~~~~~~~~~
-
-A search that hears no report in either assignment cannot end by any rule
-above, whatever state the datapath has kept from before. ctl therefore
-bounds it with a full reacquisition. A timeout flag is set at the end of
-every clock in which the search times out (rule 5, with or without a flip).
-It is cleared at the end of every clock in which a report reaches the
-compare stage while the state is ACQ_SEARCH, and in which the state is
-ACQ_RESET or ACQ_UP. Reset clears it. A track loss, a singularity or a flip
-by rule 6 or 7 leaves it as it is.
-
-When the search times out in clock t while the flag is set, ctl reacquires
-in clock t + 1, exactly as on a soft restart command received in clock t + 1
-(rule 1 and Soft restart, below). So ``clear_o`` is high in clock t + 2, the
-state is ACQ_RESET from clock t + 2 on, ctl's stream state returns to its
-reset value at the end of clock t + 1, and the link comes back through
-ACQ_TIMING with a new timing preset (``acquire_o``). The timeout in clock t
-acts by rule 5 as usual. Configuration, ``pol_swap_o`` and the commit record
-are kept, and no arm or token can be affected because the state has not been
-ACQ_UP since the last report. A command from csr in clock t + 1 acts as in
-any state other than ACQ_UP, so a load-now is accepted and its force comes
-with ``clear_o``, and an arm is refused.
-
-For example, with T = 65,536 and no report, the search times out in the
-first assignment at its 65,536th clock, ctl spends some clocks in
-ACQ_CARRIER, and the search times out again in the second assignment. The
-reacquisition follows in the next clock. In PS-QPSK with D not 0 it follows
-2T clocks of search without a report and without a flip.
-
-The reacquisition is seen in ``status.acq``, which returns to ACQ_RESET, and
-in ``assign_flip`` and the ASSIGN_FLIP cause of the timeout before it.
-Unlike the command it reaches neither csr nor mon, so a capture that waits
-for its start index is not cancelled. Note that the symbol index starts
-again from 0 at the reacquisition.
 
 Soft restart
 ~~~~~~~~~~~~
