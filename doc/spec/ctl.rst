@@ -320,11 +320,11 @@ the second time since the entry was recorded. So an entry stays at least
 after P on a link that has not slipped for about an hour and a half at the
 full symbol rate.
 
-Example (N = 8, K = 59, frame length 16384): a report of frame 7 at lane 3
-arrives while ctl processes the beat with S = 80000, so P = 80000 - 472 + 3 =
-79531. A drop at index 79600 and an insert at 79700 are in the history and
+Example (N = 8, K = 159, frame length 16384): a report of frame 7 at lane 3
+arrives while ctl processes the beat with S = 80000, so P = 80000 - 1272 + 3 =
+78731. A drop at index 79600 and an insert at 79700 are in the history and
 the beats of the next three clocks carry no slip, so frame 8 is expected at
-79531 + 16384 + 1 - 1 = 95915.
+78731 + 16384 + 1 - 1 = 95115.
 
 Ambiguous reports
 ~~~~~~~~~~~~~~~~~
