@@ -301,7 +301,7 @@ slips (index and direction, ``SLIP_HISTORY``) for it in a history that a soft
 restart or reset empties. At the specified rate offset of at most 50 ppm tr
 slips at most once in 20,000 symbols, so eight slips cover a report window of
 160,000 symbols. Software must keep N * K at or below that (report_delay up
-to about 2,400 clocks at N = 64, less the output latency).
+to 2,403 clocks at N = 64, where L_OUT is 96).
 
 The report looks into the history in clock t + 1, where it holds the last
 eight slips of the beats processed up to and including clock t. The slips of
