@@ -670,8 +670,8 @@ Monitor readouts
      - [15:0] its high bits
 
 The sample rate offset in ppm is (SYNTH_WORD - 2^23) * 2^-32 * 10^6. The
-EVM of a polarization over the last window is EVM_ERROR / EVM_REF, which
-software computes. The monitor specification gives the lag of the readouts,
+EVM of a polarization over the last window is the square root of
+EVM_ERROR / EVM_REF, which software computes. The monitor specification gives the lag of the readouts,
 the window rules and the latching rules of the timing readouts, and the
 timing recovery specification gives the sampling instant that TR_PHASE and
 TR_PHASE_INDEX describe.
