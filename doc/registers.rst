@@ -259,8 +259,9 @@ These registers hold the set that the next ARM or LOAD_NOW freezes. Writing
 them changes nothing in the datapath by itself. The fields follow ``cfg_t``
 in ``tdr_pkg``, and each unit's specification gives their meaning. Every
 register is RW. The reset values bring up a PM-QPSK link with the default
-settings of every unit, and ctl loads them into the units in the first clock
-after reset.
+settings of every unit. ctl loads them into the units in the second clock
+after the internal reset is released (cycle 1 in the control unit
+specification, Force).
 
 Three of these reset values depend on the build. TR_KI_SHIFT and
 TR_KC_SHIFT reset to 7 and 6 at N = 8 and to 10 and 9 at N = 64, as the
