@@ -20,6 +20,9 @@ Ports
 ==================  =========  =====================================================
 Port                Direction  Meaning
 ==================  =========  =====================================================
+``clk_i``           in         clock
+``rst_ni``          in         asynchronous reset, active low
+``clear_i``         in         soft restart, drops the beats in flight (see Clear)
 ``x_i``, ``y_i``    in         aligned symbols from pal, N lanes per polarization
 ``erase_i``         in         erased lanes, excluded from the estimate
 ``side_i``          in         sideband (``valid``, ``commit_x`` and ``acq`` are used)
