@@ -208,17 +208,17 @@ detector gain scales with the signal power, so its loop would start with
 about 1/16 of its design gain. We therefore preset the gains once, from the
 measured input power, as soon as a signal is seen.
 
-Let L be the cycle at whose end ``live`` is set. The ``power`` register
-held in each of the 16 cycles L + 1 to L + 16 is added to a sum ``psum``
+Let P be the cycle at whose end ``live`` is set. The ``power`` register
+held in each of the 16 cycles P + 1 to P + 16 is added to a sum ``psum``
 [20 unsigned], which reset and clear set to zero. The preset gain is the
 largest integer ``g0`` in [0, 65535] with
 
 ``psum * g0^2 <= agc_target * 2^28``
 
-where ``agc_target`` is the active setting of cycle L + 16. Because the
+where ``agc_target`` is the active setting of cycle P + 16. Because the
 output power is ``power * g^2 / 2^24``, g0 is the gain that puts the mean
 output power per real component just at or below the target. At the end of
-cycle L + 64 all four gains are written with g0, in place of that cycle's
+cycle P + 64 all four gains are written with g0, in place of that cycle's
 AGC update and whatever the hold says. For example an ADC RMS of 32 gives
 ``power`` near 1024, ``psum`` near 16384 and g0 near 16384 (a gain of 4.0)
 at the reset target.
@@ -226,12 +226,12 @@ at the reset target.
 The preset happens once after reset or clear, because ``live`` stays set
 until then. A loss of signal and the return of the signal do not repeat it,
 since the gains have held the value of the live signal. The AGC runs as
-described above in every other cycle, including L + 1 to L + 63, and takes
+described above in every other cycle, including P + 1 to P + 63, and takes
 the per-lane differences from the preset on.
 
 The search is done one bit per three cycles (trial product, compare,
-update), from bit 15 in cycles L + 17 to L + 19 down to bit 0 in cycles
-L + 62 to L + 64. The trial product ``psum * (g + 2^k)^2`` for bit k and
+update), from bit 15 in cycles P + 17 to P + 19 down to bit 0 in cycles
+P + 62 to P + 64. The trial product ``psum * (g + 2^k)^2`` for bit k and
 the gain g found so far is the sum of three running terms, ``psum * g^2``,
 ``psum * g * 2^(k+1)`` and ``psum * 2^(2k)``, which are updated by shifts and
 adds, so the search needs no multiplier.
