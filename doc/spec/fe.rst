@@ -156,9 +156,10 @@ Gram-Schmidt orthogonalization
 Each polarization has a coefficient ``c`` [16] (Q14, reset 0). Stage 9
 removes ``c`` times I from Q. The coefficient is trained on the output
 samples. The products ``out_I * out_Q`` of the 2N samples of a
-polarization are taken in the cycle the beat is on the output ports,
-registered, and summed by a 4-stage tree. In the cycle after the tree's
-output is readable, ``C = sum >>> L`` [20] is registered, and in the next
+polarization are taken in the cycle the beat is on the output ports
+(b + 11), registered (held in b + 12), and summed by a 4-stage tree after
+that register, which makes the sum readable in cycle b + 16. At the end of
+that cycle ``C = sum >>> L`` [20] is registered, and at the end of the next
 cycle
 
 ``c <= sat_16(c + (C >>> 6))``.
@@ -172,9 +173,10 @@ AGC
 Each real lane has a gain ``g`` [16 unsigned] in Q12 with reset value
 4096 (a gain of 1.0, from Q2 input to output LSB). The output squares
 ``out^2`` of the 2N samples of a lane are taken on the output ports,
-registered and summed by a 4-stage tree. In the cycle after the tree output
-is readable, ``err = agc_target - (sum >>> L)`` [20] is registered, and in
-the next cycle (unless it is the cycle of the gain preset below)
+registered and summed by a 4-stage tree in the same cycles as the
+correlation. At the end of cycle b + 16, ``err = agc_target - (sum >>> L)``
+[20] is registered, and at the end of the next cycle (unless it is the cycle
+of the gain preset below)
 
 ``g <= (live && power < los_threshold) ? g : satu_16(g + (err >>> agc_shift))``
 
@@ -240,9 +242,9 @@ Loss of signal
 --------------
 
 The input power is measured on the DC-removed samples ``v``. In the cycle
-after stage 2 the squares ``v^2`` of all four lanes are registered, each
-lane is summed by a 4-stage tree, the four lane sums are added and
-registered, and in the next cycle
+after stage 2 the squares ``v^2`` of all four lanes are registered (held in
+b + 3), each lane is summed by a 4-stage tree after that register (readable
+in b + 7), the four lane sums are added and registered, and in the next cycle
 
 ``power = satu_16(total >>> (L + 6))``
 
