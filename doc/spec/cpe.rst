@@ -4,9 +4,11 @@ Carrier phase estimator
 ``tdr_cpe`` removes the carrier phase left after the foe ramp with a parallel
 feed-forward estimator in two stages. The coarse stage is a
 Viterbi-and-Viterbi estimator over a window centred on each symbol. In
-PM-16-QAM and 128-SP-QAM a fine stage follows, the second stage of the QPSK
-partitioning of Rice, Rice and Cowley (A New Algorithm for 16QAM Carrier Phase
-Estimation Using QPSK Partitioning, section 2). Each symbol is derotated by
+PM-16-QAM and 128-SP-QAM a decision-directed fine stage follows. It takes the
+place of the second stage of the QPSK partitioning of Rice, Rice and Cowley (A
+New Algorithm for 16QAM Carrier Phase Estimation Using QPSK Partitioning,
+section 2), which rotates the middle-ring points and applies
+Viterbi-and-Viterbi again. Each symbol is derotated by
 its coarse estimate and decided to the nearest 16-QAM point, and the
 correction is the angle of the sum of z*conj(d) over a second window. The
 coarse estimate plus the correction is unwrapped against the previous symbol.

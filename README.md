@@ -46,8 +46,8 @@ and most simulation runs at N = 8.
   pair phase carried in the sideband.
 - foe: fourth-power frequency estimate with exact per-lane integer phase
   ramps and the LO offset word. cpe: parallel feed-forward Viterbi-and-Viterbi
-  with windows across lanes and beats, the second stage of the QPSK
-  partitioning for PM-16-QAM and 128-SP-QAM, a parity-based joint x/y lock
+  with windows across lanes and beats, a decision-directed fine stage
+  for PM-16-QAM and 128-SP-QAM, a parity-based joint x/y lock
   for 128-SP-QAM and PS-QPSK, parallel unwrap, counted cycle slips, carrier
   phase returned to the equalizer.
 - det: Z4 rounding, D4 two-candidate even-parity decoding for 128-SP-QAM, the
