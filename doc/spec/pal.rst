@@ -171,8 +171,9 @@ beat then give the phase ``p_k`` of each lane k:
 * The other lanes keep p.
 
 Lane k is a first slot when ``k + p_k`` is even. det applies the same two
-rules to the marks it receives (*Detector*, PM-2-PPM-QPSK). Only valid beats
-carry marks.
+rules to the marks it receives (*Detector*, PM-2-PPM-QPSK). Marks count only
+in valid beats, so the marks that a beat dropped by a clear still carries
+change nothing.
 
 The p of a valid beat is ``p_{N-1}`` of the valid beat before it, so pairs
 run on across beats and across invalid ones. Three things change it:
