@@ -153,11 +153,26 @@ register or resource, and where the block refuses a request.
      - Refused as late, ``arm_late`` is set.
    * - arm while the link is not up
      - Refused. Load-now is the way to change format while the link is down.
-   * - soft restart or loss of signal with an arm pending, token not inserted
-     - The arm is cancelled, ``arm_cancelled`` is set.
-   * - soft restart or loss of signal with the token in flight
+   * - arm in the compare clock of a framer report that anchors the
+       trackers, or in the clock after it (``frame_valid_i`` in clock t, the
+       second access clock of the CTRL write in clock t + 4 or t + 5)
+     - Refused, ``arm_refused`` is set.
+   * - load-now while the link is up, including the clock in which the state
+       leaves ACQ_UP
+     - Refused, ``arm_refused`` is set and nothing is loaded. A token can be
+       in flight only while the link is up, so a load-now never meets one.
+   * - disarm, a confirmed re-anchor or an exit from ACQ_UP (soft restart,
+       loss of signal, track loss or singularity) with an arm pending, token
+       not inserted
+     - The arm is cancelled, ``arm_cancelled`` is set. This includes the
+       clock in which the start of the armed frame is processed, and that
+       start then gets no token.
+   * - disarm with no arm pending, or while the token is in flight
+     - No effect, and no cause is set.
+   * - an exit from ACQ_UP (soft restart, loss of signal, track loss or
+       singularity) with the token in flight
      - The switch counts as committed and the in-flight generation is forced
-       into every unit at once.
+       into every unit at once. ``commit_done`` does not pulse.
    * - several commands in one write
      - Only the first of soft restart, load-now, disarm and arm acts.
    * - framer report in the clock of a timing slip
@@ -167,6 +182,13 @@ register or resource, and where the block refuses a request.
    * - framer report after later slips
      - Every remembered slip after the reported start is applied before the
        prediction is compared (up to eight slips per report window).
+   * - framer report reaching its compare clock in the last clock of the
+       search timeout (``LINK_FLIP_TIMEOUT``)
+     - The report wins, and the polarization assignment does not flip.
+   * - write to a link register while the state is not ACQ_RESET
+     - The register takes the value and reads it back at once. The units keep
+       the old settings until the state next passes through ACQ_RESET, after
+       a soft restart or a loss of signal.
    * - APB access in the first clock after reset ends
      - Served normally with reset values.
    * - write to a read-only register or an unmapped address
@@ -175,6 +197,25 @@ register or resource, and where the block refuses a request.
      - No effect, ``pslverr_o`` is high.
    * - write-one-to-clear of a cause in the clock the cause is raised again
      - The new event wins and the cause stays set.
+   * - CNT_CLEAR write and a counter event
+     - Every counter is zero at the end of the second access clock of the
+       write. An event that its unit raises in the first access clock would
+       count at that edge and is lost. An event one clock later counts from
+       zero.
+   * - EVM_BEATS write acting at the edge where a window ends
+     - The write wins. The ending window is discarded, with no result copied
+       and EVM_SEQ unchanged, and the new window starts empty with the next
+       valid beat.
+   * - EVM_CTRL.HOLD set or cleared by a write acting at the edge where a
+       window ends
+     - The window follows HOLD as it was before the write. Setting HOLD there
+       still copies the window and increments EVM_SEQ, and clearing it still
+       discards the window.
+   * - SNAPSHOT while BUSY
+     - Ignored. No request goes to eq, and BUSY and DONE follow the pending
+       snapshot. BUSY is taken in the clock in which the write acts, so a
+       SNAPSHOT acting in the clock in which eq completes the pending one is
+       ignored as well.
    * - tap snapshot read while a new snapshot is taken
      - The snapshot registers change only at the block boundary after the
        request, all 36 taps at once, so a read returns one consistent set
@@ -185,6 +226,22 @@ register or resource, and where the block refuses a request.
        a soft restart before the first new beat)
      - Accepted. The index counts from the first beat after reset or the
        restart, so an index of 0 captures the first 4,096 symbols.
+   * - ARM while a capture waits or fills
+     - The old capture ends without CANCELLED, and the arm is judged like any
+       other against the current CAPTURE_INDEX and CAPTURE_CONFIG (STATE WAIT,
+       or IDLE with REFUSED). Data reads are refused until the new capture is
+       DONE.
+   * - CAPTURE_CTRL write that sets both ARM and CANCEL
+     - CANCEL acts and ARM is ignored. A capture in WAIT or FILL goes to IDLE
+       with CANCELLED set. In IDLE or DONE nothing changes, so no capture
+       starts and the data of a DONE capture stays readable.
+   * - ARM or CANCEL acting in the clock in which the last row is written
+     - The capture is still in FILL in that clock, so it does not reach DONE.
+       CANCEL ends it with CANCELLED, and ARM starts a new capture.
+   * - CAPTURE_CONFIG or CAPTURE_INDEX write while a capture waits, fills or
+       is DONE
+     - No effect on that capture, which keeps the source, shift and index
+       copied at its arm. The new values are taken at the next ARM.
    * - reset while a capture waits or fills
      - The capture ends, and every capture register returns to its reset
        value (STATE IDLE, no flag set). A data read after reset ends with
