@@ -672,10 +672,10 @@ Monitor readouts
 
 The sample rate offset in ppm is (SYNTH_WORD - 2^23) * 2^-32 * 10^6. The
 EVM of a polarization over the last window is the square root of
-EVM_ERROR / EVM_REF, which software computes. The monitor specification gives the lag of the readouts,
-the window rules and the latching rules of the timing readouts, and the
-timing recovery specification gives the sampling instant that TR_PHASE and
-TR_PHASE_INDEX describe.
+EVM_ERROR / EVM_REF, which software computes. The monitor specification
+gives the lag of the readouts, the window rules and the latching rules of the
+timing readouts, and the timing recovery specification gives the sampling
+instant that TR_PHASE and TR_PHASE_INDEX describe.
 
 Tap snapshot
 ------------
