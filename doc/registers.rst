@@ -259,8 +259,9 @@ These registers hold the set that the next ARM or LOAD_NOW freezes. Writing
 them changes nothing in the datapath by itself. The fields follow ``cfg_t``
 in ``tdr_pkg``, and each unit's specification gives their meaning. Every
 register is RW. The reset values bring up a PM-QPSK link with the default
-settings of every unit, and ctl loads them into the units in the first clock
-after reset.
+settings of every unit. ctl loads them into the units in the second clock
+after the internal reset is released (cycle 1 in the control unit
+specification, Force).
 
 Three of these reset values depend on the build. TR_KI_SHIFT and
 TR_KC_SHIFT reset to 7 and 6 at N = 8 and to 10 and 9 at N = 64, as the
@@ -670,11 +671,11 @@ Monitor readouts
      - [15:0] its high bits
 
 The sample rate offset in ppm is (SYNTH_WORD - 2^23) * 2^-32 * 10^6. The
-EVM of a polarization over the last window is EVM_ERROR / EVM_REF, which
-software computes. The monitor specification gives the lag of the readouts,
-the window rules and the latching rules of the timing readouts, and the
-timing recovery specification gives the sampling instant that TR_PHASE and
-TR_PHASE_INDEX describe.
+EVM of a polarization over the last window is the square root of
+EVM_ERROR / EVM_REF, which software computes. The monitor specification
+gives the lag of the readouts, the window rules and the latching rules of the
+timing readouts, and the timing recovery specification gives the sampling
+instant that TR_PHASE and TR_PHASE_INDEX describe.
 
 Tap snapshot
 ------------
