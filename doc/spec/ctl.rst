@@ -301,7 +301,7 @@ slips (index and direction, ``SLIP_HISTORY``) for it in a history that a soft
 restart or reset empties. At the specified rate offset of at most 50 ppm tr
 slips at most once in 20,000 symbols, so eight slips cover a report window of
 160,000 symbols. Software must keep N * K at or below that (report_delay up
-to about 2,400 clocks at N = 64, less the output latency).
+to 2,403 clocks at N = 64, where L_OUT is 96).
 
 The report looks into the history in clock t + 1, where it holds the last
 eight slips of the beats processed up to and including clock t. The slips of
@@ -320,11 +320,11 @@ the second time since the entry was recorded. So an entry stays at least
 after P on a link that has not slipped for about an hour and a half at the
 full symbol rate.
 
-Example (N = 8, K = 59, frame length 16384): a report of frame 7 at lane 3
-arrives while ctl processes the beat with S = 80000, so P = 80000 - 472 + 3 =
-79531. A drop at index 79600 and an insert at 79700 are in the history and
+Example (N = 8, K = 159, frame length 16384): a report of frame 7 at lane 3
+arrives while ctl processes the beat with S = 80000, so P = 80000 - 1272 + 3 =
+78731. A drop at index 79600 and an insert at 79700 are in the history and
 the beats of the next three clocks carry no slip, so frame 8 is expected at
-79531 + 16384 + 1 - 1 = 95915.
+78731 + 16384 + 1 - 1 = 95115.
 
 Ambiguous reports
 ~~~~~~~~~~~~~~~~~
