@@ -204,9 +204,9 @@ and kept when they are equal. When it reaches ``cfg.ppm_hold`` in clock
 t + 1, the counter is cleared, ``ppm_fix`` is high in clock t + 2, and p is
 inverted from the beat that leaves in clock t + 2 on. That beat is two beats
 after the one that completed the hold, and the beat between them keeps the
-old phase, which is why its own comparison takes h inverted. ``ppm_hold = 0`` disables the
-correction. ``stat_o.ppm_phase`` is p of the next beat to leave, before any
-correction.
+old phase, which is why its own comparison takes h inverted.
+``ppm_hold = 0`` disables the correction. ``stat_o.ppm_phase`` is p of the
+next beat to leave, before any correction.
 
 The counter steps down rather than clearing because a wrong phase must be
 found near the BER threshold too, and one is to be expected after a track
