@@ -431,6 +431,24 @@ static void check_chain_idle(void)
   (void)valid;
 }
 
+/* ctl at N = 8 on a D = 16 link with frames of 2,000 symbols, every unit valid and locked */
+static tdr_ctl_t *ctl_ideal_new(tdr_ctl_in_t *in)
+{
+  tdr_gen_cfg_t shadow;
+  tdr_gen_cfg_reset(&shadow, 8);
+  shadow.frame_len = 2000;
+  memset(in, 0, sizeof(*in));
+  in->shadow = shadow;
+  tdr_link_cfg_default(&in->link);
+  in->link.pol_delay = 16;
+  in->tr_valid = 1;
+  in->tr_locked = 1;
+  in->eq_converged = 1;
+  in->foe_locked = 1;
+  in->cpe_locked = 1;
+  return tdr_ctl_new(8, &shadow);
+}
+
 /*
  * ctl on an ideal stream: acquisition to search, a report, the predicted
  * frame marks, then an arm whose token lands on its frame with commit_y D
@@ -439,20 +457,8 @@ static void check_chain_idle(void)
 static void check_ctl_frames(void)
 {
   int n = 8;
-  tdr_gen_cfg_t shadow;
-  tdr_gen_cfg_reset(&shadow, n);
-  shadow.frame_len = 2000;
-  tdr_ctl_t *ctl = tdr_ctl_new(n, &shadow);
   tdr_ctl_in_t in;
-  memset(&in, 0, sizeof(in));
-  in.shadow = shadow;
-  tdr_link_cfg_default(&in.link);
-  in.link.pol_delay = 16;
-  in.tr_valid = 1;
-  in.tr_locked = 1;
-  in.eq_converged = 1;
-  in.foe_locked = 1;
-  in.cpe_locked = 1;
+  tdr_ctl_t *ctl = ctl_ideal_new(&in);
 
   int out_latency = tdr_eq_latency(n) + tdr_pal_latency(n) + tdr_foe_latency(n) +
                     tdr_cpe_latency(n) + tdr_det_latency(n) + tdr_dif_latency(n);
@@ -513,6 +519,136 @@ static void check_ctl_frames(void)
         frame_12);
   check(commit_y_index == frame_12 + 16, "commit_y D symbols later", commit_y_index, frame_12 + 16);
   tdr_ctl_free(ctl);
+}
+
+/* Pulses of ctl over one run of ctl_meeting, counted after the first arm */
+typedef struct {
+  int insert_clock;
+  int refused;
+  int late;
+  int committed;
+  int commit_done;
+  int forces;
+  int64_t commit_x_index;
+  int pending_after;
+} ctl_meeting_t;
+
+enum { EXIT_NONE, EXIT_RESTART, EXIT_LOS, EXIT_TRACK };
+
+/*
+ * The ideal stream of check_ctl_frames with frame 12 armed after link-up. A
+ * second arm of second_frame acts in clock arm_clock, det's output carries
+ * the token in clock det_clock, and exit_kind takes the state out of ACQ_UP
+ * in clock exit_clock. A negative clock leaves that event out.
+ */
+static void ctl_meeting(int arm_clock, unsigned second_frame, int det_clock, int exit_clock, int exit_kind,
+                        ctl_meeting_t *result)
+{
+  tdr_ctl_in_t in;
+  tdr_ctl_t *ctl = ctl_ideal_new(&in);
+  memset(result, 0, sizeof(*result));
+  result->insert_clock = -1;
+  result->commit_x_index = -1;
+
+  int report_clock = -1;
+  int first_arm = -1;
+  for (int clock = 0; clock < 3000; clock++) {
+    const tdr_ctl_out_t *out = tdr_ctl_output(ctl);
+    if (first_arm >= 0 && clock > first_arm + 1) {
+      result->refused += out->arm_refused;
+      result->late += out->arm_late;
+      result->commit_done += out->commit_done;
+      result->forces += out->cfg_force;
+      if (out->committed) {
+        result->committed++;
+        result->insert_clock = clock - 1;
+      }
+    }
+    if (out->side.valid && out->side.commit_x.valid) {
+      result->commit_x_index = (int64_t)out->sym_count + out->side.commit_x.lane;
+    }
+
+    memset(&in.cmd, 0, sizeof(in.cmd));
+    memset(&in.det_side, 0, sizeof(in.det_side));
+    in.frame_valid = 0;
+    in.fe_los = 0;
+    in.tr_track_lost = 0;
+    in.foe_locked = clock >= 20;
+    if (report_clock < 0 && out->acq == TDR_ACQ_SEARCH && clock > 200) {
+      report_clock = clock;
+      in.frame_valid = 1;
+      in.frame_number = 7;
+      in.frame_lane = 3;
+    }
+    /* Arms are refused in the two clocks of the anchor */
+    if (first_arm < 0 && report_clock >= 0 && out->link_up && clock > report_clock + 10) {
+      first_arm = clock;
+      in.cmd.arm = 1;
+      in.cmd.arm_frame = 12;
+    }
+    if (clock == arm_clock) {
+      in.cmd.arm = 1;
+      in.cmd.arm_frame = second_frame;
+    }
+    in.det_side.commit_x.valid = clock == det_clock;
+    if (clock == exit_clock) {
+      in.cmd.soft_restart = exit_kind == EXIT_RESTART;
+      in.fe_los = exit_kind == EXIT_LOS;
+      in.tr_track_lost = exit_kind == EXIT_TRACK;
+    }
+    tdr_ctl_step(ctl, &in);
+  }
+  result->pending_after = tdr_ctl_output(ctl)->arm_pending;
+  tdr_ctl_free(ctl);
+}
+
+/*
+ * An arm in the clock in which the token is inserted is refused, whatever
+ * frame it names, and the token stays on the armed frame. An exit from
+ * ACQ_UP while the token is in dif forces the set without commit_done, and
+ * an exit in the clock of commit_done finds no flight left to force.
+ */
+static void check_ctl_meetings(void)
+{
+  ctl_meeting_t base;
+  ctl_meeting(-1, 0, -1, -1, EXIT_NONE, &base);
+  check(base.committed == 1 && base.insert_clock > 0, "ctl meeting: frame 12 commits", base.committed, 1);
+
+  static const unsigned second[3] = {12, 14, 11};
+  for (int i = 0; i < 3; i++) {
+    ctl_meeting_t run;
+    ctl_meeting(base.insert_clock, second[i], -1, -1, EXIT_NONE, &run);
+    check(run.refused == 1 && run.late == 0, "ctl meeting: an arm in the insertion clock is refused",
+          run.refused, 1);
+    check(run.committed == 1 && run.insert_clock == base.insert_clock,
+          "ctl meeting: the token is inserted in the clock of the refused arm", run.insert_clock,
+          base.insert_clock);
+    check(run.commit_x_index == base.commit_x_index && !run.pending_after,
+          "ctl meeting: commit_x stays on frame 12 and nothing is left pending", (long)run.commit_x_index,
+          (long)base.commit_x_index);
+  }
+
+  int det_clock = base.insert_clock + 40;
+  int dif = tdr_dif_latency(8);
+  ctl_meeting_t flight;
+  ctl_meeting(-1, 0, det_clock, -1, EXIT_NONE, &flight);
+  check(flight.commit_done == 1 && flight.forces == 0, "ctl meeting: the flight ends with commit_done",
+        flight.commit_done, 1);
+  for (int kind = EXIT_RESTART; kind <= EXIT_TRACK; kind++) {
+    for (int offset = 0; offset <= dif; offset++) {
+      ctl_meeting_t run;
+      ctl_meeting(-1, 0, det_clock, det_clock + offset, kind, &run);
+      int in_dif = offset < dif;
+      check(run.commit_done == !in_dif,
+            in_dif ? "ctl meeting: an exit with the token in dif gives no commit_done"
+                   : "ctl meeting: an exit in the clock of commit_done keeps it",
+            run.commit_done, !in_dif);
+      check(run.forces == in_dif && run.committed == 1,
+            in_dif ? "ctl meeting: an exit with the token in dif forces the set"
+                   : "ctl meeting: an exit after the flight forces nothing",
+            run.forces, in_dif);
+    }
+  }
 }
 
 /*
@@ -898,6 +1034,7 @@ int main(void)
   check_ctl_restart();
   check_chain_idle();
   check_ctl_frames();
+  check_ctl_meetings();
   check_ctl_candidate();
   for (int kind = 0; kind < 3; kind++) {
     check_ctl_ambiguous(kind);

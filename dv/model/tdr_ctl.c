@@ -401,13 +401,21 @@ void tdr_ctl_step(tdr_ctl_t *ctl, const tdr_ctl_in_t *in)
   }
   candidate.length = ctl->x.length;
 
+  /* The armed frame starts in this beat, so the token is inserted now */
+  int inserting = 0;
+  if (valid && state == TDR_ACQ_UP && ctl->arm_pending && ctl->x.valid &&
+      ctl->x.number == ctl->arm_frame) {
+    ctl_tracker_t probe = ctl->x;
+    inserting = ctl_track(&probe, &slip, n, 1) >= 0;
+  }
+
   /* Arm decision on the prediction held at the start of the clock */
   int cancel_now = 0;
   if (arm) {
     int format_ok = in->shadow.format <= TDR_FMT_PPM_QPSK &&
                     !(in->shadow.format == TDR_FMT_PS_QPSK && in->link.pol_delay == 0);
     unsigned ahead = (in->cmd.arm_frame - ctl->x.number) & 0xffff;
-    if (!link_up || !format_ok || ctl->in_flight || arm_blocked) {
+    if (!link_up || !format_ok || ctl->in_flight || inserting || arm_blocked) {
       next.arm_refused = 1;
     } else if (ahead >= 0x8000 ||
                (ahead == 0 && ctl->x.countdown < (int64_t)n * ctl->total_latency)) {
@@ -562,8 +570,11 @@ void tdr_ctl_step(tdr_ctl_t *ctl, const tdr_ctl_in_t *in)
   if (leaves_up) {
     ctl->y_pending = 0;
   }
+  /* A flight ended by the force gives no commit_done, even with the token already in dif */
   if (leaves_up && ctl->in_flight) {
     ctl->in_flight = 0;
+    ctl->flight_ending = -1;
+    next.commit_done = 0;
     ctl->y_pending = 0;
     next.cfg_pend = ctl->pending;
     next.cfg_force = 1;
