@@ -347,6 +347,31 @@ target is at most 3.8e-3.
        refused in flight, accepted after, ARM_LATE counted, ARM_CANCELLED and
        no commit after a disarm, model match
      - CI
+   * - arm_insertion
+     - D = 16 link at Es/N0 18 dB, two switches (to PM-16-QAM and back). For
+       each, a second arm is timed from the model's prediction so that its
+       command reaches ctl in the clock in which the token is inserted. It
+       names a frame ahead of the armed one in the first switch and the
+       armed frame in the second
+     - the model holds the armed frame's start in the beat of the command's
+       clock, ARM_REFUSED and COMMITTED without ARM_LATE, IRQ_STATUS equal
+       to the model's, the commit mark on the first symbol of the armed
+       frame, the new format after each switch, model match
+     - CI
+   * - exit_in_dif
+     - D = 16 link at Es/N0 18 dB, three switches between PM-QPSK and
+       PM-16-QAM. In each the state is taken out of ACQ_UP by a soft restart
+       (or a loss of signal, ``+cause=los``), timed from the model's
+       prediction of the insertion clock, in the clock in which the token is
+       on det's output, one clock later and two clocks later. A loss of
+       signal is timed by its delay to the exit, which a first loss before
+       the switches measures on the model
+     - the model inserts the token, has it on det's output and leaves
+       ACQ_UP in the aimed clocks, COMMITTED without COMMIT_DONE or
+       ARM_CANCELLED, IRQ_STATUS equal to the model's, no ``commit_done``
+       from the model, link back up in the new format with the BER within
+       the target, model match
+     - CI (both causes)
    * - outage
      - an arm pending 8 frames ahead, loss of signal, the far end moves to a
        new frame length (``+new_format=1``: to PM-16-QAM) in the outage and

@@ -154,6 +154,11 @@ void tdr_model_status(const tdr_model_t *m, tdr_model_status_t *status)
   status->track_lost = ctl->track_lost;
 }
 
+void tdr_model_ctl_state(const tdr_model_t *m, tdr_model_ctl_state_t *state)
+{
+  tdr_ctl_state(m->ctl, state);
+}
+
 void tdr_model_step(tdr_model_t *m, const int8_t adc[TDR_ADC_LANES][TDR_MAX_SAMPLES],
                     tdr_model_out_t *out)
 {

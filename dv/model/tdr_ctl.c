@@ -127,6 +127,14 @@ void tdr_ctl_free(tdr_ctl_t *ctl) { free(ctl); }
 
 const tdr_ctl_out_t *tdr_ctl_output(const tdr_ctl_t *ctl) { return &ctl->out; }
 
+void tdr_ctl_state(const tdr_ctl_t *ctl, tdr_model_ctl_state_t *state)
+{
+  state->x_number = ctl->x.number;
+  state->x_countdown = ctl->x.countdown;
+  state->arm_pending = ctl->arm_pending;
+  state->in_flight = ctl->in_flight;
+}
+
 /* Steps 1 to 5 for one valid beat; returns the lane of a mark or -1 */
 static int ctl_track(ctl_tracker_t *tracker, const tdr_slip_t *slip, int n, int marks)
 {

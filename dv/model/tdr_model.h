@@ -466,6 +466,20 @@ typedef struct {
 
 void tdr_model_status(const tdr_model_t *model, tdr_model_status_t *status);
 
+/*
+ * ctl's x prediction and arm state as held for the next tdr_model_step, so
+ * that a test can aim a command at a clock. The countdown is the distance
+ * from lane 0 of the beat processed in that step to the predicted start.
+ */
+typedef struct {
+  unsigned x_number;
+  int64_t x_countdown;
+  int arm_pending;
+  int in_flight;
+} tdr_model_ctl_state_t;
+
+void tdr_model_ctl_state(const tdr_model_t *model, tdr_model_ctl_state_t *state);
+
 /* Unit outputs of the last tdr_model_step, as the unit ports carry them */
 const tdr_tr_out_t *tdr_model_tr_out(const tdr_model_t *model);
 const tdr_eq_out_t *tdr_model_eq_out(const tdr_model_t *model);

@@ -192,6 +192,7 @@ void tdr_ctl_reset(tdr_ctl_t *ctl, const tdr_gen_cfg_t *shadow);
 /* One clock; the outputs of the next clock are then in tdr_ctl_output */
 void tdr_ctl_step(tdr_ctl_t *ctl, const tdr_ctl_in_t *in);
 const tdr_ctl_out_t *tdr_ctl_output(const tdr_ctl_t *ctl);
+void tdr_ctl_state(const tdr_ctl_t *ctl, tdr_model_ctl_state_t *state);
 void tdr_ctl_free(tdr_ctl_t *ctl);
 
 /* Return delay taken from the package instead of the model's latencies */

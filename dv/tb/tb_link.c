@@ -546,6 +546,27 @@ static void note_frame_outputs(void) {
   tb.commits_before = f->commit_frames;
 }
 
+/* The model's ctl after its last step: its state, its status and the det side output it takes next */
+static double model_ctl_stat(const char *name) {
+  if (!tb.model) return -1.0;
+  tdr_model_ctl_state_t state;
+  tdr_model_status_t status;
+  tdr_model_ctl_state(tb.model, &state);
+  tdr_model_status(tb.model, &status);
+  if (!strcmp(name, "x_number")) return (double)state.x_number;
+  if (!strcmp(name, "x_countdown")) return (double)state.x_countdown;
+  if (!strcmp(name, "arm_pending")) return (double)state.arm_pending;
+  if (!strcmp(name, "in_flight")) return (double)state.in_flight;
+  if (!strcmp(name, "det_commit")) return (double)tdr_model_det_out(tb.model)->data.side.commit_x.valid;
+  if (!strcmp(name, "acq")) return (double)status.acq;
+  if (!strcmp(name, "arm_refused")) return (double)status.arm_refused;
+  if (!strcmp(name, "arm_late")) return (double)status.arm_late;
+  if (!strcmp(name, "committed")) return (double)status.committed;
+  if (!strcmp(name, "commit_done")) return (double)status.commit_done;
+  fprintf(stderr, "tb_link_stat: unknown ctl statistic %s\n", name);
+  return -1.0;
+}
+
 double tb_link_stat(const char *name) {
   const chan_framer_t *f = &tb.framer;
   if (!strcmp(name, "bits")) return (double)f->bits;
@@ -581,6 +602,7 @@ double tb_link_stat(const char *name) {
   if (!strcmp(name, "model_track_high")) return (double)tb.track_high;
   if (!strcmp(name, "model_track_first")) return tb.track_rises ? (double)tb.track_first : -1.0;
   if (!strcmp(name, "model_track_lost")) return (double)tb.track_now;
+  if (!strncmp(name, "model_ctl_", 10)) return model_ctl_stat(name + 10);
   if (!strcmp(name, "tx_frame")) return (double)tb.tx.frame_number;
   if (!strcmp(name, "tx_index")) return (double)tb.tx.index;
   if (!strcmp(name, "frame_len")) return (double)tb.frame_len;

@@ -1707,6 +1707,28 @@ module tb;
     reg_write("CTRL", 32'h1);
   endtask
 
+  // A D = 16 link at 18 dB unless +esn0_db is given, up for four frames.
+  // 18 dB is the Es/N0 of the PM-16-QAM traffic run, because the chain
+  // itself crosses the BER target near 17.3 dB.
+  task automatic start_switch_link();
+    pol_delay = 16;
+    set("esn0_db", esn0_or(18.0));
+    start_link();
+    bring_up(link_timeout);
+    wait_cycles(4 * frame_len / N);
+  endtask
+
+  // Link up again, then the format and the BER over three frames
+  task automatic check_reacquired(input string what);
+    bring_up(link_timeout);
+    wait_cycles(2 * frame_len / N);
+    tb_link_reset_counts();
+    wait_cycles(3 * frame_len / N);
+    check(tb_link_stat("format_mismatches") == 0, $sformatf("the receiver runs %s", what));
+    check(tb_link_stat("bits") > 0 && tb_link_stat("ber") <= BER_TARGET, $sformatf(
+          "BER %0.2e after reacquisition", tb_link_stat("ber")));
+  endtask
+
   // Soft restart or loss of signal while the commit token is in flight
   task automatic test_inflight();
     string cause;
@@ -1717,13 +1739,7 @@ module tb;
     int frame;
     int waited;
     if (!$value$plusargs("cause=%s", cause)) cause = "restart";
-    // 18 dB as in the PM-16-QAM traffic run, because the chain itself
-    // crosses the BER target near 17.3 dB
-    pol_delay = 16;
-    set("esn0_db", esn0_or(18.0));
-    start_link();
-    bring_up(link_timeout);
-    wait_cycles(4 * frame_len / N);
+    start_switch_link();
 
     // A short hold in the new set lets loss of signal act inside the flight
     reg_write("FE_LOS_HOLD", 4);
@@ -1745,14 +1761,7 @@ module tb;
     end
     reg_read("IRQ_STATUS", data);
     check(data[3] && !data[2], "the switch counts as committed and is not cancelled");
-    bring_up(link_timeout);
-    wait_cycles(2 * frame_len / N);
-    tb_link_reset_counts();
-    wait_cycles(3 * frame_len / N);
-    check(tb_link_stat("format_mismatches") == 0,
-          "the receiver runs the new format after the restart");
-    check(tb_link_stat("bits") > 0 && tb_link_stat("ber") <= BER_TARGET, $sformatf(
-          "BER %0.2e after reacquisition", tb_link_stat("ber")));
+    check_reacquired("the new format after the restart");
     check_frames();
     check_model();
   endtask
@@ -1836,6 +1845,217 @@ module tb;
     check_model();
   endtask
 
+  // Clocks from the clock_done at which a CTRL write starts to the clock in
+  // which ctl takes its command
+  localparam int COMMAND_LEAD = 3;
+
+  // Clocks from the insertion of the token to the clock in which it is on
+  // det's output
+  localparam int DET_DELAY = ctl_latency(N) + eq_latency(N) + pal_latency(N) + foe_latency(N) +
+      cpe_latency(N) + det_latency(N);
+
+  // Clock in which the model's x tracker will process the start of a frame,
+  // from its prediction once the frame is the next one, or -1. The link
+  // must not slip before then.
+  task automatic predict_start(input int frame, output longint at);
+    longint start;
+    longint countdown;
+    at = -1;
+    start = cycle;
+    while (at < 0 && cycle - start <= 4 * longint'(frame_len) / SYM_L) begin
+      countdown = longint'(tb_link_stat("model_ctl_x_countdown"));
+      if (int'(tb_link_stat("model_ctl_x_number")) == frame && countdown >= SYM_L) begin
+        at = cycle + 1 + countdown / SYM_L;
+      end else begin
+        @(clock_done);
+      end
+    end
+    check(at >= 0, $sformatf("the model predicts the start of frame %0d", frame));
+  endtask
+
+  // A CTRL write whose command reaches ctl in the clock in which the model's
+  // x tracker processes the start of a frame. The model's prediction held
+  // for that clock is checked there. Returns the clock, or -1.
+  task automatic ctrl_at_start(input int frame, input int value, output longint at);
+    longint countdown;
+    bit error;
+    predict_start(frame, at);
+    if (at < 0) return;
+    wait_cycles(int'(at - longint'(COMMAND_LEAD) - cycle));
+    fork
+      apb_write_mirrored(tb_reg_addr("CTRL"), value, 4'hf, error);
+      begin
+        wait_cycles(COMMAND_LEAD - 1);
+        countdown = longint'(tb_link_stat("model_ctl_x_countdown"));
+        $display("%s: model ctl for cycle %0d: x frame %0.0f, countdown %0d, arm pending %0.0f",
+                 test_name, cycle + 1, tb_link_stat("model_ctl_x_number"), countdown,
+                 tb_link_stat("model_ctl_arm_pending"));
+        check(int'(tb_link_stat("model_ctl_x_number")) == frame && countdown >= 0 &&
+                  countdown < SYM_L && tb_link_stat("model_ctl_arm_pending") != 0,
+              $sformatf("the start of armed frame %0d is in the beat of cycle %0d", frame, at));
+        wait_cycles(1);
+        $display("%s: model ctl status after cycle %0d: committed %0.0f, refused %0.0f, late %0.0f",
+                 test_name, cycle, tb_link_stat("model_ctl_committed"),
+                 tb_link_stat("model_ctl_arm_refused"), tb_link_stat("model_ctl_arm_late"));
+      end
+    join
+    check(!error && command_cycle == at, $sformatf(
+          "the CTRL write reaches ctl in cycle %0d, aimed at %0d", command_cycle, at));
+  endtask
+
+  // A second arm whose command reaches ctl in the clock in which the token
+  // of a pending arm is inserted is refused, and the token still goes on the
+  // start of the armed frame. The second arm names a frame ahead, then the
+  // armed frame itself.
+  task automatic test_arm_insertion();
+    // Status words are read whole and only some flags are tested
+    /* verilator lint_off UNUSEDSIGNAL */
+    int data;
+    /* verilator lint_on UNUSEDSIGNAL */
+    int frame;
+    int format;
+    int second;
+    longint at;
+    start_switch_link();
+
+    format = 0;
+    for (int round = 0; round < 2; round++) begin
+      reg_write("IRQ_STATUS", 32'hfff);
+      format = 1 - format;
+      arm_switch(format, frame);
+      check(tb_link_arm(frame, format, frame_len) == 0, "transmitter arms the switch");
+      second = round == 0 ? (frame + 2) & 'hffff : frame;
+      reg_write("ARM_FRAME", second);
+      ctrl_at_start(frame, 1, at);
+      if (at < 0) break;
+      irq_status_check();
+      reg_read("IRQ_STATUS", data);
+      check(data[0] && !data[1] && data[3], $sformatf(
+            "an arm of frame %0d at the insertion of frame %0d is refused, IRQ_STATUS 0x%03x",
+            second, frame, data));
+      wait_commit(frame, 2 * frame_len / N);
+      check(tb_link_stat("last_commit_frame") == frame, $sformatf(
+            "frame %0d starts with the commit mark, last commit on %0.0f", frame,
+            tb_link_stat("last_commit_frame")));
+      wait_cycles(2 * frame_len / N);
+      reg_read("STATUS", data);
+      check(!data[5] && !data[6], "nothing pending or in flight after the commit");
+      tb_link_reset_counts();
+      wait_cycles(3 * frame_len / N);
+      check(tb_link_stat("format_mismatches") == 0, "the receiver runs the armed format");
+    end
+    check_frames();
+    check_model();
+  endtask
+
+  // Soft restarts (or losses of signal, +cause=los) that take the link out of
+  // ACQ_UP in the clock in which the token is on det's output and in each
+  // later clock while it is in dif. The flight ends by the force, with no
+  // COMMIT_DONE. A loss of signal is aimed by its delay to the exit, which
+  // the model shows on a first loss before the switches.
+  task automatic test_exit_in_dif();
+    // Status words are read whole and only some flags are tested
+    /* verilator lint_off UNUSEDSIGNAL */
+    int data;
+    /* verilator lint_on UNUSEDSIGNAL */
+    string cause;
+    int frame;
+    int format;
+    int done_pulses;
+    longint start;
+    longint lead;
+    longint insert_cycle;
+    longint det_cycle;
+    longint exit_cycle;
+    if (!$value$plusargs("cause=%s", cause)) cause = "restart";
+    start_switch_link();
+
+    lead = longint'(COMMAND_LEAD);
+    if (cause == "los") begin
+      start = cycle;
+      set("los", 1);
+      while (tb_link_stat("model_ctl_acq") != 0 && cycle - start < longint'(link_timeout)) begin
+        @(clock_done);
+      end
+      lead = cycle - start;
+      $display("%s: the model leaves ACQ_UP %0d clocks after the signal is removed", test_name,
+               lead);
+      wait_cycles(200);
+      set("los", 0);
+      bring_up(link_timeout);
+      wait_cycles(4 * frame_len / N);
+    end
+
+    format = 0;
+    for (int offset = 0; offset < dif_latency(N); offset++) begin
+      reg_write("IRQ_STATUS", 32'hfff);
+      format = 1 - format;
+      arm_switch(format, frame);
+      check(tb_link_arm(frame, format, frame_len) == 0, "transmitter arms the switch");
+      predict_start(frame, insert_cycle);
+      det_cycle = insert_cycle + longint'(DET_DELAY);
+      exit_cycle = det_cycle + longint'(offset);
+      check(insert_cycle >= 0 && exit_cycle - lead > cycle, $sformatf(
+            "the exit in cycle %0d can be aimed from cycle %0d", exit_cycle, cycle));
+      if (insert_cycle < 0 || exit_cycle - lead <= cycle) break;
+      done_pulses = 0;
+      fork
+        begin
+          wait_cycles(int'(exit_cycle - lead - cycle));
+          if (cause == "los") begin
+            set("los", 1);
+            wait_cycles(int'(lead) + 200);
+            set("los", 0);
+          end else begin
+            soft_restart();
+            check(command_cycle == exit_cycle, $sformatf(
+                  "the soft restart reaches ctl in cycle %0d, aimed at %0d", command_cycle,
+                  exit_cycle));
+          end
+        end
+        while (cycle < exit_cycle + longint'(dif_latency(N)) + 2) begin
+          @(clock_done);
+          if (cycle == insert_cycle - 1 || cycle == insert_cycle) begin
+            check(tb_link_stat("model_ctl_in_flight") == (cycle == insert_cycle ? 1 : 0), $sformatf(
+                  "the model inserts the token of frame %0d in cycle %0d", frame, insert_cycle));
+          end
+          if (cycle >= det_cycle - 2 && cycle <= exit_cycle) begin
+            $display("%s: model after cycle %0d: det commit %0.0f, in flight %0.0f, acq %0.0f",
+                     test_name, cycle, tb_link_stat("model_ctl_det_commit"),
+                     tb_link_stat("model_ctl_in_flight"), tb_link_stat("model_ctl_acq"));
+          end
+          if (cycle == det_cycle - 2) begin
+            check(tb_link_stat("model_ctl_det_commit") == 0, $sformatf(
+                  "the token is not on det's output in cycle %0d", det_cycle - 1));
+          end
+          if (cycle == det_cycle - 1) begin
+            check(tb_link_stat("model_ctl_det_commit") != 0 &&
+                      tb_link_stat("model_ctl_in_flight") != 0,
+                  $sformatf("the token is on det's output in cycle %0d", det_cycle));
+          end
+          if (cycle == exit_cycle - 1) begin
+            check(tb_link_stat("model_ctl_acq") == 5 && tb_link_stat("model_ctl_in_flight") != 0,
+                  "the link is up with the token in flight before the exit");
+          end
+          if (cycle == exit_cycle) begin
+            check(tb_link_stat("model_ctl_acq") == 0, $sformatf(
+                  "the link leaves ACQ_UP in cycle %0d, %0d after the token is on det's output",
+                  exit_cycle, offset));
+          end
+          if (tb_link_stat("model_ctl_commit_done") != 0) done_pulses++;
+        end
+      join
+      check(done_pulses == 0, "the model pulses no commit_done");
+      irq_status_check();
+      reg_read("IRQ_STATUS", data);
+      check(data[3] && !data[4] && !data[2], $sformatf(
+            "an exit %0d clocks after det's output commits, no COMMIT_DONE, IRQ_STATUS 0x%03x",
+            offset, data));
+      check_reacquired("the new format after the exit");
+    end
+    check_frames();
+    check_model();
+  endtask
 
   // Waits up to a number of clocks for the framer to find a frame
   task automatic wait_frame(input int frame, input int timeout);
@@ -2668,6 +2888,8 @@ module tb;
   `TB_TEST(inflight)
   `TB_TEST(late_report)
   `TB_TEST(rearm)
+  `TB_TEST(arm_insertion)
+  `TB_TEST(exit_in_dif)
   `TB_TEST(commit)
   `TB_TEST(arm_rules)
   `TB_TEST(outage)
