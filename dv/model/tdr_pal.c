@@ -152,7 +152,7 @@ static void pal_violations(const tdr_sym_beat_t *beat, int n, int *violations)
 {
   for (int h = 0; h < 2; h++) {
     violations[h] = 0;
-    for (int k = h; k + 1 < n; k += 2) {
+    for (int k = h; k + 2 < n; k += 2) {
       for (int pol = 0; pol < 2; pol++) {
         const tdr_cplx_t *data = pol == 0 ? beat->x : beat->y;
         int first = abs((int)data[k].re) + abs((int)data[k].im) >= TDR_QPSK_AMPLITUDE;
@@ -203,8 +203,8 @@ void tdr_pal_step(tdr_pal_t *pal, const tdr_pal_in_t *in, tdr_pal_out_t *out)
     int own = pal->compared.violations[h];
     if (other < own) {
       pal->hold_count++;
-    } else if (other > own) {
-      pal->hold_count = 0;
+    } else if (other > own && pal->hold_count > 0) {
+      pal->hold_count--;
     }
     if (pal->compared.hold != 0 && pal->hold_count >= pal->compared.hold) {
       pal->hold_count = 0;
