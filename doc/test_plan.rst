@@ -540,6 +540,15 @@ target is at most 3.8e-3.
        within the target over PAL_PPM_HOLD beats and two frames after,
        model match
      - CI
+   * - ppm_false_mark
+     - PM-2-PPM-QPSK on a D = 0 link at Es/N0 7.8 dB with the use-case
+       impairments. In the first clocks of ACQ_SEARCH a drop mark is forced
+       on ctl's slip input (and on tr's slip output in the model) with no
+       symbol dropped, as from a slide that tr reports without a whole-symbol
+       move, which leaves pal's pair phase wrong
+     - a pair phase correction counted in CNT_PPM_FIX, link up by the second
+       assignment flip after the mark, frames found, model match
+     - CI (seed 2). Not in the netlist runs, which keep no ctl port to force
    * - traffic, rotation in PM-16-QAM
      - ``+format=1`` at 18 dB (traffic) and 24 dB (rotation), and traffic on a
        D = 32 link for the decision-directed tracking at 2 GHz
@@ -929,9 +938,10 @@ results table.
        (16,384 symbols) the drift outran foe's lock step and the estimate
        took the Rs/4 alias at the edge
    * - wrong PPM pair phase after a timing slip
-     - ppm_slips
-     - passes on a D = 9 link with the pair phase right and no correction
-       needed
+     - ppm_slips, ppm_false_mark
+     - ppm_slips passes on a D = 9 link with the pair phase right and no
+       correction needed. ppm_false_mark passes with one correction and at
+       most one flip for seeds 1 to 16
    * - loss of signal and reacquisition
      - los, outage, los_repeat
      - pass, also with a far-end change to PM-16-QAM during the outage.

@@ -61,6 +61,11 @@ typedef struct {
   uint64_t model_mismatches;
   uint64_t side_mismatches;
 
+  /* A slip mark that the test puts on tr's output in one model clock */
+  long long mark_cycle;
+  int mark_drop;
+  int mark_now;
+
   /* tr's track-lost flag in the model: rises, clocks high and the first rise */
   uint64_t track_rises;
   uint64_t track_high;
@@ -126,6 +131,7 @@ int tb_link_open(int sym_per_clk, long long seed) {
   if (sym_per_clk < 1 || sym_per_clk > CHAN_MAX_SYM_PER_CLK) return -1;
   tb.sym_per_clk = sym_per_clk;
   tb.seed = (uint64_t)seed;
+  tb.mark_cycle = -1;
   defaults();
 
   /* Settings made before start collect in this line */
@@ -294,6 +300,32 @@ static void pack_lane(const int8_t *lane, svBitVecVal *packed, int samples) {
   for (int i = 0; i < samples; i++) packed[(i * 8) / 32] |= ((uint32_t)(uint8_t)lane[i]) << ((i * 8) % 32);
 }
 
+/* tr's output with the test's slip mark in the clock asked for */
+static void mark_standin(void *context, const tdr_tr_in_t *in, tdr_tr_out_t *out) {
+  (void)context;
+  (void)in;
+  if (!tb.mark_now) return;
+  out->slip.valid = 1;
+  out->slip.drop = tb.mark_drop;
+  out->slip.lane = 0;
+}
+
+/*
+ * A slip mark on tr's slip output after model clock cycle, so that ctl sees
+ * it in clock cycle + 1, with no symbol inserted or dropped. The test forces
+ * the same mark on the DUT. Returns 0 when armed.
+ */
+int tb_link_slip_mark(long long cycle, int drop) {
+  if (!tb.model) return -1;
+  tdr_model_standin_t standin;
+  memset(&standin, 0, sizeof(standin));
+  standin.tr = mark_standin;
+  tdr_model_set_standin(tb.model, &standin);
+  tb.mark_cycle = cycle;
+  tb.mark_drop = drop;
+  return 0;
+}
+
 /*
  * One clock of input. The ADC beat goes to the DUT and to the model, which
  * also gets the framer report and commands of the same clock.
@@ -325,7 +357,10 @@ void tb_link_adc(long long cycle, int synth_word, int lo_word, int frame_valid, 
   tb_irq_clock(cycle, &status);
   tb_readouts_clock(&tb.ctl.cmd.snapshot);
   tdr_model_set_ctl(tb.model, &tb.ctl);
+  tb.mark_now = cycle == tb.mark_cycle;
   tdr_model_step(tb.model, (const int8_t(*)[TDR_MAX_SAMPLES])tb.adc, &tb.expect);
+  if (tb.mark_now) tdr_model_set_standin(tb.model, NULL);
+  tb.mark_now = 0;
   tb_readouts_stepped(cycle, tb.sym_per_clk);
   tb.steps_since_reset++;
   tb.expect_valid = 1;

@@ -106,6 +106,10 @@ module tb;
     output int     frame,
     output int     lane
   );
+  import "DPI-C" function int tb_link_slip_mark(
+    input longint cycle,
+    input int     drop
+  );
   import "DPI-C" function void tb_link_reset_counts();
   import "DPI-C" function longint tb_link_error_index(
     input int     error,
@@ -2678,6 +2682,7 @@ module tb;
   `TB_TEST(swap_acquire)
   `TB_TEST(offset_switch)
   `TB_TEST(ppm_slips)
+  `TB_TEST(ppm_false_mark)
   `TB_TEST(search_restart)
   `TB_TEST(wrong_report)
   `TB_TEST(track_force)

@@ -231,6 +231,80 @@ task automatic test_ppm_slips();
   check_model();
 endtask
 
+// Slip mark forced on ctl's input, and its value
+slip_t forced_mark;
+
+// A drop or insert mark on ctl's slip input that moves no symbol. The model
+// takes it on tr's output one clock earlier, so that both ctl units see it
+// in the same clock. The netlist keeps no ctl port to force.
+task automatic false_slip_mark(input bit drop);
+  check(tb_link_slip_mark(cycle + 1, int'(drop)) == 0, "the model takes the slip mark");
+`ifdef TDR_NETLIST
+  check(1'b0, "a slip mark can be forced on ctl's input");
+`else
+  forced_mark = '0;
+  forced_mark.valid = 1'b1;
+  forced_mark.drop = drop;
+  repeat (2) @(clock_done);
+  force dut.u_ctl.slip_i = forced_mark;
+  @(clock_done);
+  release dut.u_ctl.slip_i;
+`endif
+endtask
+
+// A PM-2-PPM-QPSK link near the BER threshold gets a drop mark with no
+// dropped symbol in ACQ_SEARCH, as from a slide that tr reports without a
+// whole-symbol move. eq puts its own pair phase right again, and pal must
+// find that its phase is now wrong. With the phase right one of the two
+// assignments gives a report within a search timeout, so the link must be up
+// by the second flip after the mark.
+task automatic test_ppm_false_mark();
+  localparam int ACQ_SEARCH_CODE = 4;
+  int status;
+  int flips_before;
+  int flips;
+  int fixes_before;
+  int fixes;
+  longint start;
+  if (!$test$plusargs("format=")) link_format = 4;
+  use_case_impairments(esn0_or(7.8));
+  start_link();
+  start  = cycle;
+  status = 0;
+  while (status[2:0] != 3'(ACQ_SEARCH_CODE) && !status[3] && cycle - start < link_timeout) begin
+    reg_read("STATUS", status);
+  end
+  check(status[2:0] == 3'(ACQ_SEARCH_CODE), $sformatf(
+        "ACQ_SEARCH reached before the link is up, STATUS 0x%02x", status));
+  if (status[2:0] != 3'(ACQ_SEARCH_CODE)) begin
+    check_model();
+    finish_test();
+  end
+
+  false_slip_mark(1'b1);
+  $display("%s: drop mark forced in ACQ_SEARCH at cycle %0d", test_name, cycle);
+  reg_read("CNT_ASSIGN_FLIP", flips_before);
+  reg_read("CNT_PPM_FIX", fixes_before);
+  start  = cycle;
+  flips  = flips_before;
+  status = 0;
+  while (!status[3] && flips - flips_before <= 2 && cycle - start < link_timeout) begin
+    reg_read("STATUS", status);
+    reg_read("CNT_ASSIGN_FLIP", flips);
+  end
+  reg_read("CNT_PPM_FIX", fixes);
+  $display("%s: %0s %0d cycles after the mark, %0d flips, %0d pair phase fixes", test_name,
+           status[3] ? "link up" : "no link", cycle - start, flips - flips_before, fixes - fixes_before);
+  check(fixes > fixes_before, "pal corrects its pair phase after the mark");
+  check(status[3] && flips - flips_before <= 2, $sformatf(
+        "link up by the second flip after the mark, %0d flips", flips - flips_before));
+  if (status[3]) begin
+    wait_cycles(4 * frame_len / N);
+    check_frames();
+  end
+  check_model();
+endtask
+
 // Soft restarts while the link waits in ACQ_SEARCH for its first report, a
 // clock or two after STATUS shows that state, then bring-up and traffic
 task automatic test_search_restart();
