@@ -30,6 +30,9 @@ typedef struct {
   int second_drop;
   /* An offset of this size must appear in the model's output */
   int reach;
+  /* PPM pair phase hold, 0 for none. With a hold the data are slot pairs
+     whose phase moves now and then without a mark, so pal must correct it. */
+  unsigned ppm_hold;
 } pal_test_t;
 
 static const pal_test_t pal_tests[] = {
@@ -38,7 +41,14 @@ static const pal_test_t pal_tests[] = {
     {"drop_insert", TDR_FMT_PS_QPSK, 32, 1, 8, -1, -2, 1},
     {"far", TDR_FMT_SP_128QAM, 32, 0, 40, -1, -1, 1},
     {"short", TDR_FMT_PS_QPSK, 8, 1, 8, -1, -1, 1},
+    {"pair_phase", TDR_FMT_PPM_QPSK, 8, 0, 8, -1, -1, 1, 16},
 };
+
+/* Beats between moves of the stimulus pair phase, and the chance of a slot
+   with the wrong power */
+#define PAIR_MOVE_MIN 100
+#define PAIR_MOVE_SPAN 100
+#define PAIR_NOISE 6
 
 static struct {
   int n;
@@ -66,6 +76,12 @@ static struct {
   long offsets[2 * OFFSET_REACH + 1];
   long unmatched;
   int reported;
+  /* Slot pairs of the PPM stimulus: phase, next move, and the power of the
+     second slot of the open pair in x and y */
+  int pair_phase;
+  int64_t pair_move;
+  int second_powered[2];
+  long fixes;
 } tb;
 
 int unit_pal_init(int sym_per_clk, int seed, const char *test, int latency)
@@ -131,6 +147,29 @@ static int pal_random_lane(void) { return (int)(tdr_rng_next(&tb.rng) % (uint32_
 
 static int16_t pal_random_component(void) { return (int16_t)((int)(tdr_rng_next(&tb.rng) % 4096u) - 2048); }
 
+/* PPM slot at position: powered well above the threshold of 256, or near 0 */
+static tdr_cplx_t pal_ppm_slot(int64_t position, int stream)
+{
+  if (position >= tb.pair_move) {
+    tb.pair_phase ^= 1;
+    tb.pair_move = position + (int64_t)tb.n * (PAIR_MOVE_MIN + (int64_t)(tdr_rng_next(&tb.rng) % PAIR_MOVE_SPAN));
+  }
+  int powered;
+  if (((position + tb.pair_phase) & 1) == 0) {
+    powered = pal_chance(2);
+    tb.second_powered[stream] = !powered;
+  } else {
+    powered = tb.second_powered[stream];
+  }
+  if (pal_chance(PAIR_NOISE)) {
+    powered = !powered;
+  }
+  int size = powered ? 300 + (int)(tdr_rng_next(&tb.rng) % 1200u) : (int)(tdr_rng_next(&tb.rng) % 100u);
+  int other = powered ? 300 + (int)(tdr_rng_next(&tb.rng) % 1200u) : (int)(tdr_rng_next(&tb.rng) % 100u);
+  tdr_cplx_t slot = {(tdr_num_t)(pal_chance(2) ? size : -size), (tdr_num_t)(pal_chance(2) ? other : -other)};
+  return slot;
+}
+
 static void pal_pack_side(const tdr_side_t *side, int *fields)
 {
   fields[0] = side->valid;
@@ -172,10 +211,15 @@ int unit_pal_drive(int *rst_n, int *clear, int *x_re, int *x_im, int *y_re, int 
     in.data.side.acq = TDR_ACQ_UP;
     in.data.side.valid = age >= 2 && age < tb.beats;
     for (int k = 0; k < n; k++) {
-      in.data.x[k].re = pal_random_component();
-      in.data.x[k].im = pal_random_component();
-      in.data.y[k].re = pal_random_component();
-      in.data.y[k].im = pal_random_component();
+      if (tb.test.ppm_hold != 0) {
+        in.data.x[k] = pal_ppm_slot((int64_t)n * age + k, 0);
+        in.data.y[k] = pal_ppm_slot((int64_t)n * age + k, 1);
+      } else {
+        in.data.x[k].re = pal_random_component();
+        in.data.x[k].im = pal_random_component();
+        in.data.y[k].re = pal_random_component();
+        in.data.y[k].im = pal_random_component();
+      }
       if (pal_chance(60)) {
         in.data.erase |= 1ull << k;
       }
@@ -216,7 +260,7 @@ int unit_pal_drive(int *rst_n, int *clear, int *x_re, int *x_im, int *y_re, int 
 
   in.pend.format = tb.test.format;
   in.pend.cfg.format = tb.test.format;
-  in.pend.cfg.pal.ppm_hold = 0;
+  in.pend.cfg.pal.ppm_hold = tb.test.ppm_hold;
   tdr_link_cfg_default(&in.link);
   in.link.pol_delay = tb.test.pol_delay;
   in.pol_swap = tb.test.pol_swap;
@@ -326,6 +370,7 @@ void unit_pal_check(const int *x_re, const int *x_im, const int *y_re, const int
     }
   }
 
+  tb.fixes += e->ppm_fix;
   long want_stat[STAT_FIELDS] = {e->lead_swap, e->ppm_fix, e->ppm_phase};
   static const char *stat_names[STAT_FIELDS] = {"stat.lead_swap", "stat.ppm_fix", "stat.ppm_phase"};
   for (int i = 0; i < STAT_FIELDS; i++) {
@@ -363,6 +408,11 @@ int unit_pal_finish(void)
   if (tb.offsets[OFFSET_REACH + reach] + tb.offsets[OFFSET_REACH - reach] == 0) {
     printf("unit pal: no pair was read at an offset of %d\n", reach);
     failed = 1;
+  }
+  /* Every move of the stimulus phase needs a correction */
+  if (tb.test.ppm_hold != 0) {
+    printf("unit pal: %ld pair phase corrections\n", tb.fixes);
+    failed |= tb.fixes < 2;
   }
   tdr_pal_free(tb.model);
   free(tb.slip_lane);
