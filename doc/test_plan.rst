@@ -757,12 +757,20 @@ output beat (symbols, erasure mask, sideband and status) with the model's
    * - short
      - D = 8, PS-QPSK, polarizations swapped
      - two slips 8 symbols apart, every pair of directions
+   * - pair_phase
+     - D = 8, PM-2-PPM-QPSK, PAL_PPM_HOLD 16
+     - two slips 8 symbols apart, every pair of directions
 
 The second mark of a pair is always placed in a later beat, since a beat
 carries only one. The testbench also finds the offset at which the model read
 each y half and fails a run in which no pair was read two positions away
-(one for drop_insert, far and short), so a schedule that stops exercising the
-rule cannot pass unnoticed.
+(one for drop_insert, far, short and pair_phase), so a schedule that stops
+exercising the rule cannot pass unnoticed.
+
+pair_phase drives slot pairs instead of random symbols, with one slot in six
+given the wrong power, and moves their phase by one symbol every 100 to 200
+beats without a mark. The pair phase correction is on only in this run, and
+the run fails unless the model corrects the phase at least twice.
 
 Slip cost
 ~~~~~~~~~
