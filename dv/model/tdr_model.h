@@ -487,10 +487,11 @@ const tdr_cpe_out_t *tdr_model_cpe_out(const tdr_model_t *model);
 const tdr_det_out_t *tdr_model_det_out(const tdr_model_t *model);
 
 /*
- * Stand-ins for loss studies. After every clock edge the chain hands each set
- * function the unit's inputs of that clock and its fresh outputs, which the
- * function may rewrite before the neighbours and ctl see them. The RTL has no
- * counterpart, and a chain without stand-ins is the bit-exact model.
+ * Stand-ins for loss studies, and for a mark that a test also forces on the
+ * DUT. After every clock edge the chain hands each set function the unit's
+ * inputs of that clock and its fresh outputs, which the function may rewrite
+ * before the neighbours and ctl see them. The RTL has no counterpart, and a
+ * chain without stand-ins is the bit-exact model.
  */
 typedef struct {
   void *context;
