@@ -573,7 +573,8 @@ target is at most 3.8e-3.
        move, which leaves pal's pair phase wrong
      - a pair phase correction counted in CNT_PPM_FIX, link up by the second
        assignment flip after the mark, frames found, model match
-     - CI (seed 2). Not in the netlist runs, which keep no ctl port to force
+     - CI (seeds 8, 12 and 14). Not in the netlist runs, which keep no ctl
+       port to force
    * - traffic, rotation in PM-16-QAM
      - ``+format=1`` at 18 dB (traffic) and 24 dB (rotation), and traffic on a
        D = 32 link for the decision-directed tracking at 2 GHz
@@ -974,7 +975,10 @@ results table.
      - ppm_slips, ppm_false_mark
      - ppm_slips passes on a D = 9 link with the pair phase right and no
        correction needed. ppm_false_mark passes with one correction and at
-       most one flip for seeds 1 to 16
+       most one flip for seeds 1 to 16, except seed 5, whose link is still in
+       ACQ_CARRIER after the 20,000 clocks of the link timeout. A hold
+       counter that clears on a contrary beat instead of stepping down fails
+       seeds 8, 12, 14, 15 and 16, and CI runs three of them
    * - loss of signal and reacquisition
      - los, outage, los_repeat
      - pass, also with a far-end change to PM-16-QAM during the outage.
