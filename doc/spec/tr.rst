@@ -292,9 +292,31 @@ in a cycle is
 
     sector = Ar > |Ai| ? 0 : -Ar > |Ai| ? 2 : Ai >= 0 ? 1 : 3
 
-so sector 0 is on time, 1 late, 2 half a symbol off and 3 early. Three
-registers follow it: ``previous``, the sector of the cycle before, ``side``
-(none, 1 or 3), the last of sectors 1 and 3 visited, and ``armed``, which
+so sector 0 is on time, 1 late, 2 half a symbol off and 3 early.
+
+A register ``spread`` [26] follows how far the vectors of single beats
+stray from the averages. With the vector readable in the cycle and the
+averages held in it (the differences of the average update),
+
+.. code-block:: text
+
+    D       = |Vr - Ar| + |Vi - Ai|                            [26]
+    spread <= spread + ((D - spread) >>> (S + 2))
+
+is taken at the end of every cycle in which ``locked`` is held and the loop
+is not held. ``spread`` is zeroed at the end of a cycle in which the loop is
+held and keeps its value in every other cycle. The vector held in a cycle
+is confident if ``track_lost`` is held in that cycle or
+
+.. code-block:: text
+
+    16 * (|Ar| + |Ai|) >= c * spread
+
+with c = 2, 3, 4, 6 and 9 at N = 4, 8, 16, 32 and 64.
+
+Three registers follow the sector: ``previous``, the sector of the cycle
+before, ``side`` (none, 1 or 3), the side that a confident vector last
+visited, and ``armed``, which
 is set at the end of every cycle in which ``locked`` is high and cleared at
 the end of a cycle with ``acquire_i`` high (the clear wins). A counter
 ``settle`` [S + 2] gives the time since the averages last started from
@@ -311,12 +333,14 @@ is low and ``sector`` is 1 or 3:
 * a slide is found if ``previous`` is 2 and ``side`` is the other one of 1
   and 3. It is a drop if ``sector`` is 3 (the samples came ever later) and
   an insert if it is 1.
-* ``side`` takes ``sector``.
+* ``side`` takes ``sector`` if the vector is confident or a slide is found.
 
-``previous`` takes ``sector`` at the end of every cycle. ``acquire_i`` sets
-``side`` to none. ``previous``, ``side``, ``armed``, ``settle`` and
-``on_time`` reset to 0, none, 0, 0 and 0, and a clear sets them to the same
-values. The slide flag (valid,
+At the end of every cycle in which ``armed`` and ``on_time`` are set, the
+loop is not held, ``acquire_i`` is low, ``sector`` is 0 and the vector is
+confident, ``side`` is set to none. ``previous`` takes ``sector`` at the end
+of every cycle. ``acquire_i`` sets ``side`` to none. ``previous``, ``side``,
+``armed``, ``settle``, ``on_time`` and ``spread`` reset to 0, none, 0, 0, 0
+and 0, and a clear sets them to the same values. The slide flag (valid,
 drop) is registered from this test and so held in the cycle after it, and
 is zero in every other cycle. The
 vector of beat b is therefore tested in cycle b + 13 and its slide flag
@@ -335,6 +359,35 @@ vector has to pass from sector 1 through sector 2 into sector 3, which is
 five eighths of a symbol from on time, and it must come back through 2 into
 1 to count the other way. In lock the averaged vector stays in sector 0,
 and a slide moves it steadily round.
+
+The confidence rule is there because the averages are noisy at the BER
+threshold of the formats that work near 8 dB. At 7.8 dB and N = 8 the
+vector of a single beat in lock has a standard deviation of about 2.3 times
+its mean, in PM-2-PPM-QPSK and PM-QPSK alike (the empty slots of
+PM-2-PPM-QPSK do not change it), so the averaged vector is 4,700 with a
+standard deviation of 1,250. Every 10^5 beats or so it fades to a few
+hundred while the loop and the sampling phase stand still. Its angle is
+then pure noise, and when it wandered from sector 1 through 2 into 3 within
+a few cycles, with ``side`` still left at 1 from some excursion long before,
+a slide was found. The chain model with every use-case impairment found
+such a false slide in 4 of 8 runs of 1.2 * 10^6 symbols of PM-2-PPM-QPSK at
+7.8 dB and in 1 of 8 of PS-QPSK at 8.1 dB, and each one took the link down.
+With the rule there were none in the same runs, in PM-QPSK at 7.8 dB, or in
+any format at its threshold.
+
+Here ``spread / sqrt(2^(S+1))`` measures the noise of the averages, and the
+table of c puts the test at about twice that at every N. A vector that
+fades cannot set a side, and a confident vector back in sector 0 clears the
+side left by an earlier excursion. A real slide passes sector 1 well above
+the noise. The quickest ones, at the onset of the steep ramps of
+``track_ramp``, pass it at three to five times the noise, and then the
+vector shrinks through the origin as the phase turns within one span of the
+average. For that reason the passage through sector 2 and the arrival in
+the other side need no confidence. ``spread`` learns only while the loop is
+locked, so the turning of a slide never inflates it. While ``track_lost``
+is set every vector counts as confident. A run of quick slides at N = 64,
+where the short average shrinks the turning vector to near the noise, is
+therefore counted as before.
 
 A slide is reported as a slip on the outputs exactly as a wrap: ``slip_o``
 is ``{valid: 1, drop, lane: 0}``, ``erase_o[0]`` is set for an insert, and
@@ -777,9 +830,9 @@ one that moves further has lost symbols without a report ("missed").
      - 4,500
      - 0.01
      - 9.3
-     - 1,034 and 6
+     - 1,032 and 5
      - 8,537
-     - -0.97 to 14.25
+     - -0.97 to 15.15
      - missed
    * - 64
      - 2,300
