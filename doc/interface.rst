@@ -60,11 +60,12 @@ Ports
    * - ``synth_freq_o``
      - out
      - 24
-     - synthesizer frequency word, 2^23 is the nominal rate (tr.rst)
+     - synthesizer frequency word, 2^23 is the nominal rate (Timing
+       recovery, Synthesizer contract)
    * - ``lo_offset_o``
      - out
      - 16 signed
-     - LO offset word (foe.rst)
+     - LO offset word (Frequency offset estimator, LO offset word)
    * - ``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i``, ``pwdata_i``,
        ``pstrb_i``, ``pprot_i``
      - in
@@ -79,19 +80,20 @@ Ports
      - 1
      - level interrupt, the OR of the enabled sticky causes
 
-The register map, with every field, reset value and access type, is in
-registers.rst, and ``sw/tdr_regs.h`` gives the same map to software.
+The register map gives every field, reset value and access type, and the
+register header ``sw/tdr_regs.h`` gives the same map to software.
 
 Timing
 ------
 
 Input samples are taken in every clock with no valid signal. The output
-stream has no ``tready``: the framer must take every beat. ``m_axis_tvalid_o``
-rises when the first processed beat reaches the output after reset or a soft
-restart and stays high. The latency from an ADC beat to the output beat that
-carries its symbols is ``total_latency(N)`` clocks, the sum of the unit
-latencies in ``tdr_pkg``, the same in every format and across a switch. It is
-readable in the ``LATENCY`` register. At N = 8 it is given in the README.
+stream has no ``tready``, and the framer must take every beat.
+``m_axis_tvalid_o`` rises when the first processed beat reaches the output
+after reset or a soft restart and stays high. The latency from an ADC beat to
+the output beat that carries its symbols is ``total_latency(N)`` clocks, the
+sum of the unit latencies in ``tdr_pkg``. It is the same in every format and
+across a switch, 144 clocks at N = 8, and readable in the ``LATENCY``
+register.
 
 A framer report refers to the output beat presented ``LINK_REPORT_DELAY`` clocks
 before the clock in which ``frame_valid_i`` is high. The framer must search
@@ -106,23 +108,29 @@ and the timing loop is designed for that delay.
 Reset
 -----
 
-``rst_ni`` resets the whole block, as there is only one clock domain. While it
-is low ``pready_o`` is low, so no APB transfer completes, the output stream is
-not valid and ``irq_o`` is low. The reset is released to the logic two clocks
-after ``rst_ni`` rises. Every register then holds its reset value, the shadow
+``rst_ni`` resets the whole block. While it is low the output stream is not
+valid and ``irq_o`` is low. The reset synchronizer releases the logic two
+clocks after ``rst_ni`` rises, and ``pready_o`` stays low from ``rst_ni``
+going low until that release, so no APB transfer completes during reset.
+After the release every register holds its reset value, the shadow
 configuration brings up a PM-QPSK link with the reset settings, and the
 acquisition starts by itself. An APB transfer may start in the first clock
-after the internal reset ends and is served normally.
+after the internal reset ends and is served normally. A transfer whose access
+phase is already waiting at the release completes with ``pready_o`` in the
+second clock after it, like any other.
 
 A soft restart (``SOFT_RESTART`` in ``CTRL``) clears the datapath and ctl's
 stream state but keeps every register, the shadow configuration and the
-polarization assignment. It acts like a reset of the datapath alone: the
+polarization assignment. It acts like a reset of the datapath alone. The
 output stream stops being valid for the pipeline latency and acquisition
-starts again. The register port is never held off by a soft restart, so an
+starts again. A soft restart does not hold off the register port, and an
 access in the clock after it is served normally.
 
 Where requests meet
 -------------------
+
+The table gives the outcome where requests or events can meet on one
+register or resource, and where the block refuses a request.
 
 .. list-table::
    :header-rows: 1
@@ -145,11 +153,26 @@ Where requests meet
      - Refused as late, ``arm_late`` is set.
    * - arm while the link is not up
      - Refused. Load-now is the way to change format while the link is down.
-   * - soft restart or loss of signal with an arm pending, token not inserted
-     - The arm is cancelled, ``arm_cancelled`` is set.
-   * - soft restart or loss of signal with the token in flight
+   * - arm in the compare clock of a framer report that anchors the
+       trackers, or in the clock after it (``frame_valid_i`` in clock t, the
+       second access clock of the CTRL write in clock t + 4 or t + 5)
+     - Refused, ``arm_refused`` is set.
+   * - load-now while the link is up, including the clock in which the state
+       leaves ACQ_UP
+     - Refused, ``arm_refused`` is set and nothing is loaded. A token can be
+       in flight only while the link is up, so a load-now never meets one.
+   * - disarm, a confirmed re-anchor or an exit from ACQ_UP (soft restart,
+       loss of signal, track loss or singularity) with an arm pending, token
+       not inserted
+     - The arm is cancelled, ``arm_cancelled`` is set. This includes the
+       clock in which the start of the armed frame is processed, and that
+       start then gets no token.
+   * - disarm with no arm pending, or while the token is in flight
+     - No effect, and no cause is set.
+   * - an exit from ACQ_UP (soft restart, loss of signal, track loss or
+       singularity) with the token in flight
      - The switch counts as committed and the in-flight generation is forced
-       into every unit at once.
+       into every unit at once. ``commit_done`` does not pulse.
    * - several commands in one write
      - Only the first of soft restart, load-now, disarm and arm acts.
    * - framer report in the clock of a timing slip
@@ -159,6 +182,13 @@ Where requests meet
    * - framer report after later slips
      - Every remembered slip after the reported start is applied before the
        prediction is compared (up to eight slips per report window).
+   * - framer report reaching its compare clock in the last clock of the
+       search timeout (``LINK_FLIP_TIMEOUT``)
+     - The report wins, and the polarization assignment does not flip.
+   * - write to a link register while the state is not ACQ_RESET
+     - The register takes the value and reads it back at once. The units keep
+       the old settings until the state next passes through ACQ_RESET, after
+       a soft restart or a loss of signal.
    * - APB access in the first clock after reset ends
      - Served normally with reset values.
    * - write to a read-only register or an unmapped address
@@ -167,6 +197,25 @@ Where requests meet
      - No effect, ``pslverr_o`` is high.
    * - write-one-to-clear of a cause in the clock the cause is raised again
      - The new event wins and the cause stays set.
+   * - CNT_CLEAR write and a counter event
+     - Every counter is zero at the end of the second access clock of the
+       write. An event that its unit raises in the first access clock would
+       count at that edge and is lost. An event one clock later counts from
+       zero.
+   * - EVM_BEATS write acting at the edge where a window ends
+     - The write wins. The ending window is discarded, with no result copied
+       and EVM_SEQ unchanged, and the new window starts empty with the next
+       valid beat.
+   * - EVM_CTRL.HOLD set or cleared by a write acting at the edge where a
+       window ends
+     - The window follows HOLD as it was before the write. Setting HOLD there
+       still copies the window and increments EVM_SEQ, and clearing it still
+       discards the window.
+   * - SNAPSHOT while BUSY
+     - Ignored. No request goes to eq, and BUSY and DONE follow the pending
+       snapshot. BUSY is taken in the clock in which the write acts, so a
+       SNAPSHOT acting in the clock in which eq completes the pending one is
+       ignored as well.
    * - tap snapshot read while a new snapshot is taken
      - The snapshot registers change only at the block boundary after the
        request, all 36 taps at once, so a read returns one consistent set
@@ -177,6 +226,22 @@ Where requests meet
        a soft restart before the first new beat)
      - Accepted. The index counts from the first beat after reset or the
        restart, so an index of 0 captures the first 4,096 symbols.
+   * - ARM while a capture waits or fills
+     - The old capture ends without CANCELLED, and the arm is judged like any
+       other against the current CAPTURE_INDEX and CAPTURE_CONFIG (STATE WAIT,
+       or IDLE with REFUSED). Data reads are refused until the new capture is
+       DONE.
+   * - CAPTURE_CTRL write that sets both ARM and CANCEL
+     - CANCEL acts and ARM is ignored. A capture in WAIT or FILL goes to IDLE
+       with CANCELLED set. In IDLE or DONE nothing changes, so no capture
+       starts and the data of a DONE capture stays readable.
+   * - ARM or CANCEL acting in the clock in which the last row is written
+     - The capture is still in FILL in that clock, so it does not reach DONE.
+       CANCEL ends it with CANCELLED, and ARM starts a new capture.
+   * - CAPTURE_CONFIG or CAPTURE_INDEX write while a capture waits, fills or
+       is DONE
+     - No effect on that capture, which keeps the source, shift and index
+       copied at its arm. The new values are taken at the next ARM.
    * - reset while a capture waits or fills
      - The capture ends, and every capture register returns to its reset
        value (STATE IDLE, no flag set). A data read after reset ends with

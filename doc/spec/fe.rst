@@ -5,10 +5,10 @@ The front end takes the four 8-bit ADC lanes (XI, XQ, YI, YQ) and hands
 timing recovery two streams of complex samples at a fixed power. Each real
 lane first has its DC removed and its skew corrected by a short
 interpolator. Each polarization is then made orthogonal by Gram-Schmidt
-(Q loses its projection on I), and every real lane gets its own gain, so the
-four components leave at the same mean power. Because each lane is scaled
-on its own, the gains finish the normalization step of Gram-Schmidt as
-well. Every loop in the unit converges by small steps. Nothing is divided.
+(Q loses its projection on I), and a separate gain on each real lane brings
+the four components to the same mean power. Because the lanes are scaled
+separately, the gains also do the normalization step of Gram-Schmidt. All
+loops in the unit converge by small steps, and nothing is divided.
 
 All arithmetic is two's complement. ``x >>> s`` is an arithmetic shift
 right (a floor division by 2^s), ``sat_w(x)`` clips x to the signed range of
@@ -52,7 +52,7 @@ zero state and treat the blocks before beat 0 as all zero. Note that the
 output of beat -1 (in cycle 10) already carries samples of beat 0 through
 the skew interpolator, and its power and correlation count in the loops.
 Beat b sits in pipeline stage k during cycle b + k, and it leaves on
-``x_o``/``y_o`` in cycle b + 11, so ``fe_latency(N)`` is 11 for every N.
+``x_o``/``y_o`` in cycle b + 11, so ``fe_latency(N)`` is 11 at any N.
 
 A load (``cfg_load_i`` high in cycle c) changes the active settings from
 cycle c + 1 on. Each setting is read in one stage, given below, so the first
@@ -121,12 +121,13 @@ later. In every cycle
 where sum is the tree output of that cycle and ``dc_shift`` is the active
 setting. The sum readable in cycle t belongs to beat t - 5. The register
 written at the end of cycle t is first used by beat t in stage 2, so the DC
-subtracted from beat b includes the block means of beats up to b - 5. For N = 64 the mean is ``sum << 1``, for N = 4 it is ``sum << 5``.
+subtracted from beat b includes the block means of beats up to b - 5. For
+N = 64 the mean is ``sum << 1``, and for N = 4 it is ``sum << 5``.
 
 Skew correction
 ---------------
 
-Each real lane has its own skew setting (``skew_xi`` and so on), a signed
+Each real lane has a skew setting (``skew_xi`` and so on), a signed
 8-bit delay in units of 1/64 sample. A positive value delays the lane, so
 output sample j is the input at position ``j - skew/64``. The range is -2
 to +1.98 samples. With ``n = -skew`` (9 bits),
@@ -154,10 +155,11 @@ Gram-Schmidt orthogonalization
 
 Each polarization has a coefficient ``c`` [16] (Q14, reset 0). Stage 9
 removes ``c`` times I from Q. The coefficient is trained on the output
-samples: the products ``out_I * out_Q`` of the 2N samples of a
-polarization are taken in the cycle the beat is on the output ports,
-registered, and summed by a 4-stage tree. In the cycle after the tree's
-output is readable, ``C = sum >>> L`` [20] is registered, and in the next
+samples. The products ``out_I * out_Q`` of the 2N samples of a
+polarization are taken in the cycle the beat is on the output ports
+(b + 11), registered (held in b + 12), and summed by a 4-stage tree after
+that register, which makes the sum readable in cycle b + 16. At the end of
+that cycle ``C = sum >>> L`` [20] is registered, and at the end of the next
 cycle
 
 ``c <= sat_16(c + (C >>> 6))``.
@@ -171,36 +173,33 @@ AGC
 Each real lane has a gain ``g`` [16 unsigned] in Q12 with reset value
 4096 (a gain of 1.0, from Q2 input to output LSB). The output squares
 ``out^2`` of the 2N samples of a lane are taken on the output ports,
-registered and summed by a 4-stage tree. In the cycle after the tree output
-is readable, ``err = agc_target - (sum >>> L)`` [20] is registered, and in
-the next cycle (unless it is the cycle of the gain preset below)
+registered and summed by a 4-stage tree in the same cycles as the
+correlation. At the end of cycle b + 16, ``err = agc_target - (sum >>> L)``
+[20] is registered, and at the end of the next cycle (unless it is the cycle
+of the gain preset below)
 
 ``g <= (live && power < los_threshold) ? g : satu_16(g + (err >>> agc_shift))``
-
-(except in the one cycle of the gain preset below)
 
 where ``power`` is the input power register of the same cycle (see Loss of
 signal), ``los_threshold`` the active setting, and ``live`` a flag that is
 cleared by reset and clear and set at the end of the first cycle whose
 ``power`` is at or above the threshold. The gains therefore hold while the
 input is below the loss-of-signal threshold once a signal has been seen,
-and a start is not affected. Without the hold,
-an outage would wind them up towards the maximum, and the first beats after
-it would be far too large for eq, which then takes thousands of clocks to
-converge again. With it, reacquisition starts from the gain of the live
-signal.
+and a start is not affected. Without the hold, an outage would wind them
+up towards the maximum, and the first beats after it would be far too large
+for eq, which then takes thousands of clocks to converge again. With it,
+reacquisition starts from the gain of the live signal.
 
 The timing is that of the coefficient, so the power of output beat b
 updates the gains used by beat b + 9 in stage 10. The error register itself
 resets to zero, and from cycle 1 on it holds ``agc_target`` minus the power
 of the (zero) blocks ahead of the first one, so the gains start to rise
-before real data reaches the output. ``live`` is still clear then, so the
-hold does not stop them. The output then settles
-at ``agc_target`` mean power per real component (RMS 128 for 16384). The
-step per beat is about ``2 * agc_target / (g * 2^agc_shift)`` of the
-remaining error, so we keep agc_shift at 9 or above to avoid ringing when
-the gain is small (a strong input) against the loop delay of about 10
-beats.
+before real data reaches the output. ``live`` is still clear then, and the
+hold does not stop them. The output then settles at ``agc_target`` mean
+power per real component. The step per beat is about
+``2 * agc_target / (g * 2^agc_shift)`` of the remaining error, so we keep
+agc_shift at 9 or above to avoid ringing when the gain is small (a strong
+input) against the loop delay of about 10 beats.
 
 Gain preset
 ~~~~~~~~~~~
@@ -211,17 +210,17 @@ detector gain scales with the signal power, so its loop would start with
 about 1/16 of its design gain. We therefore preset the gains once, from the
 measured input power, as soon as a signal is seen.
 
-Let L be the cycle at whose end ``live`` is set. The ``power`` register
-held in each of the 16 cycles L + 1 to L + 16 is added to a sum ``psum``
+Let P be the cycle at whose end ``live`` is set. The ``power`` register
+held in each of the 16 cycles P + 1 to P + 16 is added to a sum ``psum``
 [20 unsigned], which reset and clear set to zero. The preset gain is the
 largest integer ``g0`` in [0, 65535] with
 
 ``psum * g0^2 <= agc_target * 2^28``
 
-where ``agc_target`` is the active setting of cycle L + 16. Because the
+where ``agc_target`` is the active setting of cycle P + 16. Because the
 output power is ``power * g^2 / 2^24``, g0 is the gain that puts the mean
 output power per real component just at or below the target. At the end of
-cycle L + 64 all four gains are written with g0, in place of that cycle's
+cycle P + 64 all four gains are written with g0, in place of that cycle's
 AGC update and whatever the hold says. For example an ADC RMS of 32 gives
 ``power`` near 1024, ``psum`` near 16384 and g0 near 16384 (a gain of 4.0)
 at the reset target.
@@ -229,12 +228,12 @@ at the reset target.
 The preset happens once after reset or clear, because ``live`` stays set
 until then. A loss of signal and the return of the signal do not repeat it,
 since the gains have held the value of the live signal. The AGC runs as
-described above in every other cycle, including L + 1 to L + 63, and takes
+described above in every other cycle, including P + 1 to P + 63, and takes
 the per-lane differences from the preset on.
 
 The search is done one bit per three cycles (trial product, compare,
-update), from bit 15 in cycles L + 17 to L + 19 down to bit 0 in cycles
-L + 62 to L + 64. The trial product ``psum * (g + 2^k)^2`` for bit k and
+update), from bit 15 in cycles P + 17 to P + 19 down to bit 0 in cycles
+P + 62 to P + 64. The trial product ``psum * (g + 2^k)^2`` for bit k and
 the gain g found so far is the sum of three running terms, ``psum * g^2``,
 ``psum * g * 2^(k+1)`` and ``psum * 2^(2k)``, which are updated by shifts and
 adds, so the search needs no multiplier.
@@ -243,9 +242,9 @@ Loss of signal
 --------------
 
 The input power is measured on the DC-removed samples ``v``. In the cycle
-after stage 2 the squares ``v^2`` of all four lanes are registered, each
-lane is summed by a 4-stage tree, the four lane sums are added and
-registered, and in the next cycle
+after stage 2 the squares ``v^2`` of all four lanes are registered (held in
+b + 3), each lane is summed by a 4-stage tree after that register (readable
+in b + 7), the four lane sums are added and registered, and in the next cycle
 
 ``power = satu_16(total >>> (L + 6))``
 
@@ -315,4 +314,4 @@ Status
    * - ``gain_xi``, ``gain_xq``, ``gain_yi``, ``gain_yq``
      - the gain ``g`` of each real lane, Q12, as used in stage 10
 
-Every status field is a register output.
+All status fields are register outputs.

@@ -12,7 +12,7 @@ reach is applied to the Farrow phase instead. A slow third path feeds the
 Farrow phase's distance from mid-window into the synthesizer word, which
 keeps the phase centred through a Doppler ramp. At acquisition a
 feed-forward block estimate presets the Farrow phase. A second square-law
-estimate on tr's own output watches for the case in which the loop cannot
+estimate on the output of tr watches for the case in which the loop cannot
 follow and the sampling phase slides through a whole symbol without a wrap.
 Such a slide is reported as a slip and raises the ``track_lost`` flag.
 
@@ -135,7 +135,8 @@ Loop
 ----
 
 In cycle b + 12 three values are registered from E (``pstep`` and
-``istep`` are registered as zero while the loop is held, see below):
+``istep`` are registered as zero while the loop is held, see Hold through a
+loss of signal):
 
 .. code-block:: text
 
@@ -167,13 +168,13 @@ cycle:
 range, that is when ``acc >>> 16`` is above 2^23 - 1 or below -2^23 (the
 test that makes ``over`` below non-zero), and ``track_lost`` is the flag
 held in the cycle (see Track loss). Beyond the synthesizer range the Farrow
-phase sweeps the window from wrap to wrap on purpose, so recentring it
-would only integrate that sweep into ``acc``. After a drop the phase spends
-most of its time on one side of mid-window, which wound ``acc`` 140 to
-210 ppm past the line rate, and when the rate came back inside the range
-the loop held a standing Gardner error of several thousand that cost
-PM-16-QAM thousands of symbols. While ``track_lost`` is set the term is
-kept, because the slide count at 4,500 ppm and N = 64 relies on it.
+phase sweeps the window from wrap to wrap, and recentring it would only
+integrate that sweep into ``acc``. After a drop the phase spends most of
+its time on one side of mid-window, and recentring would wind ``acc`` 140 to
+210 ppm past the line rate. When the rate came back inside the range, the
+loop would then hold a standing Gardner error of several thousand, which
+costs PM-16-QAM thousands of symbols. While ``track_lost`` is set the term
+is kept, because the slide count at 4,500 ppm and N = 64 relies on it.
 
 A wrap down (t at or above 3 * 2^17) is an insert and a wrap up (t below
 -3 * 2^17) is a drop. The flag is held beside ``tau``. In a cycle in which
@@ -190,7 +191,7 @@ synthesizer cannot take goes to the Farrow phase as a steady step per beat,
 so the loop follows a symbol rate up to twice the synthesizer range, and
 between the synthesizer range and twice that range it slips exactly once
 per symbol of drift. The rate must get there slowly enough for the
-integrator to follow, see Tracking limits below. ``fstep`` is registered
+integrator to follow (see Tracking limits). ``fstep`` is registered
 every cycle from the ``acc`` held in that cycle, and as zero while the loop
 is held:
 
@@ -250,7 +251,7 @@ symbol the Gardner detector pulls it on towards the next symbol, so a
 symbol is lost or repeated and the detector mean comes back to zero. We
 catch this with the square-law timing vector of "A New Non-Data-Aided
 Feedforward Symbol Timing Estimator Using Two Samples per Symbol" (Lee), the
-same estimator as the preset, run on tr's own output. Its angle is the
+same estimator as the preset, run on the output of tr. Its angle is the
 sampling error modulo one symbol (zero on time, positive for late samples),
 so a slide turns it once round the circle. The vector of output beat b is,
 over every output sample o_j of the beat (j = 0 to 2N-1) and the last
@@ -265,13 +266,13 @@ sample o_{-1} of the beat before, both polarizations added:
 As in the Gardner detector, o_{-1} is sample 2N-1 of the output beat held
 in the cycle before, which is zero in the first cycle after reset or clear.
 The j = 0 term is added with a positive sign, so every pair of neighbouring
-output samples enters Vi exactly once. Note that the preset's sum starts at
+output samples enters Vi once. Note that the sum of the preset starts at
 j = 1. Such a sum has one more negative term than positive ones, which
 biases Vi by about the power of one sample per beat. Against the 2N terms
-of a beat that bias is small at N = 64, but at N = 8 it moved the vector's
-circle so far off the origin that a slide swung the vector back and forth
-between sectors 3 and 0 instead of turning it round, and no slide was
-found. In lock the biased vector also sat near the edge of sector 3 at
+of a beat that bias is small at N = 64, but at N = 8 it moves the circle of
+the vector so far off the origin that a slide swings the vector back and
+forth between sectors 3 and 0 instead of turning it round, and no slide is
+found. In lock the biased vector also sits near the edge of sector 3 at
 N = 8 and inside it at N = 4.
 
 The products are held in cycle b + 7, the signed sums of each sample index
@@ -292,21 +293,56 @@ in a cycle is
 
     sector = Ar > |Ai| ? 0 : -Ar > |Ai| ? 2 : Ai >= 0 ? 1 : 3
 
-so sector 0 is on time, 1 late, 2 half a symbol off and 3 early.
+so sector 0 is on time, 1 late, 2 half a symbol off and 3 early. The
+registers below follow it. Each is updated at the end of a cycle, and reset
+and clear set it to the value in the second column. ``D`` and the confident
+vector are defined below the table.
 
-A register ``spread`` [26] follows how far the vectors of single beats
-stray from the averages. With the vector readable in the cycle and the
-averages held in it (the differences of the average update),
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - reset and clear
+     - meaning and update
+   * - ``previous``
+     - 0
+     - the sector of the cycle before, takes ``sector`` in every cycle
+   * - ``side``
+     - none
+     - the side that a confident vector last visited (none, 1 or 3), takes
+       ``sector`` in the slide test below, and is set to none by
+       ``acquire_i`` and by a confident vector in sector 0 (below)
+   * - ``armed``
+     - 0
+     - set in every cycle in which ``locked`` is high, cleared in a cycle
+       with ``acquire_i`` high (the clear wins)
+   * - ``settle`` [S + 2]
+     - 0
+     - the time since the averages last started from zero. It is cleared in
+       every cycle in which the loop is held, and in every other cycle it
+       counts up by one until it holds ``2^(S+2) - 1`` (255 at N = 8, 31 at
+       N = 64), where it stays.
+   * - ``on_time``
+     - 0
+     - set in every cycle in which ``armed`` is set, the loop is not held,
+       ``settle`` holds ``2^(S+2) - 1`` and ``sector`` is 0, cleared in a
+       cycle with ``acquire_i`` high (the clear wins)
+   * - ``spread`` [26]
+     - 0
+     - how far the vectors of single beats stray from the averages. It
+       takes ``spread + ((D - spread) >>> (S + 2))`` in every cycle in
+       which ``locked`` is held and the loop is not held, is zeroed in a
+       cycle in which the loop is held and keeps its value otherwise.
+
+With the vector readable in the cycle and the averages held in it (the
+differences of the average update), the deviation of a beat is
 
 .. code-block:: text
 
-    D       = |Vr - Ar| + |Vi - Ai|                            [26]
-    spread <= spread + ((D - spread) >>> (S + 2))
+    D = |Vr - Ar| + |Vi - Ai|                                  [26]
 
-is taken at the end of every cycle in which ``locked`` is held and the loop
-is not held. ``spread`` is zeroed at the end of a cycle in which the loop is
-held and keeps its value in every other cycle. The vector held in a cycle
-is confident if ``track_lost`` is held in that cycle or
+The vector held in a cycle is confident if ``track_lost`` is held in that
+cycle or
 
 .. code-block:: text
 
@@ -314,21 +350,8 @@ is confident if ``track_lost`` is held in that cycle or
 
 with c = 2, 3, 4, 6 and 9 at N = 4, 8, 16, 32 and 64.
 
-Three registers follow the sector: ``previous``, the sector of the cycle
-before, ``side`` (none, 1 or 3), the side that a confident vector last
-visited, and ``armed``, which
-is set at the end of every cycle in which ``locked`` is high and cleared at
-the end of a cycle with ``acquire_i`` high (the clear wins). A counter
-``settle`` [S + 2] gives the time since the averages last started from
-zero. It is cleared at the end of every cycle in which the loop is held,
-and at the end of every other cycle it counts up by one until it holds
-``2^(S+2) - 1`` (255 at N = 8, 31 at N = 64), where it stays. A further
-register, ``on_time``, is set at the end of every cycle in which ``armed``
-is set, the loop is not held, ``settle`` holds ``2^(S+2) - 1`` and
-``sector`` is 0, and cleared at the end of a cycle with ``acquire_i`` high
-(the clear wins). At the end of every cycle in
-which ``armed`` and ``on_time`` are set, the loop is not held, ``acquire_i``
-is low and ``sector`` is 1 or 3:
+At the end of every cycle in which ``armed`` and ``on_time`` are set, the
+loop is not held, ``acquire_i`` is low and ``sector`` is 1 or 3:
 
 * a slide is found if ``previous`` is 2 and ``side`` is the other one of 1
   and 3. It is a drop if ``sector`` is 3 (the samples came ever later) and
@@ -337,28 +360,26 @@ is low and ``sector`` is 1 or 3:
 
 At the end of every cycle in which ``armed`` and ``on_time`` are set, the
 loop is not held, ``acquire_i`` is low, ``sector`` is 0 and the vector is
-confident, ``side`` is set to none. ``previous`` takes ``sector`` at the end
-of every cycle. ``acquire_i`` sets ``side`` to none. ``previous``, ``side``,
-``armed``, ``settle``, ``on_time`` and ``spread`` reset to 0, none, 0, 0, 0
-and 0, and a clear sets them to the same values. The slide flag (valid,
-drop) is registered from this test and so held in the cycle after it, and
-is zero in every other cycle. The
-vector of beat b is therefore tested in cycle b + 13 and its slide flag
-held in b + 14, the cycle in which it kicks the integrator (see Loop).
+confident, ``side`` is set to none.
+
+The slide flag (valid, drop) is registered from the slide test and so held in
+the cycle after it, and is zero in every other cycle. The vector of beat b
+is therefore tested in cycle b + 13 and its slide flag held in b + 14, the
+cycle in which it kicks the integrator (see Loop).
 
 The averages start from zero after every hold, and zero lies in sector 1,
 so without ``on_time`` a pull-in from half a symbol off (sector 2 towards 3)
 would look like a slide from 1 to 3 and report a slip before the link is up.
 A real slide always leaves a locked loop from sector 0. Just after the
 preset hold the averages are still small and noisy while ``locked`` can
-already be high (see Lock time), and a vector that passed through sector 0
-by chance then gave a false slide during pull-in at N = 8. So ``on_time``
-waits for ``settle``, four time constants of the average. The side rule gives
-the test a quarter of a symbol of hysteresis. The
-vector has to pass from sector 1 through sector 2 into sector 3, which is
-five eighths of a symbol from on time, and it must come back through 2 into
-1 to count the other way. In lock the averaged vector stays in sector 0,
-and a slide moves it steadily round.
+already be high (see Lock time), and a vector that passes through sector 0
+by chance could then give a false slide during pull-in at N = 8.
+``on_time`` therefore waits for ``settle``, four time constants of the
+average. The side rule gives the test a quarter of a symbol of hysteresis.
+The vector has to pass from sector 1 through sector 2 into sector 3, which
+is five eighths of a symbol from on time, and it must come back through 2
+into 1 to count the other way. In lock the averaged vector stays in sector
+0, and a slide moves it steadily round.
 
 The confidence rule is there because the averages are noisy at the BER
 threshold of the formats that work near 8 dB. At 7.8 dB and N = 8 the
@@ -389,19 +410,18 @@ is set every vector counts as confident. A run of quick slides at N = 64,
 where the short average shrinks the turning vector to near the noise, is
 therefore counted as before.
 
-A slide is reported as a slip on the outputs exactly as a wrap: ``slip_o``
-is ``{valid: 1, drop, lane: 0}``, ``erase_o[0]`` is set for an insert, and
-``slip_drop`` or ``slip_insert`` pulse. The slide flag held in cycle c goes
-with the beat on the outputs in cycle c, unless that beat carries a wrap.
-It then waits one cycle in a pending register and goes with the next beat,
-which never carries a wrap because wraps are at least five beats apart. The
-symbol that was lost or repeated left some beats earlier, so the report is
-late by the detector's delay and averaging. A slide never masks lane 0 of
+A slide is reported on the outputs as a slip, in the same way as a wrap
+(see Slips). The slide flag held in cycle c goes with the beat on the
+outputs in cycle c, unless that beat carries a wrap. It then waits one
+cycle in a pending register and goes with the next beat, which never
+carries a wrap because wraps are at least five beats apart. The symbol that
+was lost or repeated left some beats earlier, so the report is late by the
+delay and averaging of the detector. A slide never masks lane 0 of
 the Gardner detector, because no lane of the reporting beat spans it.
 
 The kick is the frequency of one symbol per 256 beats. ``2^(40 - L2N)`` in
 the integrator is ``2^(24 - L2N)`` word LSB, which moves the sampling phase
-by 1/128 sample per beat at every N (61 ppm at N = 64, 488 ppm at N = 8).
+by 1/128 sample per beat at any N (61 ppm at N = 64, 488 ppm at N = 8).
 A loop that slides has a detector mean near zero and its integrator barely
 moves, so without the kick it would slide on long after the rate has
 stopped changing. Each slide moves the frequency one step towards the rate,
@@ -436,7 +456,7 @@ Feed-forward preset
 The preset uses the square-law estimator for two samples per symbol from
 "A New Non-Data-Aided Feedforward Symbol Timing Estimator Using Two
 Samples per Symbol" (Lee), with its weighting factor set to 1, which is
-unbiased for every roll-off. It runs on the first P = min(2N, 32) input
+unbiased for any roll-off. It runs on the first P = min(2N, 32) input
 samples s_j of each beat, both polarizations added:
 
 .. code-block:: text
@@ -474,7 +494,7 @@ so the flag is held in cycles c + 1 to c + 58. While the flag is set, the
 zero, so ``tau`` and ``acc`` stand still. ``avg`` and the lock logic keep
 running.
 
-CORDIC, one step per cycle, widths 24 bits:
+The CORDIC takes one step per cycle, with 24-bit widths:
 
 .. code-block:: text
 
@@ -485,21 +505,6 @@ CORDIC, one step per cycle, widths 24 bits:
     A = 8192 4836 2555 1297 651 326 163 81 41 20 10 5 3 1
 
 z is kept modulo 2^16.
-
-Hold through a loss of signal
------------------------------
-
-Without a signal the detector sees only the noise floor, but the recentring
-term still feeds the Farrow phase into the integrator, and over an outage of
-a thousand clocks that walks the synthesizer word by a hundred ppm and
-more. While ``los_i`` is high in a cycle, the ``pstep``, ``istep``,
-``fsum`` and ``fstep`` registered in that cycle are therefore zero, exactly
-as in the preset hold, so ``tau``, ``acc`` and the word stand still. In
-short, the loop is held in every cycle in which the preset hold flag is set
-or ``los_i`` is high.
-``avg``, the lock logic, the boost counter and the preset keep running.
-When the signal returns, ctl starts a new acquisition, which presets
-``tau`` and boosts the gains again from the word the link had.
 
 Acquisition boost
 -----------------
@@ -542,6 +547,21 @@ at the end of the same cycle, so ``locked`` is never high while
 
 After ``track_lost`` falls, ``locked`` rises by the same rule, at the
 earliest 32 cycles later.
+
+Hold through a loss of signal
+-----------------------------
+
+Without a signal the detector sees only the noise floor, but the recentring
+term still feeds the Farrow phase into the integrator, and over an outage of
+a thousand clocks that walks the synthesizer word by a hundred ppm and
+more. While ``los_i`` is high in a cycle, the ``pstep``, ``istep``,
+``fsum`` and ``fstep`` registered in that cycle are therefore zero, as in
+the preset hold, and ``tau``, ``acc`` and the word stand still. In short,
+the loop is held in every cycle in which the preset hold flag is set or
+``los_i`` is high. ``avg``, the lock logic, the boost counter and the
+preset keep running. When the signal returns, ctl starts a new
+acquisition, which presets ``tau`` and boosts the gains again from the word
+the link had.
 
 Settings
 --------
@@ -596,7 +616,7 @@ Sampling instant readout
 
 ``phase`` says where the interpolator put the symbols of the beat on the
 outputs, so a testbench that knows when the ADC took each sample can
-measure the timing error of every readout against the channel's true
+measure the timing error of each readout against the channel's true
 symbol timing. mon reads it as TR_PHASE together with the index S of lane
 0 of that beat (TR_PHASE_INDEX).
 
@@ -614,8 +634,8 @@ position is continuous across a slip, because a wrap changes ``phase`` by
 exactly two samples and the symbol in each lane by one. The timing error of
 that symbol is the ADC time at position p, interpolated between the true
 times of the samples around it, minus the time of the symbol's ideal
-sampling instant, in symbol periods. Any constant offset of the channel's
-pulse and filters is the testbench's to remove.
+sampling instant, in symbol periods. The testbench must remove any
+constant offset of the channel pulse and filters.
 
 For example, at N = 8 a read that returns TR_PHASE = -65536 and
 TR_PHASE_INDEX = 80,000 says that symbol 80,000 was read at ADC position
@@ -663,7 +683,7 @@ A word step of one LSB moves the sampling phase by ``G = 2N * 2^-32``
 sample per beat, and the integral path adds ``k_i = K * 2^(8 - ki_shift)``
 word LSB per beat and sample of error. The pair forms a type-2 loop with
 ``w_n^2 = G * k_i`` and ``2 * zeta * w_n = g_p``. The reset value
-``ki_shift = 4 + L2N`` makes ``G * k_i = 2^-11`` for every N, so w_n is
+``ki_shift = 4 + L2N`` makes ``G * k_i = 2^-11`` at any N, so w_n is
 1/45 per beat and zeta is 1.4. The integral path goes round the
 synthesizer, the ADC and fe, about 30 clocks in all, and one step more
 integral gain leaves too little margin for that delay. Settling takes
@@ -681,11 +701,11 @@ the phase settles at ``r / k_c`` instead of drifting. The reset value
 centre. It adds a slow pole near ``k_c * g_p / k_i`` = 2^-9 per beat for
 every N, far enough below w_n to leave the damping alone.
 
-We checked this in closed loop with the fixed-point definition above
-(which matches the RTL beat for beat) and a synthesizer that follows the
-contract, on root-raised-cosine PM-QPSK with roll-off 0.2 and the fe
-latency in the sample path. The table gives the results at N = 64 over
-three runs per row (two in the last), with acquisition started at beat 20.
+The table gives closed-loop results at N = 64 from the fixed-point
+definition above, which matches the RTL beat for beat, with a synthesizer
+that follows the contract. The signal is root-raised-cosine PM-QPSK with
+roll-off 0.2, the fe latency is in the sample path, and acquisition starts
+at beat 20. Each row covers three runs (two in the last).
 
 .. list-table::
    :header-rows: 1
@@ -713,14 +733,14 @@ three runs per row (two in the last), with acquisition started at beat 20.
 
 The largest excursions come from the pull-in of the start offset, and the
 ramp itself holds the phase at ``r / k_c`` (0.27 sample in the faster
-ramp). The RMS sampling error after lock is 0.007 to 0.013 symbol. These
-runs were made with the wrap at one sample each way, and two of the eight
-slipped once during pull-in, before ``locked`` was set. The phase does not
-depend on where the wrap lies as long as none occurs, so against the
-present window the same excursions keep at least 0.54 sample of margin. A
-frequency preset from the phase drift of the block estimate would remove
-most of the pull-in travel. At N = 8 the same ramp stays within -0.06 to
-+0.23 sample.
+ramp). The RMS sampling error after lock is 0.007 to 0.013 symbol. The
+runs used a wrap at one sample each way, and two of the eight slipped once
+during pull-in, before ``locked`` was set. The phase does not depend on
+where the wrap lies as long as none occurs, so against the window of one
+and a half samples each way the same excursions keep at least 0.54 sample
+of margin. A frequency preset from the phase drift of the block estimate
+would remove most of the pull-in travel. At N = 8 the same ramp stays
+within -0.06 to +0.23 sample.
 
 Tracking limits
 ~~~~~~~~~~~~~~~
@@ -754,7 +774,7 @@ synthesizer range, lets the sampling phase slide through whole symbols
 without a wrap. The slide detector (see Slides) reports each of them as a
 slip, raises ``track_lost`` and kicks the integrator towards the rate. Note
 that the detector mean of a sliding phase averages out close to zero, so
-the old lock rule alone would keep ``locked`` set.
+a lock rule on ``avg`` alone would keep ``locked`` set.
 
 The count of slides is exact as long as the averaged vector turns slowly
 enough to pass through every sector. Its average spans about 512 symbols,
@@ -765,8 +785,9 @@ so the slides come as fast as the rate demands (one per 26 beats at
 4,500 ppm and N = 64).
 
 The table lists closed-loop runs of the bit-exact models of fe and tr over
-the testbench's channel (``make -f dv/model/model.mk track-study``,
-PM-QPSK, roll-off 0.2, seed 1 unless stated). The symbol rate was moved from
+the channel of the testbench, with PM-QPSK at roll-off 0.2 and seed 1
+unless stated. The runs are made by the ``track-study`` target of
+``dv/model/model.mk``. The symbol rate was moved from
 0 ppm towards the target at the given ramp once the loop had locked, or
 swept as a triangle across +/-50 ppm. The distance is that between the
 symbols the channel sent into each beat leaving tr, less the drops plus
@@ -932,19 +953,18 @@ one that moves further has lost symbols without a report ("missed").
      - counted
 
 At N = 64 every slide is counted at 18 dB, and on the ramp also at 12 dB.
-Below that the vector is too noisy for slides as quick as these (one per
-26 beats at 4,500 ppm), and a few are missed, while ``track_lost`` stays up
-as long as the loop cannot follow. At N = 4, 8 and 16 every slide is counted
-at 18 dB. The N = 8 run at 4,500 ppm is marked missed because its distance
-peaks at 1.96 symbols. Beyond twice the synthesizer range a slide comes
-every few hundred beats there, and the distance grows while each waits for
-its report. The track test at the top level, which ramps back, ends where
-it started.
+Below that the vector is too noisy for slides as quick as these, and a few
+are missed, while ``track_lost`` stays up as long as the loop cannot follow.
+At N = 4, 8 and 16 every slide is counted at 18 dB. The N = 8 run at
+4,500 ppm is marked missed because its distance peaks at 1.96 symbols.
+Beyond twice the synthesizer range a slide comes every few hundred beats
+there, and the distance grows while each waits for its report. The track
+test at the top level, which ramps back, ends where it started.
 
-The average spans about 512 symbols at every N, which is 64 beats at N = 8,
-long against the loop's time constants, which are counted in beats. It is
-still short enough, because a loop that cannot follow at small N does not
-slip in quick steps but slides steadily, and the vector turns round once
+At N = 8 the average spans 64 beats, which is long against the time
+constants of the loop, counted in beats. It is still short enough, because
+a loop that cannot follow at small N does not slip in quick steps but slides
+steadily, and the vector turns round once
 per slide at that pace. The first slides that are found kick the integrator
 towards the rate, so a steep ramp inside the synthesizer range (3.2 ppm per
 symbol to 1,500 ppm in the top-level test ``track_ramp`` at N = 8) costs a
@@ -966,10 +986,10 @@ a wrap or a slide depending on the phase at the onset. Only a slide sets
 symbol to 1,500 ppm) need not lose the track.
 
 A shorter average does not help, because it turns noise into false slides
-in lock. A trial run with the earlier sum from j = 1 and ``S = 3`` (8 beats
-at N = 8) found 291 false slides in 10^6 symbols of the +/-50 ppm ramp at
-9.3 dB, and with the present sum an average of half the span still gave a
-few false slides in 10^6 symbols at N = 4, 8 and 16.
+in lock. With the vector summed from j = 1 and ``S = 3`` (8 beats at
+N = 8), a run of the +/-50 ppm ramp at 9.3 dB found 291 false slides in
+10^6 symbols. With the sum from j = 0, an average of half the span still
+gave a few false slides in 10^6 symbols at N = 4, 8 and 16.
 
 A ramp of at most ``6 / N^2`` ppm per symbol, capped at 0.05 for small N,
 keeps the phase inside the window and the first slip beyond the synthesizer
