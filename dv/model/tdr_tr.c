@@ -28,6 +28,9 @@ enum { SLIP_NONE = 0, SLIP_INSERT = 1, SLIP_DROP = 2 };
 /* Sectors of the averaged timing vector, and no side yet */
 enum { SECTOR_ON_TIME = 0, SECTOR_LATE = 1, SECTOR_HALF = 2, SECTOR_EARLY = 3, SIDE_NONE = -1 };
 
+/* Confidence factor c of the slide detector at N = 4, 8, 16, 32 and 64 */
+static const int tr_confidence[5] = {2, 3, 4, 6, 9};
+
 #ifndef TDR_MODEL_DOUBLE
 static const int tr_cordic_angle[TR_CORDIC_STEPS] = {8192, 4836, 2555, 1297, 651, 326, 163,
                                                      81,   41,   20,   10,   5,   3,   1};
@@ -86,6 +89,7 @@ struct tdr_tr {
   int armed;
   int settle;
   int on_time;
+  tdr_acc_t spread;
   int slide;
   int slide_pending;
   int track_lost;
@@ -194,6 +198,7 @@ static void tr_clear_state(tdr_tr_t *tr)
   tr->armed = 0;
   tr->settle = 0;
   tr->on_time = 0;
+  tr->spread = 0;
   tr->slide = SLIP_NONE;
   tr->slide_pending = SLIP_NONE;
   tr->track_lost = 0;
@@ -397,6 +402,8 @@ static tdr_acc_t tr_cordic(tdr_acc_t xr, tdr_acc_t xi)
 #endif
 }
 
+static tdr_acc_t tr_abs(tdr_acc_t value) { return value < 0 ? -value : value; }
+
 static tdr_acc_t tr_clip(tdr_acc_t value, tdr_acc_t low, tdr_acc_t high)
 {
   return value < low ? low : (value > high ? high : value);
@@ -484,17 +491,36 @@ void tdr_tr_step(tdr_tr_t *tr, const tdr_tr_in_t *in, tdr_tr_out_t *out)
   tdr_acc_t average_re = loop_held ? 0 : tr->average_re + TDR_SHR(vector_re - tr->average_re, average_shift);
   tdr_acc_t average_im = loop_held ? 0 : tr->average_im + TDR_SHR(vector_im - tr->average_im, average_shift);
 
+  /* Spread of single beats about the averages, learnt only while locked */
+  tdr_acc_t deviation = tr_abs(vector_re - tr->average_re) + tr_abs(vector_im - tr->average_im);
+  tdr_acc_t spread = tr->spread;
+  if (loop_held) {
+    spread = 0;
+  } else if (tr->locked) {
+    spread = tr->spread + TDR_SHR(deviation - tr->spread, average_shift + 2);
+  }
+
+  /* Only a vector well above the noise of the averages may set or clear a side */
+  int confidence = tr_confidence[tdr_min(tdr_max(tr->log2n - 2, 0), 4)];
+  tdr_acc_t average_size = tr_abs(tr->average_re) + tr_abs(tr->average_im);
+  int confident = tr->track_lost || 16 * average_size >= confidence * tr->spread;
+
   /* Slide test on the averages held in this cycle */
   int sector = tr_sector(tr->average_re, tr->average_im);
   int side = tr->side;
   int slide = SLIP_NONE;
+  int testing = tr->armed && tr->on_time && !loop_held;
   if (in->acquire) {
     side = SIDE_NONE;
-  } else if (tr->armed && tr->on_time && !loop_held && (sector == SECTOR_LATE || sector == SECTOR_EARLY)) {
+  } else if (testing && (sector == SECTOR_LATE || sector == SECTOR_EARLY)) {
     if (tr->previous == SECTOR_HALF && tr->side != SIDE_NONE && tr->side != sector) {
       slide = sector == SECTOR_EARLY ? SLIP_DROP : SLIP_INSERT;
     }
-    side = sector;
+    if (confident || slide != SLIP_NONE) {
+      side = sector;
+    }
+  } else if (testing && sector == SECTOR_ON_TIME && confident) {
+    side = SIDE_NONE;
   }
   int armed = in->acquire ? 0 : (tr->armed || tr->locked);
 
@@ -616,6 +642,7 @@ void tdr_tr_step(tdr_tr_t *tr, const tdr_tr_in_t *in, tdr_tr_out_t *out)
   tr->armed = armed;
   tr->settle = settle;
   tr->on_time = on_time;
+  tr->spread = spread;
   tr->slide = slide;
   tr->track_lost = track_lost;
   tr->quiet_count = quiet_count;
