@@ -309,9 +309,9 @@ vector are defined below the table.
      - the sector of the cycle before, takes ``sector`` in every cycle
    * - ``side``
      - none
-     - the side that a confident vector last visited (none, 1 or 3), takes
-       ``sector`` in the slide test below, and is set to none by
-       ``acquire_i`` and by a confident vector in sector 0 (below)
+     - the side that the vector is passing from (none, 1 or 3), updated
+       in the slide test below, and set to none by ``acquire_i`` and by a
+       confident vector in sector 0 (below)
    * - ``armed``
      - 0
      - set in every cycle in which ``locked`` is high, cleared in a cycle
@@ -329,26 +329,27 @@ vector are defined below the table.
        cycle with ``acquire_i`` high (the clear wins)
    * - ``spread`` [26]
      - 0
-     - how far the vectors of single beats stray from the averages. It
-       takes ``spread + ((D - spread) >>> (S + 2))`` in every cycle in
-       which ``locked`` is held and the loop is not held, is zeroed in a
-       cycle in which the loop is held and keeps its value otherwise.
+     - how far the vector of one beat strays from that of the beat
+       before. It takes ``spread + ((D - spread) >>> (S + 2))`` in every
+       cycle in which the loop is not held and is zeroed in a cycle in
+       which the loop is held.
 
-With the vector readable in the cycle and the averages held in it (the
-differences of the average update), the deviation of a beat is
+With Vr and Vi the vector readable in the cycle and Vr' and Vi' the vector
+readable in the cycle before (zero in the first cycle after reset or
+clear), the step between beats is
 
 .. code-block:: text
 
-    D = |Vr - Ar| + |Vi - Ai|                                  [26]
+    D = |Vr - Vr'| + |Vi - Vi'|                                [26]
 
 The vector held in a cycle is confident if ``track_lost`` is held in that
 cycle or
 
 .. code-block:: text
 
-    16 * (|Ar| + |Ai|) >= c * spread
+    64 * (|Ar| + |Ai|) >= c * spread
 
-with c = 2, 3, 4, 6 and 9 at N = 4, 8, 16, 32 and 64.
+with c = 3, 4, 6, 8 and 11 at N = 4, 8, 16, 32 and 64.
 
 At the end of every cycle in which ``armed`` and ``on_time`` are set, the
 loop is not held, ``acquire_i`` is low and ``sector`` is 1 or 3:
@@ -357,6 +358,8 @@ loop is not held, ``acquire_i`` is low and ``sector`` is 1 or 3:
   and 3. It is a drop if ``sector`` is 3 (the samples came ever later) and
   an insert if it is 1.
 * ``side`` takes ``sector`` if the vector is confident or a slide is found.
+  Otherwise ``side`` keeps its value if it equals ``sector`` and is set to
+  none if it does not.
 
 At the end of every cycle in which ``armed`` and ``on_time`` are set, the
 loop is not held, ``acquire_i`` is low, ``sector`` is 0 and the vector is
@@ -396,19 +399,24 @@ such a false slide in 4 of 8 runs of 1.2 * 10^6 symbols of PM-2-PPM-QPSK at
 With the rule there were none in the same runs, in PM-QPSK at 7.8 dB, or in
 any format at its threshold.
 
-Here ``spread / sqrt(2^(S+1))`` measures the noise of the averages, and the
-table of c puts the test at about twice that at every N. A vector that
-fades cannot set a side, and a confident vector back in sector 0 clears the
-side left by an earlier excursion. A real slide passes sector 1 well above
-the noise. The quickest ones, at the onset of the steep ramps of
-``track_ramp``, pass it at three to five times the noise, and then the
-vector shrinks through the origin as the phase turns within one span of the
-average. For that reason the passage through sector 2 and the arrival in
-the other side need no confidence. ``spread`` learns only while the loop is
-locked, so the turning of a slide never inflates it. While ``track_lost``
-is set every vector counts as confident. A run of quick slides at N = 64,
-where the short average shrinks the turning vector to near the noise, is
-therefore counted as before.
+Consecutive beats are independent, so their differences carry the noise of
+the single-beat vectors but hardly any of the turning of a slide, and
+``spread / sqrt(2^(S+2))`` is about the noise of ``|Ar| + |Ai|`` in lock
+and in a slide alike. The table of c puts the test at that level at every
+N. A vector that fades cannot set a side, a weak visit to the other side
+drops it, and a confident vector back in sector 0 clears the side left by
+an earlier excursion. A real slide passes sector 1 well above the noise.
+The quickest ones, at the onset of the steep ramps of ``track_ramp``, pass
+it at three to five times the noise, and then the vector shrinks through
+the origin as the phase turns within one span of the average. For that
+reason the passage through sector 2 and the arrival in the other side need
+no confidence. While ``track_lost`` is set every vector counts as
+confident. A run of quick slides, where the average shrinks the turning
+vector to near its noise (N = 64 beyond the synthesizer range, or the
+open-loop stimulus of tr's unit testbench at 3,000 ppm), is therefore
+counted as before once its first slide has been found. That first slide
+can be missed when the vector is small from the start, which costs one
+symbol at N = 8 in the unit stimulus.
 
 A slide is reported on the outputs as a slip, in the same way as a wrap
 (see Slips). The slide flag held in cycle c goes with the beat on the
