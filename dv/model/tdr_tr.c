@@ -29,7 +29,7 @@ enum { SLIP_NONE = 0, SLIP_INSERT = 1, SLIP_DROP = 2 };
 enum { SECTOR_ON_TIME = 0, SECTOR_LATE = 1, SECTOR_HALF = 2, SECTOR_EARLY = 3, SIDE_NONE = -1 };
 
 /* Confidence factor c of the slide detector at N = 4, 8, 16, 32 and 64 */
-static const int tr_confidence[5] = {2, 3, 4, 6, 9};
+static const int tr_confidence[5] = {3, 4, 6, 8, 11};
 
 #ifndef TDR_MODEL_DOUBLE
 static const int tr_cordic_angle[TR_CORDIC_STEPS] = {8192, 4836, 2555, 1297, 651, 326, 163,
@@ -491,19 +491,17 @@ void tdr_tr_step(tdr_tr_t *tr, const tdr_tr_in_t *in, tdr_tr_out_t *out)
   tdr_acc_t average_re = loop_held ? 0 : tr->average_re + TDR_SHR(vector_re - tr->average_re, average_shift);
   tdr_acc_t average_im = loop_held ? 0 : tr->average_im + TDR_SHR(vector_im - tr->average_im, average_shift);
 
-  /* Spread of single beats about the averages, learnt only while locked */
-  tdr_acc_t deviation = tr_abs(vector_re - tr->average_re) + tr_abs(vector_im - tr->average_im);
-  tdr_acc_t spread = tr->spread;
-  if (loop_held) {
-    spread = 0;
-  } else if (tr->locked) {
-    spread = tr->spread + TDR_SHR(deviation - tr->spread, average_shift + 2);
-  }
+  /* Spread of the steps between the vectors of consecutive beats */
+  int64_t before_cycle = e_beat_cycle - 1;
+  tdr_acc_t before_re = before_cycle >= 1 ? tr->vector_re[before_cycle % TR_HISTORY] : 0;
+  tdr_acc_t before_im = before_cycle >= 1 ? tr->vector_im[before_cycle % TR_HISTORY] : 0;
+  tdr_acc_t step_size = tr_abs(vector_re - before_re) + tr_abs(vector_im - before_im);
+  tdr_acc_t spread = loop_held ? 0 : tr->spread + TDR_SHR(step_size - tr->spread, average_shift + 2);
 
   /* Only a vector well above the noise of the averages may set or clear a side */
   int confidence = tr_confidence[tdr_min(tdr_max(tr->log2n - 2, 0), 4)];
   tdr_acc_t average_size = tr_abs(tr->average_re) + tr_abs(tr->average_im);
-  int confident = tr->track_lost || 16 * average_size >= confidence * tr->spread;
+  int confident = tr->track_lost || 64 * average_size >= confidence * tr->spread;
 
   /* Slide test on the averages held in this cycle */
   int sector = tr_sector(tr->average_re, tr->average_im);
@@ -518,6 +516,8 @@ void tdr_tr_step(tdr_tr_t *tr, const tdr_tr_in_t *in, tdr_tr_out_t *out)
     }
     if (confident || slide != SLIP_NONE) {
       side = sector;
+    } else if (tr->side != sector) {
+      side = SIDE_NONE;
     }
   } else if (testing && sector == SECTOR_ON_TIME && confident) {
     side = SIDE_NONE;
