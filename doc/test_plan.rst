@@ -554,6 +554,20 @@ target is at most 3.8e-3.
      - as track_ramp
      - test-long at N = 64, and CI (link group) at N = 4, 8 and 16 with a
        ramp of 0.05 ppm per symbol
+   * - threshold_track
+     - PM-2-PPM-QPSK on a D = 0 link at Es/N0 7.8 dB with the use-case
+       impairments, held up for 10^6 symbols after link-up. Near the
+       threshold the averaged timing vector of tr's slide detector fades
+       into its noise every 10^5 beats or so, and on the model before the
+       confidence rule seed 1 saw a false drop 548 clocks after link-up and
+       seed 7 a false insert
+     - with the link up no slip counted in CNT_SLIP_DROP or
+       CNT_SLIP_INSERT, no slip mark on the output, TR_TRACK_LOST clear in
+       every read and its cause clear in IRQ_STATUS, no track loss in the
+       model, STATUS in ACQ_UP in every read, every symbol accounted for
+       (a false slide moves the settled distance by one), frames found,
+       model match
+     - CI (link group, seeds 1 and 7, about 20 s each)
    * - ppm_slips
      - PM-2-PPM-QPSK on a D = 9 link at Es/N0 18 dB, a drop and then an
        insert forced as in slips
@@ -748,8 +762,8 @@ distance must return to within half a symbol of its first value. A single
 symbol that went without a mark fails this check, although it stays within
 the three symbols above.
 
-The link tests (report_ambiguous, report_rows, track_ramp and track_force)
-sit in ``dv/tb/test_link.svh`` and take ``+row``, ``+slip_rate_ppm``,
+The link tests (report_ambiguous, report_rows, track_ramp, track_force and
+threshold_track) sit in ``dv/tb/test_link.svh`` and take ``+row``, ``+slip_rate_ppm``,
 ``+ramp_target``, ``+ramp_slope``, ``+ramp_hold``, ``+force_ppm``,
 ``+force_ramp`` and ``+force_hold``.
 
@@ -1083,7 +1097,8 @@ Running
        ``LONG_RUNS='$(FORMAT_SMOKE_RUNS)'``
    * - ``make -f dv/dv.mk test-link``
      - report_ambiguous and report_anchor with drops at N = 8, track_ramp
-       at N = 4, 8, 16 and 64, and track_force at N = 4, 8 and 16. It is one
+       at N = 4, 8, 16 and 64, track_force at N = 4, 8 and 16, and
+       threshold_track at N = 8. It is one
        of the ``make test`` groups, and track_force at N = 64 runs in
        test-long
    * - ``make -f dv/dv.mk accept-ber``

@@ -588,12 +588,15 @@ accept: accept-ber accept-phase accept-timing accept-switch
 # rows of ctl's candidate table with an ambiguous report or candidate and an
 # ambiguous report on the x prediction (7 to 15 s each), report re-anchors on
 # a dropping link at N = 8, and the track tests in CI, the rate ramp at
-# N = 4, 8, 16 and 64 and the forcing at N = 4, 8 and 16. The forcing at
-# 4,500 ppm at N = 64 is a long run.
+# N = 4, 8, 16 and 64 and the forcing at N = 4, 8 and 16, and 10^6 symbols
+# of PM-2-PPM-QPSK at 7.8 dB with the link up, at two seeds that saw a false
+# slide before the slide detector's confidence rule (about 20 s each). The
+# forcing at 4,500 ppm at N = 64 is a long run.
 TRACK_SIZES := 4 $(TOP_SIZE) 16
 LINK_RUNS ?= report_ambiguous:$(TOP_SIZE):1: $(foreach row,0 1 2 3 4,report_rows:$(TOP_SIZE):1:+row=$(row)) \
   report_anchor:$(TOP_SIZE):1:+slip_rate_ppm=3000 track_ramp:64:1: \
-  $(foreach size,$(TRACK_SIZES),track_ramp:$(size):1:) $(foreach size,$(TRACK_SIZES),track_force:$(size):1:)
+  $(foreach size,$(TRACK_SIZES),track_ramp:$(size):1:) $(foreach size,$(TRACK_SIZES),track_force:$(size):1:) \
+  threshold_track:$(TOP_SIZE):1: threshold_track:$(TOP_SIZE):7:
 LINK_LONG_RUNS ?= track_force:64:1:+max_cycles=120000
 LONG_RUNS += $(LINK_LONG_RUNS)
 DV_CI_TARGETS += test-link

@@ -2909,6 +2909,7 @@ module tb;
   `TB_TEST(wrong_report)
   `TB_TEST(track_force)
   `TB_TEST(track_ramp)
+  `TB_TEST(threshold_track)
   `TB_TEST(report_ambiguous)
   `TB_TEST(evm)
   `TB_TEST(length_switch)

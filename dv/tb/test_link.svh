@@ -307,6 +307,74 @@
     check_model();
   endtask
 
+  // A link held up near the BER threshold of PM-2-PPM-QPSK for about 10^6
+  // symbols. The averaged timing vector fades into its own noise now and
+  // then while the sampling phase stands still, and tr must not take its
+  // wandering angle for a slide. So no slip may be counted or marked and no
+  // track loss raised while the link is up. TRACK_LOST is read from the
+  // sticky cause as well, which catches a flag shorter than the polling. A
+  // false slide shows in the slip accounting as a mark with no symbol moved.
+  task automatic test_threshold_track();
+    int drops_before;
+    int inserts_before;
+    int drops;
+    int inserts;
+    int data;
+    int lost_reads;
+    int down_reads;
+    int reads;
+    longint marks_before;
+    longint symbols;
+    longint start;
+    real rises_before;
+    if (!$test$plusargs("format=")) link_format = 4;
+    symbols = $test$plusargs("measure_symbols=") ? measure_symbols : 1000000;
+    use_case_impairments(esn0_or(7.8));
+    start_link();
+    bring_up(link_timeout);
+    reg_write("IRQ_STATUS", 32'h1fff);
+    reg_read("CNT_SLIP_DROP", drops_before);
+    reg_read("CNT_SLIP_INSERT", inserts_before);
+    marks_before = slip_marks;
+    rises_before = tb_link_stat("model_track_rises");
+    tb_link_reset_counts();
+    account_start();
+
+    start = cycle;
+    reads = 0;
+    lost_reads = 0;
+    down_reads = 0;
+    while (cycle - start < (symbols + SYM_L - 1) / SYM_L) begin
+      reg_read("UNIT_STATUS", data);
+      if (data[UNIT_TR_TRACK_LOST]) lost_reads++;
+      reg_read("STATUS", data);
+      if (data[2:0] != 3'(ACQ_UP_CODE)) down_reads++;
+      reads++;
+    end
+
+    reg_read("CNT_SLIP_DROP", drops);
+    reg_read("CNT_SLIP_INSERT", inserts);
+    reg_read("IRQ_STATUS", data);
+    $display("%s: %0d clocks up, %0d drops and %0d inserts counted, %0d slip marks, %0d of %0d reads with TR_TRACK_LOST and %0d out of ACQ_UP, model track losses %0.0f, BER %0.3e over %0.0f bits",
+             test_name, cycle - start, drops - drops_before, inserts - inserts_before,
+             slip_marks - marks_before, lost_reads, reads, down_reads,
+             tb_link_stat("model_track_rises") - rises_before, tb_link_stat("ber"),
+             tb_link_stat("bits"));
+    check(drops == drops_before && inserts == inserts_before, $sformatf(
+          "no slip counted with the link up, %0d drops and %0d inserts", drops - drops_before,
+          inserts - inserts_before));
+    check(slip_marks == marks_before, $sformatf(
+          "no slip mark on the output with the link up, %0d marks", slip_marks - marks_before));
+    check(lost_reads == 0 && !data[IRQ_TRACK_LOST], $sformatf(
+          "TR_TRACK_LOST never set with the link up, %0d reads, IRQ_STATUS 0x%04x", lost_reads, data));
+    check(tb_link_stat("model_track_rises") == rises_before, "the model's tr keeps its track");
+    check(down_reads == 0, $sformatf("the link stays in ACQ_UP, %0d reads below", down_reads));
+    account_check("with the link up");
+    check(tb_link_stat("bits") >= real'(symbols), "bits compared with the link up");
+    check_frames();
+    check_model();
+  endtask
+
   // Ambiguous framer reports: the test drives the reports itself, naming a
   // start on a drop, with the framer's own reports muted meanwhile
   import "DPI-C" function int tb_link_inject_report(
