@@ -558,9 +558,9 @@ target is at most 3.8e-3.
      - PM-2-PPM-QPSK on a D = 0 link at Es/N0 7.8 dB with the use-case
        impairments, held up for 10^6 symbols after link-up. Near the
        threshold the averaged timing vector of tr's slide detector fades
-       into its noise every 10^5 beats or so, and on the model before the
-       confidence rule seed 1 saw a false drop 548 clocks after link-up and
-       seed 7 a false insert
+       into its noise every 10^5 beats or so. Without the detector's
+       confidence rule, seed 1 reports a drop 548 clocks after link-up and
+       seed 7 an insert, neither of which moved a symbol
      - with the link up no slip counted in CNT_SLIP_DROP or
        CNT_SLIP_INSERT, no slip mark on the output, TR_TRACK_LOST clear in
        every read and its cause clear in IRQ_STATUS, no track loss in the
