@@ -89,6 +89,7 @@ struct tdr_tr {
   int armed;
   int settle;
   int on_time;
+  tdr_acc_t step;
   tdr_acc_t spread;
   int slide;
   int slide_pending;
@@ -198,6 +199,7 @@ static void tr_clear_state(tdr_tr_t *tr)
   tr->armed = 0;
   tr->settle = 0;
   tr->on_time = 0;
+  tr->step = 0;
   tr->spread = 0;
   tr->slide = SLIP_NONE;
   tr->slide_pending = SLIP_NONE;
@@ -491,12 +493,15 @@ void tdr_tr_step(tdr_tr_t *tr, const tdr_tr_in_t *in, tdr_tr_out_t *out)
   tdr_acc_t average_re = loop_held ? 0 : tr->average_re + TDR_SHR(vector_re - tr->average_re, average_shift);
   tdr_acc_t average_im = loop_held ? 0 : tr->average_im + TDR_SHR(vector_im - tr->average_im, average_shift);
 
-  /* Spread of the steps between the vectors of consecutive beats */
-  int64_t before_cycle = e_beat_cycle - 1;
-  tdr_acc_t before_re = before_cycle >= 1 ? tr->vector_re[before_cycle % TR_HISTORY] : 0;
-  tdr_acc_t before_im = before_cycle >= 1 ? tr->vector_im[before_cycle % TR_HISTORY] : 0;
-  tdr_acc_t step_size = tr_abs(vector_re - before_re) + tr_abs(vector_im - before_im);
-  tdr_acc_t spread = loop_held ? 0 : tr->spread + TDR_SHR(step_size - tr->spread, average_shift + 2);
+  /* Step between the vectors read one and two cycles back, and its spread */
+  int64_t last_cycle = e_beat_cycle - 1;
+  int64_t earlier_cycle = e_beat_cycle - 2;
+  tdr_acc_t last_re = last_cycle >= 1 ? tr->vector_re[last_cycle % TR_HISTORY] : 0;
+  tdr_acc_t last_im = last_cycle >= 1 ? tr->vector_im[last_cycle % TR_HISTORY] : 0;
+  tdr_acc_t earlier_re = earlier_cycle >= 1 ? tr->vector_re[earlier_cycle % TR_HISTORY] : 0;
+  tdr_acc_t earlier_im = earlier_cycle >= 1 ? tr->vector_im[earlier_cycle % TR_HISTORY] : 0;
+  tdr_acc_t step = tr_abs(last_re - earlier_re) + tr_abs(last_im - earlier_im);
+  tdr_acc_t spread = loop_held ? 0 : tr->spread + TDR_SHR(tr->step - tr->spread, average_shift + 2);
 
   /* Only a vector well above the noise of the averages may set or clear a side */
   int confidence = tr_confidence[tdr_min(tdr_max(tr->log2n - 2, 0), 4)];
@@ -642,6 +647,7 @@ void tdr_tr_step(tdr_tr_t *tr, const tdr_tr_in_t *in, tdr_tr_out_t *out)
   tr->armed = armed;
   tr->settle = settle;
   tr->on_time = on_time;
+  tr->step = step;
   tr->spread = spread;
   tr->slide = slide;
   tr->track_lost = track_lost;
