@@ -339,6 +339,7 @@ module tdr_tr
 
   // Slides of the sampling phase, tested in stage 13 of the output beat
   logic locked_q;
+  logic lost_q;
   logic slide;
   logic slide_drop;
   logic armed;
@@ -353,6 +354,7 @@ module tdr_tr
       .acquire_i(acquire_i),
       .held_i   (loop_held),
       .locked_i (locked_q),
+      .lost_i   (lost_q),
       .block_i  (farrow_out),
       .slide_o  (slide),
       .drop_o   (slide_drop),
@@ -474,7 +476,6 @@ module tdr_tr
   logic signed [OVER_W-1:0] word_offset;
   logic signed [OVER_W-1:0] over;
   logic beyond;
-  logic lost_q;
   logic [SYNTH_W-1:0] word_d;
   logic [SYNTH_W-1:0] word_q;
 

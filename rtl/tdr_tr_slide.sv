@@ -5,6 +5,8 @@
 // symbols. A loop that cannot follow lets that angle turn through half a
 // symbol, so the averaged vector passes from one side of sector 2 to the
 // other, and that passage is a symbol lost or repeated without a wrap.
+// Near 8 dB the averages sometimes fade into their own noise, so only a
+// vector that stands out of that noise may set a side.
 module tdr_tr_slide
   import tdr_pkg::*;
 #(
@@ -20,6 +22,7 @@ module tdr_tr_slide
     input logic acquire_i,
     input logic held_i,
     input logic locked_i,
+    input logic lost_i,
     input logic [PARTS-1:0][2*SYM_PER_CLK-1:0][SMP_W-1:0] block_i,
     output logic slide_o,
     output logic drop_o,
@@ -38,6 +41,12 @@ module tdr_tr_slide
   localparam int AVG_SHIFT = (9 > LOG2_N) ? 9 - LOG2_N : 0;
   localparam int SETTLE_W = AVG_SHIFT + 2;
   localparam logic [SETTLE_W-1:0] SETTLE_END = '1;
+  localparam int SPREAD_W = VECTOR_W + 2;
+  localparam int SPREAD_SHIFT = AVG_SHIFT + 2;
+  localparam int SCALED_W = SPREAD_W + 5;
+  // CONFIDENCE / 64 of the spread is about the noise of the averages, which
+  // is spread / sqrt(2^(AVG_SHIFT + 2))
+  localparam int CONFIDENCE = (N <= 4) ? 3 : (N == 8) ? 4 : (N == 16) ? 6 : (N == 32) ? 8 : 11;
 
   typedef enum logic [1:0] {
     SECTOR_ON_TIME = 2'd0,
@@ -189,10 +198,12 @@ module tdr_tr_slide
 
   // Sector of the averaged vector
   logic signed [VECTOR_W:0] re_wide;
+  logic signed [VECTOR_W:0] re_magnitude;
   logic signed [VECTOR_W:0] im_magnitude;
   sector_e sector;
 
   assign re_wide = (VECTOR_W + 1)'(average_re_q);
+  assign re_magnitude = average_re_q[VECTOR_W-1] ? -re_wide : re_wide;
   assign im_magnitude = average_im_q[VECTOR_W-1] ? -(VECTOR_W + 1)'(average_im_q)
       : (VECTOR_W + 1)'(average_im_q);
 
@@ -207,6 +218,58 @@ module tdr_tr_slide
       sector = SECTOR_EARLY;
     end
   end
+
+  // Spread of the steps between the vectors of consecutive beats, which
+  // carry their noise but hardly any of the turning of a slide
+  vector_t before_re_q;
+  vector_t before_im_q;
+  logic signed [SPREAD_W-1:0] step_vector_re;
+  logic signed [SPREAD_W-1:0] step_vector_im;
+  logic [SPREAD_W-1:0] deviation;
+  logic [SPREAD_W-1:0] spread_q;
+  logic signed [SPREAD_W:0] spread_difference;
+  logic signed [SPREAD_W-1:0] spread_step;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      before_re_q <= '0;
+      before_im_q <= '0;
+    end else if (clear_i) begin
+      before_re_q <= '0;
+      before_im_q <= '0;
+    end else begin
+      before_re_q <= vector_re;
+      before_im_q <= vector_im;
+    end
+  end
+
+  assign step_vector_re = SPREAD_W'(vector_re) - SPREAD_W'(before_re_q);
+  assign step_vector_im = SPREAD_W'(vector_im) - SPREAD_W'(before_im_q);
+  assign deviation = (step_vector_re[SPREAD_W-1] ? -step_vector_re : step_vector_re)
+      + (step_vector_im[SPREAD_W-1] ? -step_vector_im : step_vector_im);
+  assign spread_difference = (SPREAD_W + 1)'(deviation) - (SPREAD_W + 1)'(spread_q);
+  assign spread_step = SPREAD_W'(spread_difference >>> SPREAD_SHIFT);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spread_q <= '0;
+    end else if (clear_i || held_i) begin
+      spread_q <= '0;
+    end else begin
+      spread_q <= spread_q + $unsigned(spread_step);
+    end
+  end
+
+  // Confident vector, always so while the track is lost
+  logic [SPREAD_W-1:0] magnitude;
+  logic [SCALED_W-1:0] magnitude_scaled;
+  logic [SCALED_W-1:0] spread_scaled;
+  logic confident;
+
+  assign magnitude = SPREAD_W'(re_magnitude) + SPREAD_W'(im_magnitude);
+  assign magnitude_scaled = SCALED_W'(magnitude) << 6;
+  assign spread_scaled = SCALED_W'(spread_q) * SCALED_W'(CONFIDENCE);
+  assign confident = lost_i || (magnitude_scaled >= spread_scaled);
 
   // Time since the averages restarted
   logic [SETTLE_W-1:0] settle_q;
@@ -231,6 +294,7 @@ module tdr_tr_slide
   logic armed_q;
   logic on_time_q;
   logic test;
+  logic forget;
   logic slide_d;
   logic slide_q;
   logic drop_q;
@@ -242,6 +306,10 @@ module tdr_tr_slide
       && (sector == SECTOR_LATE || sector == SECTOR_EARLY);
   assign slide_d = test && (previous_q == SECTOR_HALF) && side_valid_q
       && (side_early_q != (sector == SECTOR_EARLY));
+
+  // A confident vector back on time drops the side of an old excursion
+  assign forget = armed_q && on_time_q && !held_i && !acquire_i && confident
+      && (sector == SECTOR_ON_TIME);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -270,9 +338,15 @@ module tdr_tr_slide
       if (acquire_i) begin
         side_valid_q <= 1'b0;
         side_early_q <= 1'b0;
-      end else if (test) begin
+      end else if (test && (confident || slide_d)) begin
         side_valid_q <= 1'b1;
         side_early_q <= (sector == SECTOR_EARLY);
+      end else if (test && (side_early_q != (sector == SECTOR_EARLY))) begin
+        side_valid_q <= 1'b0;
+        side_early_q <= 1'b0;
+      end else if (forget) begin
+        side_valid_q <= 1'b0;
+        side_early_q <= 1'b0;
       end
     end
   end
@@ -287,6 +361,8 @@ module tdr_tr_slide
 
   `TDR_ASSERT(slide_needs_arming, slide_q |-> $past(armed_q && on_time_q), clk_i, rst_ni)
   `TDR_ASSERT(slides_apart, slide_q |=> !slide_q, clk_i, rst_ni)
+  `TDR_ASSERT(side_from_confident, $rose(side_valid_q) |-> $past(confident), clk_i, rst_ni)
+  `TDR_ASSERT(spread_zero_after_hold, $past(held_i) |-> spread_q == '0, clk_i, rst_ni)
   `TDR_ASSERT(on_time_after_settling, $rose(on_time_q) |-> $past(settled), clk_i, rst_ni)
   `TDR_ASSERT_KNOWN(slide_known, {slide_o, drop_o}, clk_i, rst_ni)
 
