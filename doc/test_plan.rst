@@ -565,6 +565,16 @@ target is at most 3.8e-3.
        within the target over PAL_PPM_HOLD beats and two frames after,
        model match
      - CI
+   * - ppm_false_mark
+     - PM-2-PPM-QPSK on a D = 0 link at Es/N0 7.8 dB with the use-case
+       impairments. In the first clocks of ACQ_SEARCH a drop mark is forced
+       on ctl's slip input (and on tr's slip output in the model) with no
+       symbol dropped, as from a slide that tr reports without a whole-symbol
+       move, which leaves pal's pair phase wrong
+     - a pair phase correction counted in CNT_PPM_FIX, link up by the second
+       assignment flip after the mark, frames found, model match
+     - CI (seeds 8, 12 and 14). Not in the netlist runs, which keep no ctl
+       port to force
    * - traffic, rotation in PM-16-QAM
      - ``+format=1`` at 18 dB (traffic) and 24 dB (rotation), and traffic on a
        D = 32 link for the decision-directed tracking at 2 GHz
@@ -773,12 +783,20 @@ output beat (symbols, erasure mask, sideband and status) with the model's
    * - short
      - D = 8, PS-QPSK, polarizations swapped
      - two slips 8 symbols apart, every pair of directions
+   * - pair_phase
+     - D = 8, PM-2-PPM-QPSK, PAL_PPM_HOLD 16
+     - two slips 8 symbols apart, every pair of directions
 
 The second mark of a pair is always placed in a later beat, since a beat
 carries only one. The testbench also finds the offset at which the model read
 each y half and fails a run in which no pair was read two positions away
-(one for drop_insert, far and short), so a schedule that stops exercising the
-rule cannot pass unnoticed.
+(one for drop_insert, far, short and pair_phase), so a schedule that stops
+exercising the rule cannot pass unnoticed.
+
+pair_phase drives slot pairs instead of random symbols, with one slot in six
+given the wrong power, and moves their phase by one symbol every 100 to 200
+beats without a mark. The pair phase correction is on only in this run, and
+the run fails unless the model corrects the phase at least twice.
 
 Slip cost
 ~~~~~~~~~
@@ -954,9 +972,13 @@ results table.
        (16,384 symbols) the drift outran foe's lock step and the estimate
        took the Rs/4 alias at the edge
    * - wrong PPM pair phase after a timing slip
-     - ppm_slips
-     - passes on a D = 9 link with the pair phase right and no correction
-       needed
+     - ppm_slips, ppm_false_mark
+     - ppm_slips passes on a D = 9 link with the pair phase right and no
+       correction needed. ppm_false_mark passes with one correction and at
+       most one flip for seeds 1 to 16, except seed 5, whose link is still in
+       ACQ_CARRIER after the 20,000 clocks of the link timeout. A hold
+       counter that clears on a contrary beat instead of stepping down fails
+       seeds 8, 12, 14, 15 and 16, and CI runs three of them
    * - loss of signal and reacquisition
      - los, outage, los_repeat
      - pass, also with a far-end change to PM-16-QAM during the outage.
