@@ -220,34 +220,49 @@ module tdr_tr_slide
   end
 
   // Spread of the steps between the vectors of consecutive beats, which
-  // carry their noise but hardly any of the turning of a slide
+  // carry their noise but hardly any of the turning of a slide. The vectors
+  // and the step are registered first, because the sum trees' last adder,
+  // the step and the average would not fit one clock at N = 64.
   vector_t before_re_q;
   vector_t before_im_q;
+  vector_t earlier_re_q;
+  vector_t earlier_im_q;
   logic signed [SPREAD_W-1:0] step_vector_re;
   logic signed [SPREAD_W-1:0] step_vector_im;
-  logic [SPREAD_W-1:0] deviation;
+  logic [SPREAD_W-1:0] step_d;
+  logic [SPREAD_W-1:0] step_q;
   logic [SPREAD_W-1:0] spread_q;
   logic signed [SPREAD_W:0] spread_difference;
   logic signed [SPREAD_W-1:0] spread_step;
+
+  assign step_vector_re = SPREAD_W'(before_re_q) - SPREAD_W'(earlier_re_q);
+  assign step_vector_im = SPREAD_W'(before_im_q) - SPREAD_W'(earlier_im_q);
+  assign step_d = (step_vector_re[SPREAD_W-1] ? -step_vector_re : step_vector_re)
+      + (step_vector_im[SPREAD_W-1] ? -step_vector_im : step_vector_im);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       before_re_q <= '0;
       before_im_q <= '0;
+      earlier_re_q <= '0;
+      earlier_im_q <= '0;
+      step_q <= '0;
     end else if (clear_i) begin
       before_re_q <= '0;
       before_im_q <= '0;
+      earlier_re_q <= '0;
+      earlier_im_q <= '0;
+      step_q <= '0;
     end else begin
       before_re_q <= vector_re;
       before_im_q <= vector_im;
+      earlier_re_q <= before_re_q;
+      earlier_im_q <= before_im_q;
+      step_q <= step_d;
     end
   end
 
-  assign step_vector_re = SPREAD_W'(vector_re) - SPREAD_W'(before_re_q);
-  assign step_vector_im = SPREAD_W'(vector_im) - SPREAD_W'(before_im_q);
-  assign deviation = (step_vector_re[SPREAD_W-1] ? -step_vector_re : step_vector_re)
-      + (step_vector_im[SPREAD_W-1] ? -step_vector_im : step_vector_im);
-  assign spread_difference = (SPREAD_W + 1)'(deviation) - (SPREAD_W + 1)'(spread_q);
+  assign spread_difference = (SPREAD_W + 1)'(step_q) - (SPREAD_W + 1)'(spread_q);
   assign spread_step = SPREAD_W'(spread_difference >>> SPREAD_SHIFT);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -327,20 +327,27 @@ vector are defined below the table.
      - set in every cycle in which ``armed`` is set, the loop is not held,
        ``settle`` holds ``2^(S+2) - 1`` and ``sector`` is 0, cleared in a
        cycle with ``acquire_i`` high (the clear wins)
+   * - ``step`` [26]
+     - 0
+     - the step between the vectors of two consecutive beats, takes ``D``
+       in every cycle
    * - ``spread`` [26]
      - 0
      - how far the vector of one beat strays from that of the beat
-       before. It takes ``spread + ((D - spread) >>> (S + 2))`` in every
-       cycle in which the loop is not held and is zeroed in a cycle in
-       which the loop is held.
+       before. It takes ``spread + ((step - spread) >>> (S + 2))`` in
+       every cycle in which the loop is not held and is zeroed in a cycle
+       in which the loop is held.
 
-With Vr and Vi the vector readable in the cycle and Vr' and Vi' the vector
-readable in the cycle before (zero in the first cycle after reset or
-clear), the step between beats is
+With V' and V'' the vectors readable one and two cycles before (zero where
+that cycle lies before the last reset or clear), the step between beats is
 
 .. code-block:: text
 
-    D = |Vr - Vr'| + |Vi - Vi'|                                [26]
+    D = |Vr' - Vr''| + |Vi' - Vi''|                            [26]
+
+so ``spread`` takes the step of the vectors readable two and three cycles
+before. The two registers keep the adders of the vector sums, the step and
+the average apart, which the timing at N = 64 needs.
 
 The vector held in a cycle is confident if ``track_lost`` is held in that
 cycle or
