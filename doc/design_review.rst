@@ -265,3 +265,31 @@ test is named only if it exists and passes.
        still sets the lock count to zero, in the clock an update would have.
      - ``los_repeat`` (``make test``, control), two losses ending inside that
        window in PM-QPSK and PM-16-QAM and one clear of it
+   * - R-12
+     - Near 8 dB the slide detector's averaged timing vector sometimes fades
+       into its own noise while the sampling phase stands still. Its angle
+       then wanders through sector 2 into the other side, and a slide was
+       reported that never happened: a drop or insert mark, a track loss
+       and the link taken down, in 4 of 8 PM-2-PPM-QPSK runs of 10^6
+       symbols at 7.8 dB and 1 of 8 PS-QPSK runs at 8.1 dB.
+     - high
+     - tr keeps the spread of the step between the vectors of consecutive
+       beats, and only a vector that stands clear of it (or any vector while
+       the track is lost) may set the side of a slide. A weak visit to the
+       other side drops the side.
+     - ``threshold_track`` (``make test``, link), PM-2-PPM-QPSK at 7.8 dB
+       for 10^6 symbols with the link up, seeds 1 and 7, no slip mark and no
+       track loss
+   * - R-13
+     - A slip mark whose symbol did not move (such as the false slide of
+       R-12) toggles the PPM pair phase. eq corrects its own phase, but pal's
+       hold counter was cleared by every beat that favoured the current
+       phase, which at 7.8 dB comes about every 18 beats, so the 256-beat
+       hold never completed. det paired on the wrong phase and the framer
+       found nothing in either assignment for 400,000 clocks.
+     - high
+     - pal's hold counter counts down on a contrary beat instead of
+       clearing, and both hypotheses count the same N/2 - 1 pairs of a beat.
+     - ``ppm_false_mark`` (``make test``, cases), a drop mark forced in
+       ACQ_SEARCH at 7.8 dB with no symbol moved, seeds 8, 12 and 14, and
+       pal's unit run ``pair_phase``
