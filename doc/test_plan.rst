@@ -976,7 +976,7 @@ results table.
    * - start at the CMA singularity
      - singularity (PS-QPSK, D = 16, Jones matrix at 45 degrees with equal
        phases)
-     - passes: one rebuild, link up after about 49,000 clocks, no bit error
+     - passes: one rebuild, link up after 12,568 clocks on seed 1, no bit error
        after it
    * - offset near the Rs/8 edge
      - offset_edge, offset_drift
