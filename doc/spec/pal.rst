@@ -101,9 +101,12 @@ was the dropped symbol. pal covers offsets from -4 to +4:
 
 So a pair whose y half was dropped is erased, and so is a pair whose y half
 lies more than four positions from ``n + D``. With D = 0 nothing moves
-(``o(n) = z(n) = 0``). The rule holds for any sequence of marks. Slips from
-tr are at least five beats apart, which keeps o within +/-2 at every N, so
-the limit of four is only reached by marks that are much closer.
+(``o(n) = z(n) = 0``). The rule holds for any sequence of marks. Wraps in
+tr are at least five beats apart. A slide report can follow a wrap in the
+next beat, but slides build up over many beats of tr's averaged timing
+vector, so o stays well inside the limit of four on any link that tr can
+follow. The limit is only reached by marks that are much closer, which
+pal's unit testbench makes.
 
 For a single slip the rule gives the following, and every other pair keeps
 ``o(n) = 0``:
