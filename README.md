@@ -1,11 +1,12 @@
-# tdr: coherent receiver DSP
+# tdr 1.0: coherent receiver DSP
 
 tdr is a five-format coherent receiver for 100G-class optical inter-satellite
 terminals, written in synthesizable SystemVerilog. It takes four ADC lanes at
 two samples per symbol, recovers timing, polarization, frequency and phase,
 decides the symbols and hands N decided symbols per clock to the FEC framer
 over AXI4-Stream, on one 400 MHz clock. The format is chosen at run time and
-switched on an exact frame boundary.
+switched on an exact frame boundary. This is release 1.0, and its ID register
+reads 0x54445210 (release 1.0, `sw/tdr_regs.h`).
 
 ```
  ADC lanes                                                            AXI4-Stream
@@ -92,14 +93,15 @@ the test plan in `doc/test_plan.rst`.
 `make lint test elab coverage formal mutants` is the check that CI runs.
 `.ci/run` installs what it needs first and runs the six targets side by
 side, with each target's jobs sized from the machine's cores and coverage,
-the longest chain, started first. On this version it took 13 minutes on six
-cores of the development machine (`taskset -c 2-7`) and 34 minutes on two
-(`taskset -c 0,1`, one commit earlier, before the interrupts run's last
-stimulus change), each while other jobs shared the machine. `lint` lints the design at N = 4, 8 and 64 and the testbench, `test`
-runs the self-checking tests (`dv/dv.mk`), `elab` reads the design for
-latches, loops and undriven or multiply driven nets, `coverage` measures line
-and branch coverage and the cover points, `formal` runs the D4 and PS-QPSK
-decision proofs, and `mutants` runs every mutant that has a catching test.
+the longest chain, started first. On this release it took 12.8 minutes on
+the eight cores of the development machine, while the last acceptance run
+shared them for its first seven minutes. `lint` lints the design at N = 4,
+8 and 64 and the testbench, `test` runs the self-checking tests
+(`dv/dv.mk`), `elab` reads the design for latches, loops and undriven or
+multiply driven nets, `coverage` measures line and branch coverage and the
+cover points, `formal` runs the D4 decision proofs and the exhaustive
+PS-QPSK decision check, and `mutants` runs every mutant that has a catching
+test.
 The other targets are `make mutants-all` (the whole mutant table, equivalence
 proofs included), `make synth`, `make synth-units`, `make pnr`, the gate-level
 runs `make gls` and `make gls-xstart`, the long acceptance runs in `dv/dv.mk`
@@ -112,17 +114,11 @@ versions, is in `tools/` (`tools/README.rst`).
 
 ## Results
 
-Every figure below names the make target that measured it. Simulation
-figures are from the fixed seeds of that target. The figures of `make test`,
-`make coverage`, `make mutants`, `make formal`, `make pnr`, `make gls` and
-`make gls-xstart` are from this version, and so are the N = 64 synthesis
-figures of every unit whose RTL changed in it (fe, tr, eq, foe). The track
-runs of `test-long` and the three slip_switch runs there ran on this
-version's tr. `accept-timing` ran on this version's tr before foe's lock
-restart on a dropped block came in. `accept-phase` ran on this version's
-cpe, which did not change. `accept-ber`, `accept-switch` and the N = 64
-format runs of `test-long` were last run on an earlier version and are
-marked (previous version).
+Every figure below was measured on release 1.0 and names the make target
+that measured it. Simulation figures come from the fixed seeds of that
+target. The N = 64 synthesis figures of fe, eq, foe, cpe, det, dif, ctl, mon
+and the top come from runs on RTL that is the same in this release. tr, pal
+and csr were synthesized again on it.
 
 ### Traffic, switching and acquisition
 
@@ -130,28 +126,31 @@ marked (previous version).
 |---|---|---|---|
 | double-precision model against closed-form AWGN BER at 3.8e-3, PM-QPSK | 9.33 against 9.23 dB | within 0.2 dB | `make test` (model, awgn ber) |
 | the same, PM-16-QAM | 15.84 against 15.75 dB | within 0.2 dB | `make test` (model, awgn ber) |
-| BER crossing of 3.8e-3 with every use-case impairment, fixed-point against double chain, N = 8 (previous version): PM-QPSK, PM-16-QAM, PS-QPSK (D = 16), 128-SP-QAM, PM-2-PPM-QPSK | 10.13/10.13, 17.28/17.23, 8.05/8.05, 15.41/15.39 and 7.71/7.76 dB, the RTL bit exact at each crossing (BER 3.7e-3 to 3.9e-3) | within 0.3 dB | `make -f dv/dv.mk accept-ber` |
-| PM-QPSK at N = 8 with every use-case impairment, 12 dB | BER 3.7e-4, every output beat equal to the bit-exact model | bit exact | `make test` (top, traffic) |
-| the same at N = 64 | BER 3.5e-4, bit exact | bit exact | `make test` (smoke) |
-| PM-16-QAM at N = 8, use-case impairments, 18 dB | BER 2.6e-3, bit exact | bit exact, below 3.8e-3 | `make test` (qam16) |
+| BER crossing of 3.8e-3 with every use-case impairment, fixed-point against double chain, N = 8: PM-QPSK, PM-16-QAM, PS-QPSK (D = 16), 128-SP-QAM, PM-2-PPM-QPSK | 10.13/10.13, 17.28/17.23, 8.05/8.05, 15.41/15.39 and 7.71/7.76 dB, every sweep point with the link up, and the RTL bit exact at each crossing rounded to 0.1 dB (BER 3.95e-3, 3.72e-3, 3.66e-3, 3.89e-3 and 3.87e-3) | within 0.3 dB | `make -f dv/dv.mk accept-ber` |
+| PM-QPSK at N = 8 with every use-case impairment, 12 dB | BER 3.3e-4, every output beat equal to the bit-exact model | bit exact | `make test` (top, traffic) |
+| the same at N = 64 | BER 3.3e-4, bit exact | bit exact | `make test` (smoke) |
+| PM-16-QAM at N = 8, use-case impairments, 18 dB | BER 2.2e-3, bit exact | bit exact, below 3.8e-3 | `make test` (qam16) |
 | PS-QPSK at N = 8, use-case impairments, 12 dB, D = 16 and D = 9 | no bit error in 150,000 bits each, bit exact | bit exact | `make test` (formats) |
-| 128-SP-QAM at N = 8, use-case impairments, 18 dB, D = 0 and D = 16 | BER 8.9e-5 and 1.5e-4, bit exact | bit exact | `make test` (formats) |
+| 128-SP-QAM at N = 8, use-case impairments, 18 dB, D = 0 and D = 16 | BER 1.7e-4 and 1.1e-4, bit exact | bit exact | `make test` (formats) |
 | PM-2-PPM-QPSK at N = 8, use-case impairments, 12 dB, D = 0, 9 and 16 | no bit error in 150,000 bits each, bit exact | bit exact | `make test` (formats) |
-| N = 64 traffic (previous version), PM-16-QAM (18 dB), PS-QPSK (12 dB), 128-SP-QAM (18 dB), PPM (12 dB) | BER 2.0e-3, 8.0e-5, 1.1e-3 and 6.7e-6, bit exact | bit exact | `make -f dv/dv.mk test-long` |
-| PM-16-QAM decision-directed tracking at 2 GHz on a D = 32 link, 18 dB (previous version) | BER 2.0e-3, bit exact | below 3.8e-3 | `make -f dv/dv.mk test-long` |
+| N = 64 traffic, PM-16-QAM (18 dB), PS-QPSK (12 dB), 128-SP-QAM (18 dB), PPM (12 dB) | BER 1.8e-3, no error in 150,144 bits, 6.0e-5 and 6.7e-6, bit exact | bit exact | `make -f dv/dv.mk test-long` |
+| PM-16-QAM decision-directed tracking at 2 GHz on a D = 32 link, 18 dB | BER 2.0e-3 over 1.6 million bits, bit exact | below 3.8e-3 | `make -f dv/dv.mk test-long` |
 | phase error of the PM-16-QAM two-stage estimator, RTL against the double model, windows of 20 and 200 symbols, 6 to 20 dB | every one of 16 points within 1%, and the fine stage better than the coarse one at 16 dB (0.0554 against 0.0659 rad at W = 20) | within 10%, fine better | `make -f dv/dv.mk accept-phase` |
 | pi/2 rotation of one polarization: PM-QPSK, PM-16-QAM, PS-QPSK, 128-SP-QAM, PPM | 1, 1, 2, 2 and 1 symbol errors, counted as a y slip in PS-QPSK and 128-SP-QAM | at most 4, counted where visible | `make test` (top, qam16, cases) |
-| two forced drops and two inserts: PM-QPSK D = 16, PS-QPSK D = 8 and 32, 128-SP-QAM D = 0 and 8 (24 dB) | 3, 3, 1, 4 and 6 symbol errors over the run against a background of 0, at most 2 in any slip's window, every frame mark kept, bit exact; the other format and D combinations within the target too, PM-16-QAM on D = 0, 8, 16 and 32 with 5, 7, 5 and 10 | at most 8 per slip above the background, in each slip's window and over the run | `make test` (top, formats) |
+| two forced drops and two inserts: PM-QPSK D = 16, PS-QPSK D = 8 and 32, 128-SP-QAM D = 0 and 8 (24 dB) | 3, 3, 4, 2 and 3 symbol errors over the run against a background of 0, at most 2 in any slip's window, every frame mark kept, bit exact; the other format and D combinations within the target too, PM-16-QAM on D = 0, 8, 16 and 32 with 5, 7, 5 and 10 | at most 8 per slip above the background, in each slip's window and over the run | `make test` (top, formats) |
 | PM-16-QAM slip links without the forcing, D = 0, 8, 16 and 32 (24 dB) | no symbol error in 205,760 symbols each | background | `make -f dv/dv.mk test-long` |
 | four forced slips in PPM on a D = 9 link | pair phase right without a correction, no bit error after | bounded, counted | `make test` (cases, ppm_slips) |
 | PS-QPSK start at the CMA singularity | one rebuild of y, link up, no bit error in 600,000 bits after | link up | `make test` (cases, singularity) |
-| polarization-dependent loss of 30 dB stepped in on a live PM-QPSK link, 16 dB | one rebuild of y 12,508 clocks after the step, ACQ_UP left for ACQ_CARRIER, link up again 920 clocks after the loss ends, no bit error in 800,000 bits after, bit exact | link back | `make test` (cases, pdl_step) |
+| polarization-dependent loss of 30 dB stepped in on a live PM-QPSK link, 16 dB | one rebuild of y, ACQ_UP left for ACQ_CARRIER 12,508 clocks after the step, link up again 920 clocks after the loss ends, no bit error in 800,000 bits after, bit exact | link back | `make test` (cases, pdl_step) |
 | acquisition near a polarization swap, every format on D = 0 and D = 16, and PPM from a 45 degree mix | link up in every case, bit exact | link up | `make test` (swap) |
+| a drop mark with no symbol dropped, forced in ACQ_SEARCH, PM-2-PPM-QPSK at 7.8 dB on a D = 0 link, seeds 8, 12 and 14 | one pair phase correction in each, link up 588, 588 and 2,380 clocks after the mark with 0, 0 and 1 assignment flips, bit exact | correction counted, link up by the second assignment flip | `make test` (cases, ppm_false_mark) |
 | switch into PS-QPSK after a carrier step to 2 GHz | no bit error in the frame after the switch | within target | `make test` (cases, offset_switch) |
-| carrier offset drifting at 1e-6 Rs per symbol through the Rs/8 edge, N = 8 and N = 64 | every FREQ read within 642 and 833 units of the true offset (half the alias spacing is 8,192), BER 2.0e-5 at N = 64 | no alias | `make test` (top, offset_edge; readouts, offset_drift) |
+| carrier offset drifting at 1e-6 Rs per symbol through the Rs/8 edge, N = 8 and N = 64 | every FREQ read within 642 and 851 units of the true offset (half the alias spacing is 8,192), BER 2.0e-5 at N = 64 | no alias | `make test` (top, offset_edge; readouts, offset_drift) |
 | configuration commit at N = 8 on every start lane | first symbol of the armed frame, latency 144 clocks within a few thousandths | exact, latency unchanged | `make test` (control, commit) |
-| switches among all five formats at N = 8 on a D = 9 link, into and out of PPM on odd lanes, and the ten pairs that complete the 20 | each on the first symbol of its frame, latency 144.000 clocks, no bit error in the frame after | exact | `make test` (qam16, cases) |
-| format switches at N = 64 (previous version), all 20 ordered pairs, D = 8 and 32, four lane offsets together reaching every lane, and with a forced slip between every arm and commit | 20 of 20 exact in each of seeds 1 to 5, latency 114.000 clocks, no bit error in the frame after | all 20 exact | `make -f dv/dv.mk accept-switch` |
+| switches among all five formats at N = 8 on a D = 9 link, into and out of PPM on odd lanes, and the ten pairs that complete the 20 | each on the first symbol of its frame, latency 143.998 to 144.002 clocks, no bit error in the frame after | exact | `make test` (qam16, cases) |
+| format switches at N = 64, all 20 ordered pairs, D = 8 and 32, four lane offsets together reaching 53 of the 64 lanes, and with a forced slip between every arm and commit | 20 of 20 exact in each of seeds 1 to 5, latency 114.000 clocks, and 113.994 to 114.006 with a slip between arm and commit, no bit error in the frame after | all 20 exact | `make -f dv/dv.mk accept-switch` |
+| a second arm whose command reaches ctl in the clock of the token's insertion, two switches (to PM-16-QAM and back) on a D = 16 link, 18 dB | ARM_REFUSED and COMMITTED without ARM_LATE in both switches, two commit marks, bit exact | refused, armed frame committed | `make test` (control, arm_insertion) |
+| exit from ACQ_UP while the token is on det's output or one or two clocks later, by a soft restart and by a loss of signal, three switches between PM-QPSK and PM-16-QAM on a D = 16 link, 18 dB | the flight ended with no token left and no COMMIT_DONE, link up again after 1,788 to 5,371 clocks (soft restart) and 1,734 to 4,295 clocks (loss of signal) in the new format, bit exact | COMMITTED without COMMIT_DONE, link back in the new format | `make test` (control, exit_in_dif) |
 | switches armed across slips (drop and insert, before, in and after the boundary beat, inside D) | every commit exact | exact | `make test` (control, slip_switch) |
 | outage of 1,000 clocks, and restart or loss of signal with the token in flight | link back, BER target met after reacquisition | below 3.8e-3 | `make test` (control, top) |
 | two losses of signal of 1,500 clocks, the second ending with its last ACQ_TIMING beat in a foe block dropped for its zero average, PM-QPSK 14 dB and PM-16-QAM 20 dB | foe's lock falls and the link is back 1,545 and 3,849 clocks after the second loss, BER target met, bit exact | link back | `make test` (control, los_repeat) |
@@ -160,32 +159,34 @@ marked (previous version).
 
 | figure | result | target | make target |
 |---|---|---|---|
-| timing at N = 64, random sampling phase, rate ramping across +/-50 ppm, 9.3 dB, 3 seeds | within 0.15 symbol from the first readout (symbol 7,040) on, RMS error 0.0132, 0.0146 and 0.0136 symbol, no slip in 10^6 symbols | 16,384 symbols, 0.02 symbol, no slip | `make -f dv/dv.mk accept-timing` |
+| timing at N = 64, random sampling phase, rate ramping across +/-50 ppm, 9.3 dB, 3 seeds | within 0.15 symbol from the first readout (symbol 7,040) on, RMS error 0.0158, 0.0135 and 0.0118 symbol, no slip in 10^6 symbols | 16,384 symbols, 0.02 symbol, no slip | `make -f dv/dv.mk accept-timing` |
+| PM-2-PPM-QPSK held up for 10^6 symbols near the threshold (7.8 dB, D = 0, use-case impairments), N = 8, seeds 1 and 7 | no slip counted or marked in 125,012 clocks with the link up, TR_TRACK_LOST clear and STATUS in ACQ_UP in all 15,625 reads, distance 0 to +1 symbol (settled -0.037 and +0.001), BER 3.45e-3 and 3.59e-3 over 3,000,288 bits, bit exact | no slip and no track loss | `make test` (link, threshold_track) |
 | rate ramp of 0.05 ppm per symbol to 1,500 ppm at N = 64, ten times steeper than tr's loop follows, 18 dB | 23 drops marked, every sent symbol accounted for by the marks (distance 0 to +2 symbols, settled distance -0.001 symbol from its start), TR_TRACK_LOST and its interrupt, state back to ACQ_TIMING only, link back 1,163 clocks after, no bit error, bit exact | every symbol counted, link back | `make test` (link, track_ramp) |
 | the same ramp scaled by (64/N)^2 at N = 16, 8 and 4 (0.8, 3.2 and 12.8 ppm per symbol), 18 dB | 5, 2 and 1 drops marked, distance 0 to +2, 0 to +3 and 0 to +2 symbols, settled distance -0.007, +1.017 and +0.012 symbols from its start, no bit error after, bit exact; TR_TRACK_LOST at N = 16 and 8, none at N = 4, where the one drop is a wrap (known failure). At N = 8 one of three slides at the onset goes unreported (known failure) | every symbol counted, link back | `make test` (link, track_ramp) |
-| forcing at 4,500 ppm at N = 64, 18 dB | 1,659 drops and 41 inserts marked, distance -1 to +2 symbols (settled +0.004), lock and track lost, link back after the forcing with BER 1.3e-5, bit exact | every symbol counted, link back | `make -f dv/dv.mk test-long` (track_force) |
+| forcing at 4,500 ppm at N = 64, 18 dB | 1,659 drops and 41 inserts marked, distance -1 to +2 symbols (settled +0.004), lock and track lost, link back after the forcing with BER 1.25e-5, bit exact | every symbol counted, link back | `make -f dv/dv.mk test-long` (track_force) |
 | forcing at 4,500 ppm at N = 16, 8 and 4 (0.05 ppm per symbol), 18 dB | 213 drops and 2 inserts, 170 drops and 150 drops marked, distance 0 to +2 symbols in each (settled +0.010, +0.005 and +0.012), lock and track lost, no bit error after, bit exact | every symbol counted, link back | `make test` (link, track_force) |
 | slip accounting of the chain model beyond tr's follow range, N = 64, 18 dB, 12 dB and 9.3 dB, and the track tests' ramps and forcing at N = 4, 8 and 16, 18 dB | every symbol counted at 18 dB at every N and on the N = 64 ramp at 12 dB; at N = 64 up to 3 symbols missed on the ramp at 9.3 dB and up to 3 and 14 at 4,500 ppm at 12 and 9.3 dB | every symbol counted (missed below 18 dB) | `make -f dv/model/model.mk track-study` |
 | the +/-50 ppm use case at 9.3 dB, N = 64 (3 seeds), 16, 8 and 4 | no slip and no track loss in 10^6 symbols | no slip | `make -f dv/model/model.mk track-study` |
 | wrong framer reports (single, paired, lasting) and re-anchoring on a link dropping at 3,000 ppm | one mismatch and no move for a single wrong report, two for a lasting shift, frames and beats equal to the model | as specified | `make test` (control, wrong_report; link, report_anchor) |
 | first framer report made ambiguous by a drop on the frame's first symbol | no link-up on it, link up on the next report, the next frame marked on its exact symbol | exact | `make test` (link, report_ambiguous) |
 | the rows of ctl's candidate table with an ambiguous report or candidate, on drops of a link at about 2,440 ppm: anchor on the candidate one symbol before the report's implied start, anchor on the implied start, two ambiguous reports, an ambiguous candidate met exactly, and an ambiguous report on the x prediction | the next frame marked on the start the table gives and on neither neighbour (no move for two ambiguous reports), one mismatch per report and none for the report that agrees with the prediction one symbol earlier, equal to the model, bit exact | as specified | `make test` (link, report_rows) |
-| tap snapshot read over APB against the model, every equalizer rule (PM-16-QAM, PS-QPSK D = 16, PPM D = 9), N = 8 and 64 | every one of the 36 words equal in 21 to 39 snapshots a run | equal | `make test` (readouts, tap_snapshot) |
+| tap snapshot read over APB against the model, every equalizer rule (PM-16-QAM, PS-QPSK D = 16, PPM D = 9), N = 8 and 64 | every one of the 36 words equal in 13 to 39 snapshots a run | equal | `make test` (readouts, tap_snapshot) |
 | capture of the equalizer and cpe outputs from a random lane with a random shift | 3 x 4,096 words equal to the model at N = 8, and two captures at N = 64 | equal | `make test` (readouts, capture_eq), `make -f dv/dv.mk test-long` |
-| interrupts: every cause set and cleared, and raised again in the clock of its clear where the bus can reach it | every cause met by a clear in its event clock, irq_o equal to the register mirror in every one of 131,150 clocks, bit exact | equal | `make test` (readouts, interrupts) |
-| each of the ten causes that the link raises set, then raised again by an event in the first access clock of the W1C that clears it | the bit read back set and irq_o high after all ten meetings, irq_o equal to the register mirror in all 114,666 clocks, bit exact | bit stays set | `make test` (readouts, irq_again) |
+| interrupts: every cause set and cleared, and raised again in the clock of its clear where the bus can reach it | every cause set and cleared, ten of the 13 met by a clear in their event clock (the other three cannot be, see Known issues), irq_o equal to the register mirror in every one of 131,150 clocks, bit exact | equal | `make test` (readouts, interrupts) |
+| each of the ten causes that the link raises set, then raised again by an event in the first access clock of the W1C that clears it | the bit read back set and irq_o high after all ten meetings, irq_o equal to the register mirror in all 114,695 clocks, bit exact | bit stays set | `make test` (readouts, irq_again) |
 | EVM windows, across a soft restart and under hold | equal to the model's sums | equal | `make test` (readouts, evm) |
 
 ### Verification
 
 | figure | result | target | make target |
 |---|---|---|---|
-| tr, eq, cpe and pal unit testbenches at N = 4, 8 and 64 | 64 runs bit exact with the model | bit exact | `make test` (unit) |
+| tr, eq, cpe and pal unit testbenches at N = 4, 8 and 64 | 67 runs bit exact with the model | bit exact | `make test` (unit) |
+| pal's pair phase on PM-2-PPM-QPSK slot pairs whose phase moves by one symbol without a mark, with slips 8 symbols apart, D = 8, N = 8, 4 and 64 | every beat equal to the model (1,658, 3,003 and 496 beats), 11, 18 and 4 pair phase corrections, no pair lost | bit exact, phase corrected | `make test` (unit, pal pair_phase) |
 | D4 decision: even parity and nearest point | proved at 3-bit components over all 256 points, parity and tie rule at 6 bits, bounded depth 3 (covers the two-stage pipeline) | proved | `make formal` |
-| PS-QPSK decision against the rotated polarization rule | proved for every input at 5-bit components | proved | `make formal` |
-| line and branch coverage of the CI runs at N = 8 | 93.4% of lines (1,443 of 1,545) and 94.8% of branches (813 of 858), no exclusion | 90% | `make coverage` |
-| cover points of the test plan | 256 of 259 reached in 88 runs. Not reached, with their reason in the known-failures list: the three causes that the bus cannot meet with a clear in their event clock (ARM_REFUSED, ARM_LATE, LOAD_DONE) | every point | `make coverage` |
-| mutation table, 31 deliberate one-line test bugs, every one on a live line, 15 in control logic | 25 killed by their named tests, 4 proved equivalent (M16 again on this version's tr), 2 waived | all caught | `make mutants`, and the proofs by `python3 dv/mutants/run_mutants.py run M04 M08 M11 M16` (part of `make mutants-all`) |
+| PS-QPSK decision against the rotated polarization rule | checked for every one of the 1,048,576 inputs at 5-bit components by exhaustive simulation, no error | no error | `make formal` |
+| line and branch coverage of the CI runs at N = 8 | 93.4% of lines (1,453 of 1,555) and 94.9% of branches (816 of 860), no exclusion | 90% | `make coverage` |
+| cover points of the test plan | 256 of 259 reached in 97 runs. Not reached, with their reason in the known-failures list: the three causes that the bus cannot meet with a clear in their event clock (ARM_REFUSED, ARM_LATE, LOAD_DONE) | every point | `make coverage` |
+| mutation table, 31 deliberate one-line test bugs, every one on a live line, 15 in control logic | 25 killed by their named tests, 4 equivalent (M08 and M16 proved on this release, M04 and M11 by their earlier proofs on RTL that is the same), 2 waived | all caught | `make mutants`, and the proofs by `python3 dv/mutants/run_mutants.py run M08 M16` (part of `make mutants-all`) |
 
 ### Synthesis and layout
 
@@ -211,64 +212,64 @@ are timed from register to register:
 | unit | cells at N = 64 | worst estimated setup slack at 400 MHz, N = 64 (ps) | N = 8 (ps) | make target |
 |---|---|---|---|---|
 | fe | 1,495,928 | +9.0 | +24.0 | `make synth-full-fe`, `make synth-unit-fe` |
-| tr | 1,095,443 | +0.1 | +20.6 | `make synth-full-tr`, `make synth-unit-tr` |
+| tr | 1,096,753 | +0.1 | +13.0 | `make synth-full-tr`, `make synth-unit-tr` |
 | eq | 3,905,639 | +1.2 | +44.8 | `make synth-full-eq`, `make synth-unit-eq` |
-| pal | 65,452 | +0.3 | | `make synth-full-pal` |
+| pal | 65,463 | +9.9 | | `make synth-full-pal` |
 | foe | 750,343 | +4.4 | +4.5 | `make synth-full-foe`, `make synth-unit-foe` |
 | cpe | 3,019,312 | -10.9 (missed, Known issues) | +6.3 | `make synth-full-cpe`, `make synth-unit-cpe` |
 | det | 251,318 | +3.0 | | `make synth-full-det` |
 | dif | 10,201 | +2.8 | | `make synth-full-dif` |
 | ctl | 9,226 | +1.7 | +50.0 | `make synth-full-ctl`, `make synth-unit-ctl` |
 | mon | 59,824 | +7.3 | | `make synth-full-mon` |
-| csr | 1,902 | +699.5 | | `make synth-full-csr` |
+| csr | 1,889 | +560.7 | | `make synth-full-csr` |
 | top, units as black boxes | 10,386 | +349.0 | | `make synth-top` |
 
-pal, det, dif, ctl, mon, csr, cpe and the top did not change in this
-version, and their figures are from the previous one.
+The rows of tr, pal and csr were run on this release's RTL. The other rows
+come from runs on RTL that is the same in this release.
 
 `make pnr` lays out all eleven units one at a time from one configuration
 (`syn/config.mk`, with the few settings of a single unit in
 `syn/units/<unit>.mk`) and one SDC (`syn/constraint.sdc`), then proves each
 routed netlist equal to its RTL. det, dif, pal, mon and ctl are laid out at
 N = 8 (csr has no N). eq, cpe, fe, tr and foe are laid out at N = 4, because
-at N = 8 each passes 40,000 cells by far (723k, 308k, 173k, 135k and 100k
-cells in `make synth-unit-<unit>`). Timing is read at the slow (WC) and the
+at N = 8 each passes 40,000 cells by far (their layouts at N = 4 already
+place 60,000 to 613,000 cells). Timing is read at the slow (WC) and the
 fast (BC) corner on the routed design, and every input and output port has
 a minimum and a maximum delay. The run ends with `syn/pnr_summary.py`, which
 fails on a missing report or a line it cannot read, an unrouted net, a
 router DRC violation, negative slack at either corner or an equivalence
 verdict other than proved. Every row below has every net routed and no
-router DRC violation, and every row is this version's RTL: det, dif, pal,
-ctl and csr did not change since their layout, and the other six were laid
-out again.
+router DRC violation. tr, pal and csr were laid out on this release's RTL,
+and the other eight units were laid out on RTL that is the same in this
+release.
 
 | unit | N | placed cells | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) | equivalence | make target |
 |---|---|---|---|---|---|---|---|---|
 | det | 8 | 35,288 | +516.4 | +35.7 | +1,447.7 | +10.2 | proved | `make pnr-det` |
 | dif | 8 | 1,861 | +1,663.1 | +10.1 | +1,818.0 | +14.3 | proved | `make pnr-dif` |
-| pal | 8 | 25,966 | +675.2 | +31.6 | +1,474.6 | +11.0 | proved | `make pnr-pal` |
+| pal | 8 | 26,063 | +677.0 | +43.8 | +1,464.2 | +13.1 | proved | `make pnr-pal` |
 | mon | 8 | 24,812 | +287.8 | +49.0 | +1,379.9 | +27.3 | proved | `make pnr-mon` |
 | ctl | 8 | 10,853 | +314.8 | +28.6 | +1,229.4 | +22.6 | proved | `make pnr-ctl` |
-| csr | | 2,839 | +1,084.9 | +48.8 | +1,277.8 | +22.6 | proved | `make pnr-csr` |
+| csr | | 2,813 | +1,023.7 | +48.0 | +1,259.7 | +23.4 | proved | `make pnr-csr` |
 | foe | 4 | 59,653 | +336.8 | +39.5 | +1,396.3 | +9.4 | proved | `make pnr-foe` |
-| tr | 4 | 101,990 | +450.4 | +41.9 | +1,412.5 | +13.1 | proved | `make pnr-tr` |
+| tr | 4 | 103,578 | +419.8 | +53.2 | +1,463.3 | +17.2 | proved | `make pnr-tr` |
 | eq | 4 | 612,756 | +304.2 | +14.8 | +1,222.0 | +4.1 | proved | `make pnr-eq` |
 | fe | 4 | 107,569 | +371.1 | +52.5 | +1,223.2 | +16.5 | proved | `make pnr-fe` |
 | cpe | 4 | 234,782 | +492.1 | +40.3 | +1,237.0 | +12.4 | proved | `make pnr-cpe` |
 
 Placed cells count the taps but not the fill. The layout at N = 4 has
 shorter paths than N = 64 (narrower prefix trees and sums), so it does not
-settle the N = 64 estimate above. cpe's first layout of this version missed
-hold at the fast corner by 4.8 ps, on a flop that feeds a look-ahead RAM
-macro directly (the macro needs 50 ps of hold there), so cpe repairs hold
-with a margin of 20 ps (`syn/units/cpe.mk`).
+settle the N = 64 estimate above. cpe repairs hold with a margin of 20 ps
+(`syn/units/cpe.mk`), because without it a flop that feeds a look-ahead RAM
+macro directly missed hold at the fast corner by 4.8 ps (the macro needs
+50 ps of hold there).
 
-`make gls` synthesizes the whole design at N = 8 in one run (1,538,583
+`make gls` synthesizes the whole design at N = 8 in one run (1,535,493
 cells) and runs the top-level PM-QPSK traffic test on the netlist with the
 PDK's cell models, cut short to 7,401 clocks but past link-up, with every
 output beat checked against the model. `make gls-xstart` starts the same
 netlist with every flop unknown and checks the control outputs from reset
-on. Both ran on this version. The netlist stays in `build/`.
+on. Both ran on this release. The netlist stays in `build/`.
 
 | figure | result | target | make target |
 |---|---|---|---|
@@ -278,109 +279,157 @@ on. Both ran on this version. The netlist stays in `build/`.
 
 ## Known issues
 
-Checks outside CI and runs not repeated, with the reason:
+Release 1.0 has every feature of the specification. The list below holds
+the one missed target, the limits of the design, the runs that fail and the
+checks that were not run. None of them hands wrong or lost data to the FEC
+without a flag, or stalls the link, while the input stays inside the
+operating range of the specification: a symbol-rate offset of at most
+50 ppm that moves like the use case's Doppler ramp (about 1e-4 ppm per
+symbol), a carrier offset within 2.5 GHz that drifts rather than steps, and
+an Es/N0 at or above that of the BER target. Each entry says why.
 
-- `make mutants-all` (the 25 killing tests and the four equivalence proofs)
-  takes over half an hour, so CI runs only the 25 rows that have a catching
-  test (`make mutants`). Of the four proofs, M16 is on tr, which changed in
-  this version, and was run again with `python3 dv/mutants/run_mutants.py
-  run M16` (proved equivalent in 162 s). M04, M08 and M11 are on mon, csr
-  and ctl, which did not change, and hold from the previous version's run.
-  M17 and M23 are
-  waived: each is equivalent by the argument written in
-  `dv/mutants/mutants.tsv`, and their lines did not change, but their proofs
-  did not finish within 40 minutes.
-- `accept-ber`, `accept-switch` and the N = 64 format runs of `test-long`
-  were not repeated on this version, whose fe, tr, eq and foe changed, and
-  `accept-timing` ran before foe's lock restart on a dropped block. Each ran
-  once, on one seed per format or link. The RTL run of `accept-ber` draws
-  its own channel, so it shows bit exactness at the crossing, and the
-  crossing itself comes from the fixed-point sweep.
+### Missed target
 
-Design and verification issues:
+- Timing at 400 MHz at N = 64 rests on the synthesis estimate, which moves
+  by several picoseconds from run to run. cpe misses it by 10.9 ps after
+  five attempts (`make synth-full-cpe`), on a window's lane-valid register
+  driving out through the window's port, where the estimate gives each side
+  of a kept border a share of the period. The next misses are the window
+  length passing through the coarse stage into its window (7.4 ps) and the
+  coarse table values into the rotator's sign stage (2.5 ps). A keep list
+  that flattened the stages around the windows, the table rotators and the
+  RAM histories into cpe ran out of memory at about 10 GB. One that kept the
+  stages, windows, CORDICs and delay lines, with the fine stage's flags sent
+  out from their registers, peaked at 10.4 GB and missed by 28.0 ps on those
+  flags. A register that drives a kept module's port gets only about 110 ps
+  of the period there, so cpe needs far fewer kept borders than these runs
+  could afford in memory. The full-size cpe is therefore not ready for
+  tape-out at 400 MHz. The layout at N = 4 meets the clock, and the logic
+  behaves the same at any clock. tr, eq and foe meet the clock by only
+  0.1, 1.2 and 4.4 ps, within the estimate's run-to-run spread. tr's
+  margin is on a Farrow tap register into its products, eq's on a lane's
+  regressor input into its products and foe's on its rounded pair sums into
+  the beat-sum register.
+- cpe's full-size run peaks at 9.9 GB with every module kept, more than the
+  8 GB budget of a unit run. This limits the flow, not the design.
+
+### Limits of the design
 
 - At N = 64 tr's loop follows a rate ramp of at most about 0.005 ppm per
   symbol and no rate beyond 3,906 ppm. Beyond either, the sampling phase
   slides through whole symbols, and tr's slide detector reports each slide
-  as a slip and raises the track-lost flag. The count is exact at 18 dB at
-  N = 4, 8, 16 and 64 for the ramps and the forcing of the track tests, but
-  at N = 64 a few slides are missed at 4,500 ppm at 12 dB and below and on
-  the ramp at 9.3 dB, because they come one every few dozen beats
-  (`make -f dv/model/model.mk track-study`). The onset of a ramp far steeper
-  than the loop follows can still cost a symbol without a report at N = 8,
-  when the first slide is over within the span of the detector's average:
-  `track_ramp` at N = 8 settles one symbol from its start, with two of its
-  three slides reported (known failure). At N = 4 the proportional path
-  holds any rate inside the synthesizer range, so the ramp of `track_ramp`
-  costs a single wrap and no track loss, and the test's track-loss checks
-  fail there (known failure). The use-case ramp is about 1e-4 ppm per
-  symbol, where no slide occurs.
+  as a slip and raises the track-lost flag, which takes the link down. The
+  count is exact at 18 dB at N = 4, 8, 16 and 64 for the ramps and the
+  forcing of the track tests, but at N = 64 a few slides are missed at
+  4,500 ppm at 12 dB and below and on the ramp at 9.3 dB, because they come
+  one every few dozen beats (`make -f dv/model/model.mk track-study`).
+  The onset of a ramp far steeper than the loop follows can still lose a
+  symbol without a report at N = 8, when the first slide is over within the
+  span of the detector's average. `track_ramp` at N = 8 (3.2 ppm per symbol
+  to 1,500 ppm, 64 times the steepest ramp the loop holds in its window)
+  settles one symbol from its start, with two of its three slides reported.
+  There the lost symbol leaves the block 139 beats before the first
+  reported slide, TR_TRACK_LOST and the first beat flagged not locked, so
+  about one and a half frames reach the FEC flagged as locked with one
+  symbol missing, and one frame mark lands two symbols late. A FEC decoder
+  sees those frames fail, and the link comes back by itself. The input is
+  about 32,000 times steeper than the use case's ramp.
+  Every case here lies far outside the operating range, and the use case
+  has no slip and no track loss in 10^6 symbols at N = 4, 8, 16 and 64.
 - tr's feed-forward preset sums its square-law vector from the second
   sample pair of each beat, as its specification says, so it leaves out the
-  pair across the beat boundary that the slide detector now includes. The
-  bias this adds grows as N falls. It affects only the preset at
-  acquisition, after which the loop pulls in, and its size was not
-  measured.
+  pair across the beat boundary that the slide detector includes. The bias
+  this adds grows as N falls. It affects only the preset at acquisition,
+  while every output beat is flagged not locked, after which the loop pulls
+  in. Its size was not measured.
 - At N = 8 the steady RMS timing error is 0.030 symbol at 11 dB (0.037 at
   9.3 dB) against 0.02, which the use case sets at N = 64 and which is met
-  there. A lower tracking bandwidth meets 0.02 at N = 8 but no longer follows
-  the testbench's forced-slip ramp.
-- The timing lock time is resolved only to the first readout (7,040 symbols).
-- eq's convergence flag is noise-bound in the 16-point formats near 16 dB, so
-  ACQ_EQUALIZE also ends on a fresh foe lock.
-- A PS-QPSK start at the CMA singularity comes up only after about 49,000
-  clocks, because the rebuild comes about 37,000 clocks after eq converges.
-- After a carrier step to 2 GHz PM-QPSK runs at BER 6e-2 to 1.3e-1 for about
-  three frame lengths before foe follows.
+  there. A lower tracking bandwidth meets 0.02 at N = 8 but no longer
+  follows the testbench's forced-slip ramp. This is a performance figure of
+  the layout size, and the BER crossings at N = 8 stay within 0.05 dB of
+  the double chain.
+- eq's convergence flag is noise-bound in the 16-point formats near 16 dB,
+  so ACQ_EQUALIZE also ends on a fresh foe lock. foe restarts its lock count
+  at every block with an ACQ_TIMING beat, so a fresh lock always comes. All
+  of this happens before link-up, with every beat flagged not locked.
+- After a carrier step to 2 GHz PM-QPSK runs at BER 5.8e-2 to 1.2e-1 for about
+  three frame lengths before foe follows, with the link up and the beats
+  flagged locked (`make test`, cases, offset_switch). No symbol is lost and
+  the frame after the switch that the test arms has no error. The
+  specification covers a drifting carrier, not a step, so a system that can
+  see carrier jumps (a laser mode hop or an LO retune) must expect such a
+  burst of bit errors, which the FEC then reports.
 - A pi/2 rotation of one polarization cannot be seen by the blind
   fourth-power estimator in PM-QPSK, PM-16-QAM and PM-2-PPM-QPSK, so it is
-  not counted there. The differential code keeps its cost to a symbol or two.
+  not counted there. The differential code keeps its cost to a symbol or
+  two, which are ordinary bit errors, and no symbol or frame moves.
 - The joint lock window is fixed at 32 symbols. On a delayed 128-SP-QAM link
   a wrong first polarization assignment is flipped on cpe's random-pair test
   after a hold-off of the total latency plus 512 clocks, which was checked
-  only at N = 8.
+  only at N = 8. The flip happens before link-up, and the search timeout
+  still applies if the cue is missed.
 - pal moves the y read point by at most four positions either way, so slip
-  marks closer than tr ever makes them (five beats) would erase the pairs
-  concerned. Two slips closer than D cannot be made at the top level, so the
-  rule is checked in pal's unit testbench (slips 8 symbols apart on D = 32
-  and D = 8 links) and against the specification's worked examples in the
-  model's self-test.
-- Timing at 400 MHz at N = 64 rests on the synthesis estimate, which moves by
-  several picoseconds from run to run. tr meets it by only 0.1 ps, on a
-  Farrow tap register into its products, eq by 1.2 ps, on a lane's
-  regressor input into its products, and foe by 4.4 ps, on its rounded pair
-  sums into the beat-sum register. cpe misses it by 10.9 ps after five
-  attempts, two of them in this version, on a window's lane-valid register driving out through the
-  window's port, where the estimate gives each side of a kept border a share
-  of the period.
-- cpe's full-size run peaks at 9.9 GB with every module kept (`make
-  synth-full-cpe`), more than the 8 GB budget of a unit run. There the next
-  misses after the lane valid are the window length passing through the coarse
-  stage into its window (7.4 ps) and the coarse table values into the
-  rotator's sign stage (2.5 ps). A keep list that flattened the stages around
-  the windows, the table rotators and the RAM histories into cpe ran out of
-  memory at about 10 GB. One that kept the stages, windows, CORDICs and delay
-  lines, with the fine stage's flags sent out from their registers, peaked at
-  10.4 GB and missed by 28.0 ps on those flags, so both were dropped. In that
-  run the other misses were again on kept borders that a path only passes
-  through: the window length into each window (5 to 7 ps) and the CORDIC
-  angles out through the window's port (8.7 ps). A register that drives a kept
-  module's port gets only about 110 ps of the period there, so cpe needs far
-  fewer kept borders than these runs could afford in memory.
+  marks closer than tr ever makes them would erase the pairs concerned, and
+  the erasure is marked. Two slips closer than D cannot be made at the top
+  level, so the rule is checked in pal's unit testbench (slips 8 symbols
+  apart on D = 32 and D = 8 links) and against the specification's worked
+  examples in the model's self-test.
+- Below the Es/N0 of the BER target, acquisition can take long. In probes
+  of the chain model in PM-2-PPM-QPSK at N = 4, one seed at 7.1 dB (below
+  the 7.71 dB crossing) came up only after 310,982 clocks with six slips,
+  with and without the pal correction of this release. This was not looked
+  into further.
 - The capture word has no spare bit, so erased lanes are not marked in the
-  captured data.
-- ctl drops a slip history entry after 2^46 symbols, so that a very old slip
-  is never counted after a report's start. No simulation reaches that age, so
-  the rule rests on its assertion (every held entry younger than 2^47
-  symbols) and was not run.
+  captured data. The capture is a readout over APB, and the output stream
+  marks every erasure.
+- ctl drops a slip history entry after 2^46 symbols, so that a very old
+  slip is never counted after a report's start. No simulation reaches that
+  age, so the rule rests on its assertion (every held entry younger than
+  2^47 symbols) and was not run. A report window spans at most 160,000
+  symbols, so the rule never removes an entry that a report needs.
+- Above about 3,000 ppm a framer report's window holds more than eight
+  slips, and ctl's slip history then keeps the newest eight, as specified,
+  so frame marks can move until the next pair of agreeing reports. Each
+  disagreeing report is counted as a report mismatch. Beyond the follow
+  range the link falls to ACQ_TIMING and no marks are placed.
+
+### Runs that fail, and test limits
+
+- `track_ramp` at N = 8 (known failure) loses one symbol without a report,
+  as described under the limits of tr above.
+- `track_ramp` at N = 4 (known failure): at N = 4 the proportional step
+  alone holds about 3,900 ppm, so the loop follows the ramp of 12.8 ppm per
+  symbol to 1,500 ppm at the cost of one slip, which is a wrap of the Farrow
+  phase. tr's specification (Tracking limits) says that this ramp need not
+  lose the track at N = 4, while the test expects a track loss. Every symbol
+  is counted (one drop marked, settled distance +0.012), the link stays up
+  and RTL and model agree.
 - tr's drops cannot be placed from the ports, so `report_rows` sets the
   symbol rate for about one drop per frame and waits for a drop that falls
-  where a row needs it (within 400 drops, 2 to 27 reports on seed 1). A
+  where a row needs it (within 400 drops, 2 to 10 reports on seed 1). A
   different seed or a change of tr's loop may need more drops.
-- Above about 3,000 ppm a framer report's window holds more than eight
-  slips, and ctl's slip history then keeps the newest eight, as specified, so
-  frame marks can move until the next pair of agreeing reports. Beyond the
-  follow range the link falls to ACQ_TIMING and no marks are placed.
+- `singularity` relies on its seed to start at the CMA singularity. On
+  seed 1 the guard rebuilds y once, but on seed 2 the channel never reaches
+  the singularity and its rebuild check fails, so CI runs seed 1 only.
 - Three cover points cannot be reached: ARM_REFUSED, ARM_LATE and
   LOAD_DONE can never meet a clear from the bus, because ctl raises them in
   the clock after the CTRL write reaches it.
+- The timing lock time is resolved only to the first readout (7,040
+  symbols).
+
+### Checks outside CI
+
+- `make mutants-all` (the 25 killing tests and the four equivalence proofs)
+  takes over half an hour, so CI runs only the 25 rows that have a catching
+  test (`make mutants`). The proofs of M08 (csr) and M16 (tr), whose units
+  changed in this release, were run again with `python3
+  dv/mutants/run_mutants.py run M08 M16`. M04 and M11 are on mon and ctl,
+  whose RTL is the same, and hold from their earlier run. M17 and M23 are
+  waived: each is equivalent by the argument written in
+  `dv/mutants/mutants.tsv`, but their proofs did not finish within 40
+  minutes.
+- The acceptance runs (`accept-ber`, `accept-phase`, `accept-timing`,
+  `accept-switch`) and `test-long` run outside CI. Each ran once on this
+  release, on one seed per format or link. The RTL run of `accept-ber` draws
+  its own channel, so it shows bit exactness at the crossing, and the
+  crossing itself comes from the fixed-point sweep.
