@@ -5,8 +5,8 @@ terminals, written in synthesizable SystemVerilog. It takes four ADC lanes at
 two samples per symbol, recovers timing, polarization, frequency and phase,
 decides the symbols and hands N decided symbols per clock to the FEC framer
 over AXI4-Stream, on one 400 MHz clock. The format is chosen at run time and
-switched on an exact frame boundary. This is release 1.0, and its ID register
-reads 0x54445210 (release 1.0, `sw/tdr_regs.h`).
+switched on an exact frame boundary. This is release 1.0. Its ID register
+reads 0x54445210, whose low byte holds the release number (`sw/tdr_regs.h`).
 
 ```
  ADC lanes                                                            AXI4-Stream
