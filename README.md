@@ -96,7 +96,7 @@ side, with each target's jobs sized from the machine's cores and coverage,
 the longest chain, started first. On this release it took 12.8 minutes on
 the eight cores of the development machine, while the last acceptance run
 shared them for its first seven minutes, and 35.5 minutes on two of them
-(`taskset -c 0,1`) with the other six idle. `lint` lints the design at N = 4,
+(`taskset -c 0,1`) while the machine was otherwise nearly idle. `lint` lints the design at N = 4,
 8 and 64 and the testbench, `test` runs the self-checking tests
 (`dv/dv.mk`), `elab` reads the design for latches, loops and undriven or
 multiply driven nets, `coverage` measures line and branch coverage and the
