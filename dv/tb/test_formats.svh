@@ -231,6 +231,19 @@ task automatic test_ppm_slips();
   check_model();
 endtask
 
+// Reads STATUS until it shows ACQ_SEARCH or the link up, or the link
+// timeout passes
+task automatic search_wait(output int status, output bit searching);
+  localparam int ACQ_SEARCH_CODE = 4;
+  longint start;
+  start  = cycle;
+  status = 0;
+  while (status[2:0] != 3'(ACQ_SEARCH_CODE) && !status[3] && cycle - start < link_timeout) begin
+    reg_read("STATUS", status);
+  end
+  searching = status[2:0] == 3'(ACQ_SEARCH_CODE);
+endtask
+
 // Slip mark forced on ctl's input, and its value
 slip_t forced_mark;
 
@@ -259,8 +272,8 @@ endtask
 // assignments gives a report within a search timeout, so the link must be up
 // by the second flip after the mark.
 task automatic test_ppm_false_mark();
-  localparam int ACQ_SEARCH_CODE = 4;
   int status;
+  bit searching;
   int flips_before;
   int flips;
   int fixes_before;
@@ -269,14 +282,9 @@ task automatic test_ppm_false_mark();
   if (!$test$plusargs("format=")) link_format = 4;
   use_case_impairments(esn0_or(7.8));
   start_link();
-  start  = cycle;
-  status = 0;
-  while (status[2:0] != 3'(ACQ_SEARCH_CODE) && !status[3] && cycle - start < link_timeout) begin
-    reg_read("STATUS", status);
-  end
-  check(status[2:0] == 3'(ACQ_SEARCH_CODE), $sformatf(
-        "ACQ_SEARCH reached before the link is up, STATUS 0x%02x", status));
-  if (status[2:0] != 3'(ACQ_SEARCH_CODE)) begin
+  search_wait(status, searching);
+  check(searching, $sformatf("ACQ_SEARCH reached before the link is up, STATUS 0x%02x", status));
+  if (!searching) begin
     check_model();
     finish_test();
   end
@@ -308,23 +316,18 @@ endtask
 // Soft restarts while the link waits in ACQ_SEARCH for its first report, a
 // clock or two after STATUS shows that state, then bring-up and traffic
 task automatic test_search_restart();
-  localparam int ACQ_SEARCH_CODE = 4;
   int status;
+  bit searching;
   int restarts;
   int attempts;
-  longint start;
   set("esn0_db", esn0_or(14.0));
   start_link();
   restarts = 0;
   attempts = 0;
   while (restarts < 3 && attempts < 12) begin
     attempts++;
-    start  = cycle;
-    status = 0;
-    while (status[2:0] != 3'(ACQ_SEARCH_CODE) && !status[3] && cycle - start < link_timeout) begin
-      reg_read("STATUS", status);
-    end
-    if (status[2:0] == 3'(ACQ_SEARCH_CODE)) restarts++;
+    search_wait(status, searching);
+    if (searching) restarts++;
     $display("%s: attempt %0d, soft restart after STATUS 0x%02x at cycle %0d", test_name, attempts,
              status, cycle);
     soft_restart();
