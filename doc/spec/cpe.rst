@@ -2,16 +2,15 @@ Carrier phase estimator
 =======================
 
 ``tdr_cpe`` removes the carrier phase left after the foe ramp with a parallel
-feed-forward estimator in two stages. The coarse stage is a
-Viterbi-and-Viterbi estimator over a window centred on each symbol. In
-PM-16-QAM and 128-SP-QAM a decision-directed fine stage follows. It takes the
-place of the second stage of the QPSK partitioning of Rice, Rice and Cowley (A
-New Algorithm for 16QAM Carrier Phase Estimation Using QPSK Partitioning,
-section 2), which rotates the middle-ring points and applies
-Viterbi-and-Viterbi again. Each symbol is derotated by
-its coarse estimate and decided to the nearest 16-QAM point, and the
-correction is the angle of the sum of z*conj(d) over a second window. The
-coarse estimate plus the correction is unwrapped against the previous symbol.
+feed-forward estimator in two stages, the QPSK partitioning of Rice, Rice and
+Cowley (A New Algorithm for 16QAM Carrier Phase Estimation Using QPSK
+Partitioning, section 2). The coarse stage is a Viterbi-and-Viterbi
+estimator over a window centred on each symbol, which in PM-16-QAM and
+128-SP-QAM takes the inner and outer rings only. In those two formats the
+fine stage follows. It derotates each symbol by its coarse estimate, turns
+the middle-ring symbols onto the QPSK points of the other rings and applies
+Viterbi-and-Viterbi over a second window to every symbol. The coarse
+estimate plus the residual is unwrapped against the previous symbol.
 Both windows cross lane and beat boundaries, so each stage keeps a look-ahead
 of 128 symbols. In 128-SP-QAM and PS-QPSK a joint lock follows, which turns y
 by a quarter turn wherever odd parity dominates. cpe also counts cycle slips
@@ -64,7 +63,7 @@ With TQ = ceil(log2(N)/2) and LA = 1 + floor(14/N),
 
 which is 133, 102, 85, 80 and 76 clocks for N = 4, 8, 16, 32 and 64. Data,
 erase mask, ramps and sideband entering in clock c leave in clock c +
-cpe_latency(N), in every format. The fine correction is zero in PM-QPSK,
+cpe_latency(N), in every format. The fine residual is zero in PM-QPSK,
 PS-QPSK and PM-2-PPM-QPSK, and the joint lock turns y only in 128-SP-QAM and
 PS-QPSK. Where a stage changes nothing, the data only waits. Only the
 rotations change the data, and only a clear changes the sideband (see Clear).
@@ -137,60 +136,79 @@ An invalid estimate has e[n] = 0.
 Fine stage
 ----------
 
+The fine stage is the second stage of the QPSK partitioning of Rice, Rice and
+Cowley (A New Algorithm for 16QAM Carrier Phase Estimation Using QPSK
+Partitioning, section 2). The coarse stage has estimated the phase from the
+inner and outer rings, which form two QPSK sets. The fine stage derotates
+every symbol by its coarse estimate, turns each middle-ring symbol onto the
+QPSK points of the other rings by the angle of its hard decision, and applies
+Viterbi-and-Viterbi again, now to every symbol. The angle of that second
+window sum is a residual phase, which is added to the coarse estimate.
+
 Each symbol is first derotated by its coarse estimate with tdr_rotate
 (*Rotator*), z[n] = rotate(x[n], e[n] mod 2^16), and likewise for y with the
-estimate of y. An invalid e derotates by 0. Because the decision grid is
-symmetric under pi/2, z*conj(d) does not change when e moves by a multiple of
-pi/2, so neighbouring symbols whose coarse estimates sit on either side of
-+/-pi/4 still add up coherently.
+estimate of y. An invalid e derotates by 0. After the derotation the 16-QAM
+points sit on the axes' grid, (+/-1, +/-3) + j(+/-1, +/-3) in units of b.
 
-Each component c of z (re and im, a 12-bit signed value) is decided on the
-16-QAM grid at the symbol scale (*Receiver overview*), with the decision level
-in units of b:
+The fourth power w[n] of z[n] and its power p[n] are formed with the
+arithmetic of foe (*Frequency offset estimator*, Fourth power), but with no
+ring selection. A symbol is on the middle ring when 78643 <= p[n] <= 183501,
+which is exactly when foe's 16-QAM selection would leave it out.
 
-* s_c = +1 when c >= 0, else -1
-* m_c = 3 when abs(c) >= 229, else 1
-* d_c = s_c * m_c
+The middle ring holds the points 3+j and 1+3j and their quarter turns. Their
+angles lie theta = atan(1/2) (about 26.6 degrees) on either side of the
+diagonal on which the other two rings sit. The hard decision between the two
+kinds is the sign of the imaginary part of the fourth power, because 4*theta
+and -4*theta land on either side of the real axis. For example 3+j has the
+fourth power 28+96j, and 1+3j has 28-96j. A middle-ring symbol is therefore
+turned by exp(j*s*4*theta), with s = +1 when w.im >= 0 and s = -1 otherwise,
+which puts its fourth power where the fourth powers of the other rings lie.
+exp(j*4*theta) is (-7+24j)/25, taken as (C + jS)/1024 with C = -287 and
+S = 983. With sat12 as in foe:
 
-so d is one of (+/-1, +/-3) + j(+/-1, +/-3), the same thresholds as det. The
-same grid serves each polarization of 128-SP-QAM. The product p = z*conj(d)
-is exact in 15-bit signed parts:
+* r.re = sat12((C*w.re - s*S*w.im + 512) >>> 10)
+* r.im = sat12((s*S*w.re + C*w.im + 512) >>> 10)
 
-* p.re = abs(z.re)*m_re + abs(z.im)*m_im
-* p.im = s_re*s_im*(abs(z.im)*m_re - abs(z.re)*m_im)
-
-p.re lies in 0 to 12288 and p.im in -6144 to 6144. p is zero for a symbol
-whose lane is erased, whose beat is invalid, whose format (by the generation
-rule at ``commit_x`` of its input beat) is other than PM-16-QAM or 128-SP-QAM,
-and for beats that entered at or before a clear.
+A symbol that is not on the middle ring keeps r[n] = w[n]. r is zero for a
+symbol whose lane is erased, whose beat is invalid, whose format (by the
+generation rule at ``commit_x`` of its input beat) is other than PM-16-QAM or
+128-SP-QAM, and for beats that entered at or before a clear.
 
 For output position n with fine window Wf and Hf = floor(Wf/2), the window
 covers positions n - Hf to n - Hf + Wf - 1, as the coarse window does
 (Wf = 20 covers n-10 to n+9, and Wf = 21 covers n-10 to n+10), and
 
-    F[n] = sum of p[k] over the window
+    F[n] = sum of r[k] over the window
 
-separately for re and im. The sums are exact in 23 bits. Positions before the
-first clock after reset contribute zero. The window length of a beat follows
-the rule of the coarse window, with the fine configuration read at A_f.
+separately for re and im. The sums are exact in 21 bits, as the coarse ones.
+Positions before the first clock after reset contribute zero. The window
+length of a beat follows the rule of the coarse window, with the fine
+configuration read at A_f.
 
 phi_f[n] is the CORDIC angle of F[n] (*Frequency offset estimator*, Angle,
-with 23-bit inputs held in 25 bits). The correction is
+with 21-bit inputs held in 23 bits). The residual is found the way the coarse
+estimate is, with the half turn of the QPSK fourth power removed:
 
-    delta[n] = phi_f[n] read as signed 16-bit
+    delta[n] = ((phi_f[n] + 32768) mod 2^16, read as signed 16-bit) >>> 2
 
 when the beat's ``window_fine`` is not 0 and F[n] is not (0, 0), and the fine
 estimate is then valid. Otherwise delta[n] = 0 and the fine estimate is
-invalid.
+invalid. delta lies in -8192 to 8191.
 
-The combined estimate adds the correction to the coarse estimate and brings
+The combined estimate adds the residual to the coarse estimate and brings
 the sum back to -pi/4 to pi/4:
 
     f[n] = ((e[n] + delta[n] + 8192) mod 16384) - 8192
 
 It is valid when the coarse or the fine estimate is valid and the beat
 entered after the last clear. An invalid combined estimate has f[n] = 0. In
-PM-QPSK, PS-QPSK and PM-2-PPM-QPSK every p is zero, so f = e.
+PM-QPSK, PS-QPSK and PM-2-PPM-QPSK every r is zero, so f = e.
+
+Neighbouring symbols whose coarse estimates sit on either side of +/-pi/4
+are derotated a quarter turn apart. Their fourth powers, and so their middle
+ring decisions and their r, do not change under a quarter turn, so they still
+add up coherently, and delta is a residual against each symbol's own e modulo
+pi/2.
 
 Unwrap
 ------
@@ -418,7 +436,7 @@ windows of later beats, as the positions before reset do. The unwrap of a beat
 takes place A_u clocks after it entered, and a dropped beat that reaches it
 after c0 is derotated by 0 and leaves M at 0. The first beat after the clear
 therefore sees an invalid predecessor and M = 0. The fine stage follows the
-same rule. A beat that entered in clock c0 or earlier contributes p = 0 to
+same rule. A beat that entered in clock c0 or earlier contributes r = 0 to
 the fine windows of later beats, and is not used by the joint lock.
 
 For example, at N = 8 (L = 102) with a clear in clock 200, the beats that
@@ -434,7 +452,7 @@ Format             Estimator
 =================  ==================================================================
 PM-QPSK            V&V (coarse stage only)
 PS-QPSK            V&V per polarization, then the parity-based joint lock
-PM-16-QAM          ring-selected V&V, then the fine stage
+PM-16-QAM          ring-selected V&V, then the fine stage over every symbol
 128-SP-QAM         as PM-16-QAM, then the parity-based joint lock
 PM-2-PPM-QPSK      V&V over powered slots, with the empty slot of each pair dropped
                    by its power
@@ -462,7 +480,7 @@ Storage
 -------
 
 Each stage keeps the prefix sums of its window input for the two window edges,
-21 bits per component for v and 23 bits for p. The data, erase mask, ramps and
+21 bits per component for v and for r. The data, erase mask, ramps and
 four lane flags (fine stage, joint lock, the 16-QAM grid of the lock and
 PS-QPSK for the return) wait in a first delay up to the coarse derotation, and
 the same without the fine-stage flag in a second delay up to the final
