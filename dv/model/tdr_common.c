@@ -54,14 +54,22 @@ int tdr_pal_latency(int sym_per_clk) { return 2 + (TDR_MAX_POL_DELAY + sym_per_c
 
 int tdr_foe_latency(int sym_per_clk) { (void)sym_per_clk; return 4; }
 
-int tdr_cpe_latency(int sym_per_clk)
+/* cpe's pipeline, with TQ = ceil(log2(N)/2) */
+static int cpe_tq(int sym_per_clk)
 {
   int log2n = 0;
   while ((1 << log2n) < sym_per_clk) {
     log2n++;
   }
-  return 62 + 3 * ((log2n + 1) / 2) + 256 / sym_per_clk + 1 + 14 / sym_per_clk;
+  return (log2n + 1) / 2;
 }
+
+int tdr_cpe_coarse_read(int n) { return 6 + cpe_tq(n) + 128 / n; }
+int tdr_cpe_coarse_done(int n) { return 26 + cpe_tq(n) + 128 / n; }
+int tdr_cpe_fine_read(int n) { return 33 + 2 * cpe_tq(n) + 256 / n; }
+int tdr_cpe_unwrap(int n) { return 54 + 2 * cpe_tq(n) + 256 / n; }
+int tdr_cpe_latency(int n) { return 62 + 3 * cpe_tq(n) + 256 / n + 1 + 14 / n; }
+
 int tdr_det_latency(int sym_per_clk) { (void)sym_per_clk; return 3; }
 int tdr_dif_latency(int sym_per_clk) { (void)sym_per_clk; return 3; }
 
@@ -77,11 +85,7 @@ int tdr_eq_update_lanes(int sym_per_clk) { return sym_per_clk >= 16 ? 4 : 2; }
 /* cpe returns the phase before its joint lock, A_u + 4 clocks after a beat enters */
 int tdr_return_delay(int n)
 {
-  int log2n = 0;
-  while ((1 << log2n) < n) {
-    log2n++;
-  }
-  int cpe_return = 58 + 2 * ((log2n + 1) / 2) + 256 / n;
+  int cpe_return = tdr_cpe_unwrap(n) + 4;
   int beats = tdr_pal_latency(n) + tdr_foe_latency(n) + cpe_return + (TDR_MAX_POL_DELAY + n - 1) / n +
               TDR_ROTATE_LATENCY + 2;
   return beats + (beats % 2);

@@ -155,15 +155,10 @@ tdr_cpe_t *tdr_cpe_new(int sym_per_clk)
   tdr_cpe_t *cpe = calloc(1, sizeof(*cpe));
   cpe->n = sym_per_clk;
   cpe->latency = tdr_cpe_latency(sym_per_clk);
-  int log2n = 0;
-  while ((1 << log2n) < sym_per_clk) {
-    log2n++;
-  }
-  int tq = (log2n + 1) / 2;
-  cpe->coarse_read = 6 + tq + 128 / sym_per_clk;
-  cpe->coarse_done = 26 + tq + 128 / sym_per_clk;
-  cpe->fine_read = 33 + 2 * tq + 256 / sym_per_clk;
-  cpe->unwrap = 54 + 2 * tq + 256 / sym_per_clk;
+  cpe->coarse_read = tdr_cpe_coarse_read(sym_per_clk);
+  cpe->coarse_done = tdr_cpe_coarse_done(sym_per_clk);
+  cpe->fine_read = tdr_cpe_fine_read(sym_per_clk);
+  cpe->unwrap = tdr_cpe_unwrap(sym_per_clk);
   cpe->return_delay = tdr_return_delay(sym_per_clk);
   cpe->pal_latency = tdr_pal_latency(sym_per_clk);
   cpe->foe_latency = tdr_foe_latency(sym_per_clk);

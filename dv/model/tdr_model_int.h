@@ -199,6 +199,12 @@ void tdr_ctl_free(tdr_ctl_t *ctl);
 void tdr_eq_set_return_delay(tdr_eq_t *eq, int return_delay);
 void tdr_cpe_set_return_delay(tdr_cpe_t *cpe, int return_delay);
 
+/* cpe's stage offsets in clocks after the input: A_c, A_e, A_f and A_u */
+int tdr_cpe_coarse_read(int sym_per_clk);
+int tdr_cpe_coarse_done(int sym_per_clk);
+int tdr_cpe_fine_read(int sym_per_clk);
+int tdr_cpe_unwrap(int sym_per_clk);
+
 /* Fourth power and its selection by format (foe and cpe) */
 tdr_cplx_t tdr_fourth_power(tdr_cplx_t s);
 int tdr_fourth_selected(tdr_format_t format, tdr_cplx_t s);
