@@ -1020,6 +1020,85 @@ static void check_foe_dropped_lock(void)
   check(freq[0][last] != 0 && lo[0][last] != 0, "foe estimate and LO word are nonzero", freq[0][last], 500);
 }
 
+/*
+ * Phase returned by cpe for noiseless PM-16-QAM at a fixed carrier phase,
+ * checked modulo a quarter turn. With the middle ring alone the coarse stage
+ * sees nothing, so the fine stage makes the whole estimate.
+ */
+static void cpe_fixed_phase(int middle_only, double angle, unsigned window_fine, long *worst, long *returns,
+                            tdr_cpe_cases_t *cases)
+{
+  const int n = 8;
+  const double level = 114.49017427860013;
+  /* 3+j and 1+3j, then the other rings */
+  static const int points[4][2] = {{3, 1}, {1, 3}, {1, 1}, {3, 3}};
+  tdr_cpe_t *cpe = tdr_cpe_new(n);
+  static tdr_cpe_in_t in;
+  static tdr_cpe_out_t out;
+  memset(&in, 0, sizeof(in));
+  tdr_gen_cfg_default(&in.pend.cfg);
+  in.pend.format = TDR_FMT_PM_16QAM;
+  in.pend.cfg.format = TDR_FMT_PM_16QAM;
+  in.pend.cfg.cpe.window_fine = window_fine;
+  tdr_rng_t rng;
+  tdr_rng_seed(&rng, 11);
+  long expected = lround(angle / TDR_TWO_PI * 65536.0);
+  *worst = 0;
+  *returns = 0;
+  for (int clock = 0; clock < 400; clock++) {
+    in.pend.force = clock == 0;
+    in.data.side.valid = clock >= 2;
+    for (int k = 0; k < n; k++) {
+      for (int pol = 0; pol < 2; pol++) {
+        uint32_t bits = tdr_rng_next(&rng);
+        const int *point = points[bits % (middle_only ? 2u : 4u)];
+        double quarter = TDR_TWO_PI / 4.0 * (double)((bits >> 2) & 3u);
+        double re = point[0] * level * cos(angle + quarter) - point[1] * level * sin(angle + quarter);
+        double im = point[0] * level * sin(angle + quarter) + point[1] * level * cos(angle + quarter);
+        tdr_cplx_t *symbol = pol == 0 ? &in.data.x[k] : &in.data.y[k];
+        symbol->re = (tdr_num_t)lround(re);
+        symbol->im = (tdr_num_t)lround(im);
+      }
+    }
+    tdr_cpe_step(cpe, &in, &out);
+    if (clock > 250 && out.phase_valid) {
+      for (int u = 0; u < tdr_eq_update_lanes(n); u++) {
+        for (int pol = 0; pol < 2; pol++) {
+          long error = (long)(pol == 0 ? out.phase_x[u] : out.phase_y[u]) - expected;
+          error = ((error + 8192) % 16384 + 16384) % 16384 - 8192;
+          *worst = labs(error) > *worst ? labs(error) : *worst;
+        }
+        (*returns)++;
+      }
+    }
+  }
+  tdr_cpe_cases(cpe, cases);
+  tdr_cpe_free(cpe);
+}
+
+static void check_cpe_fine_stage(void)
+{
+  static const double middle_angles[3] = {0.25, -0.2, 0.25 + TDR_TWO_PI / 4.0};
+  long worst;
+  long returns;
+  tdr_cpe_cases_t cases;
+  for (int i = 0; i < 3; i++) {
+    cpe_fixed_phase(1, middle_angles[i], 20, &worst, &returns, &cases);
+    check(returns > 0 && worst <= 24, "cpe middle ring alone: phase error of the fine stage (units)", worst, 24);
+    check(cases.middle[0] > 0 && cases.middle[1] > 0, "cpe middle ring alone: symbols turned by s = -1",
+          cases.middle[1], 1);
+  }
+  cpe_fixed_phase(1, 0.25, 0, &worst, &returns, &cases);
+  long expected = lround(0.25 / TDR_TWO_PI * 65536.0);
+  check(returns > 0 && worst == expected, "cpe middle ring alone with the fine stage off returns phase 0", worst,
+        expected);
+  /* The residual is taken after the rotator, which drops the low 6 bits of e */
+  for (unsigned window_fine = 0; window_fine <= 20; window_fine += 20) {
+    cpe_fixed_phase(0, 0.6, window_fine, &worst, &returns, &cases);
+    check(returns > 0 && worst <= 88, "cpe all rings at 0.6 rad: phase error (units)", worst, 88);
+  }
+}
+
 int main(void)
 {
   check_rotate();
@@ -1041,6 +1120,7 @@ int main(void)
   }
   check_register_resets();
   check_foe_dropped_lock();
+  check_cpe_fine_stage();
   printf("model selftest: %d passed, %d failed\n", passed, failed);
   return failed != 0;
 }

@@ -11,6 +11,13 @@
 #define CPE_LARGE_LEVEL 229
 #define CPE_PAIR_BEATS 256
 
+/* Middle ring of 16-QAM, and the turn exp(j*4*atan(1/2)) in 2^-10 */
+#define CPE_MIDDLE_LOW 78643
+#define CPE_MIDDLE_HIGH 183501
+#define CPE_TURN_COS (-287)
+#define CPE_TURN_SIN 983
+#define CPE_TURN_SHIFT 10
+
 typedef struct {
   tdr_cplx_t x[TDR_MAX_SYM_PER_CLK];
   tdr_cplx_t y[TDR_MAX_SYM_PER_CLK];
@@ -57,7 +64,7 @@ struct tdr_cpe {
 
   /* Window inputs, coarse estimates and total phases by position, entries by clock */
   tdr_cplx_t v[2][CPE_RING];
-  tdr_cplx_t p[2][CPE_RING];
+  tdr_cplx_t r[2][CPE_RING];
   tdr_acc_t e[2][CPE_RING];
   unsigned char e_valid[2][CPE_RING];
   uint16_t total[2][CPE_RING];
@@ -83,6 +90,8 @@ struct tdr_cpe {
   int pair_random;
   int pair_due[2];
   int pair_value[2];
+
+  tdr_cpe_cases_t cases;
 };
 
 static void cpe_lock_window(const tdr_cpe_t *cpe, int64_t position, int *odd, int *used);
@@ -128,7 +137,7 @@ void tdr_cpe_reset(tdr_cpe_t *cpe)
   cpe->delay = 0;
   tdr_gen_track_reset(&cpe->track);
   memset(cpe->v, 0, sizeof(cpe->v));
-  memset(cpe->p, 0, sizeof(cpe->p));
+  memset(cpe->r, 0, sizeof(cpe->r));
   memset(cpe->e, 0, sizeof(cpe->e));
   memset(cpe->e_valid, 0, sizeof(cpe->e_valid));
   memset(cpe->total, 0, sizeof(cpe->total));
@@ -148,6 +157,7 @@ void tdr_cpe_reset(tdr_cpe_t *cpe)
   cpe->lock_count = 0;
   cpe->drop.left = 0;
   cpe->clear_clock = -1;
+  memset(&cpe->cases, 0, sizeof(cpe->cases));
 }
 
 tdr_cpe_t *tdr_cpe_new(int sym_per_clk)
@@ -168,6 +178,8 @@ tdr_cpe_t *tdr_cpe_new(int sym_per_clk)
 }
 
 void tdr_cpe_set_return_delay(tdr_cpe_t *cpe, int return_delay) { cpe->return_delay = return_delay; }
+
+void tdr_cpe_cases(const tdr_cpe_t *cpe, tdr_cpe_cases_t *cases) { *cases = cpe->cases; }
 
 void tdr_cpe_free(tdr_cpe_t *cpe)
 {
@@ -251,18 +263,50 @@ static tdr_cplx_t cpe_derotate(tdr_cplx_t value, tdr_acc_t angle)
 #endif
 }
 
-/* z times the conjugate of its nearest 16-QAM point */
-static tdr_cplx_t cpe_partition(tdr_cplx_t z)
+/* Fourth power of a derotated symbol, exact in the double build */
+static tdr_cplx_t cpe_fourth_power(tdr_cplx_t z)
 {
-  tdr_acc_t size_re = z.re < 0 ? -(tdr_acc_t)z.re : (tdr_acc_t)z.re;
-  tdr_acc_t size_im = z.im < 0 ? -(tdr_acc_t)z.im : (tdr_acc_t)z.im;
-  int level_re = size_re >= CPE_LARGE_LEVEL ? 3 : 1;
-  int level_im = size_im >= CPE_LARGE_LEVEL ? 3 : 1;
-  int sign = (z.re < 0) == (z.im < 0) ? 1 : -1;
-  tdr_cplx_t p;
-  p.re = (tdr_num_t)(size_re * level_re + size_im * level_im);
-  p.im = (tdr_num_t)(sign * (size_im * level_re - size_re * level_im));
-  return p;
+#ifdef TDR_MODEL_DOUBLE
+  double a = (z.re * z.re - z.im * z.im) / 512.0;
+  double b = 2.0 * z.re * z.im / 512.0;
+  tdr_cplx_t w;
+  w.re = (a * a - b * b) / 256.0;
+  w.im = 2.0 * a * b / 256.0;
+  return w;
+#else
+  return tdr_fourth_power(z);
+#endif
+}
+
+static int cpe_at_rail(tdr_num_t value) { return value >= 2047 || value <= -2048; }
+
+/*
+ * Fine-stage input of a derotated symbol: its fourth power, with a middle-ring
+ * symbol turned by exp(+/-j*4*atan(1/2)) onto the fourth powers of the other
+ * two rings. The sign of w.im is the hard decision between 3+j and 1+3j.
+ */
+static tdr_cplx_t cpe_fine_input(tdr_cpe_t *cpe, tdr_cplx_t z)
+{
+  tdr_cplx_t w = cpe_fourth_power(z);
+  tdr_acc_t power = (tdr_acc_t)z.re * z.re + (tdr_acc_t)z.im * z.im;
+  tdr_cplx_t r = w;
+  if (power >= CPE_MIDDLE_LOW && power <= CPE_MIDDLE_HIGH) {
+    int sign = w.im >= 0 ? 1 : -1;
+#ifdef TDR_MODEL_DOUBLE
+    r.re = (-7.0 * w.re - sign * 24.0 * w.im) / 25.0;
+    r.im = (sign * 24.0 * w.re - 7.0 * w.im) / 25.0;
+#else
+    tdr_acc_t re = CPE_TURN_COS * (tdr_acc_t)w.re - sign * CPE_TURN_SIN * (tdr_acc_t)w.im;
+    tdr_acc_t im = sign * CPE_TURN_SIN * (tdr_acc_t)w.re + CPE_TURN_COS * (tdr_acc_t)w.im;
+    r.re = (tdr_num_t)TDR_SAT(TDR_SHR(re + (1 << (CPE_TURN_SHIFT - 1)), CPE_TURN_SHIFT), TDR_SYM_W);
+    r.im = (tdr_num_t)TDR_SAT(TDR_SHR(im + (1 << (CPE_TURN_SHIFT - 1)), CPE_TURN_SHIFT), TDR_SYM_W);
+#endif
+    cpe->cases.middle[sign > 0 ? 0 : 1]++;
+  }
+  if (cpe_at_rail(r.re) || cpe_at_rail(r.im)) {
+    cpe->cases.rail++;
+  }
+  return r;
 }
 
 /* Sum of a window input over the window around position */
@@ -302,11 +346,20 @@ static void cpe_coarse(tdr_cpe_t *cpe, const cpe_entry_t *entry, int64_t source)
       cpe->e[pol][slot] = e;
       cpe->e_valid[pol][slot] = (unsigned char)valid;
 
-      tdr_cplx_t p = {0, 0};
-      if (!entry->stale && ((entry->fine >> k) & 1)) {
-        p = cpe_partition(cpe_derotate(data[k], e));
+      /* Neighbours on either side of +/-pi/4 */
+      int64_t before = cpe_slot(position - 1);
+      if (valid && cpe->e_valid[pol][before] && ((entry->fine >> k) & 1)) {
+        tdr_acc_t step = e - cpe->e[pol][before];
+        if (step > CPE_EIGHTH || step < -CPE_EIGHTH) {
+          cpe->cases.straddle++;
+        }
       }
-      cpe->p[pol][slot] = p;
+
+      tdr_cplx_t r = {0, 0};
+      if (!entry->stale && ((entry->fine >> k) & 1)) {
+        r = cpe_fine_input(cpe, cpe_derotate(data[k], e));
+      }
+      cpe->r[pol][slot] = r;
     }
   }
 }
@@ -328,7 +381,7 @@ static tdr_cplx_t cpe_quarter_turn(tdr_cplx_t value)
   return out;
 }
 
-/* Fine correction, unwrap and derotation of the beat that entered in clock source */
+/* Fine residual, unwrap and derotation of the beat that entered in clock source */
 static void cpe_unwrap(tdr_cpe_t *cpe, cpe_entry_t *entry, int64_t source, unsigned threshold)
 {
   int n = cpe->n;
@@ -353,9 +406,9 @@ static void cpe_unwrap(tdr_cpe_t *cpe, cpe_entry_t *entry, int64_t source, unsig
         if (entry->window_fine > 0) {
           tdr_acc_t sum_re;
           tdr_acc_t sum_im;
-          cpe_window_sum(cpe->p[pol], position, entry->window_fine, &sum_re, &sum_im);
+          cpe_window_sum(cpe->r[pol], position, entry->window_fine, &sum_re, &sum_im);
           if (!(sum_re == 0 && sum_im == 0)) {
-            delta = cpe_signed(tdr_cordic_angle(sum_re, sum_im));
+            delta = TDR_SHR(cpe_signed(tdr_cordic_angle(sum_re, sum_im) + 32768), 2);
             fine_valid = 1;
           }
         }
@@ -526,7 +579,7 @@ void tdr_cpe_step(tdr_cpe_t *cpe, const tdr_cpe_in_t *in, tdr_cpe_out_t *out)
   if (in->clear) {
     cpe->clear_clock = c;
     memset(cpe->v, 0, sizeof(cpe->v));
-    memset(cpe->p, 0, sizeof(cpe->p));
+    memset(cpe->r, 0, sizeof(cpe->r));
     memset(cpe->lock_used, 0, sizeof(cpe->lock_used));
     memset(cpe->lock_odd, 0, sizeof(cpe->lock_odd));
     for (int i = 0; i < CPE_BEATS; i++) {

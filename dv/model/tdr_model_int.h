@@ -205,6 +205,18 @@ int tdr_cpe_coarse_done(int sym_per_clk);
 int tdr_cpe_fine_read(int sym_per_clk);
 int tdr_cpe_unwrap(int sym_per_clk);
 
+/* Fine-stage cases that cpe's model met since its reset, for the unit testbench */
+typedef struct {
+  /* Middle-ring symbols turned by s = +1 and s = -1 */
+  long middle[2];
+  /* Fine inputs with a component at the 12-bit rail */
+  long rail;
+  /* Neighbouring coarse estimates on either side of +/-pi/4 */
+  long straddle;
+} tdr_cpe_cases_t;
+
+void tdr_cpe_cases(const tdr_cpe_t *cpe, tdr_cpe_cases_t *cases);
+
 /* Fourth power and its selection by format (foe and cpe) */
 tdr_cplx_t tdr_fourth_power(tdr_cplx_t s);
 int tdr_fourth_selected(tdr_format_t format, tdr_cplx_t s);
