@@ -77,11 +77,14 @@ int tdr_ber_run(int format, double esn0_db, long symbols, uint64_t seed, int sym
    * A block of 2^12 beats keeps the frequency estimate still enough for these
    * windows. At the reset value of 2^8 beats its jitter costs PM-16-QAM about
    * 0.1 dB more, which leaves too little of the tolerance. Only a third of the
-   * 16-QAM points carry the phase estimate, so that window is longer.
+   * 16-QAM points carry the coarse estimate, so that window is longer. The
+   * fine window follows it, because the residual of a fine window of 20 adds
+   * its own noise to the long coarse average and costs about 0.17 dB.
    */
   pend.cfg.foe.block_log2 = BER_FOE_BLOCK_LOG2;
   if (qam) {
     pend.cfg.cpe.window = 128;
+    pend.cfg.cpe.window_fine = 128;
   }
   tdr_link_cfg_t link;
   tdr_link_cfg_default(&link);

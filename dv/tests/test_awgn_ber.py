@@ -8,7 +8,7 @@ We sweep Es/N0 (per polarization, Es the mean symbol energy), interpolate
 log10(BER) to find the Es/N0 at which it crosses 3.8e-3, and compare that with
 the crossing of the closed form. The driver sets the frequency estimator's
 block to 2^12 beats and the phase window to 32 symbols (PM-QPSK) or 128
-(PM-16-QAM).
+(PM-16-QAM, both windows).
 
 Closed form. Each real component of a PM-QPSK symbol is decided wrongly with
 p = Q(sqrt(Es/N0)). A component error moves the decided quadrant by one step,
@@ -28,8 +28,8 @@ are counted directly:
 
   BER = (P(D = 1) + P(D = 3) + 2 P(D = 2) + E[inner bit errors]) / 4
 
-The phase estimator is the ring-selected first stage of the partitioning
-estimator, as the model builds it.
+The phase estimator is the partitioning estimator in both its stages, as the
+model builds it.
 """
 
 import ctypes
