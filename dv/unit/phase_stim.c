@@ -15,6 +15,14 @@ void phase_stim_init(phase_stim_t *stim, uint64_t seed, double esn0_db, double l
   stim->offset[1] = TDR_TWO_PI * tdr_rng_uniform(&stim->rng);
 }
 
+void phase_stim_hold(phase_stim_t *stim, double angle)
+{
+  stim->step_sigma = 0.0;
+  stim->common = angle;
+  stim->offset[0] = 0.0;
+  stim->offset[1] = 0.0;
+}
+
 static double phase_level(uint32_t bits) { return ((bits & 2) ? 3.0 : 1.0) * ((bits & 1) ? -1.0 : 1.0) * PHASE_LEVEL; }
 
 void phase_stim_symbol(phase_stim_t *stim, double x[2], double y[2])

@@ -29,6 +29,8 @@ typedef struct {
 
 /* linewidth is the linewidth-symbol-time product */
 void phase_stim_init(phase_stim_t *stim, uint64_t seed, double esn0_db, double linewidth);
+/* Hold the carrier of both polarizations at angle, with no phase noise */
+void phase_stim_hold(phase_stim_t *stim, double angle);
 /* Next symbol of x and y, exact values at the symbol scale of the equalizer output */
 void phase_stim_symbol(phase_stim_t *stim, double x[2], double y[2]);
 double phase_stim_applied(const phase_stim_t *stim, int pol, int64_t position);

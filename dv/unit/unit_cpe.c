@@ -25,7 +25,23 @@ typedef struct {
   int directed;
   /* 128-SP-QAM with a quarter turn of y every so many clocks (0: PM-16-QAM) */
   int turn_every;
+  /* Carrier held at pi/4, where neighbouring coarse estimates fall on either side */
+  int edge;
+  /* Beats at 2.5 and 6 times the symbol scale, which drive fourth powers to the rail */
+  int loud;
+  /* A clear at this clock after reset (0: none) */
+  int64_t clear_at;
+  /* Fine-stage cases that the run must reach */
+  unsigned cases;
 } cpe_test_t;
+
+enum {
+  CASE_MIDDLE = 1,
+  CASE_RAIL = 2,
+  CASE_STRADDLE = 4,
+  CASE_FINE_COMMIT = 8,
+  CASE_CLEAR = 16,
+};
 
 /* A commit (lane 0 to N-1) or a force (lane -1) at a clock after reset */
 typedef struct {
@@ -45,14 +61,19 @@ static const cpe_switch_t cpe_switches[] = {
     {1900, -1, TDR_FMT_PM_16QAM, 5, 7, 3000},
     {2300, 2, TDR_FMT_SP_128QAM, 31, 0, 6144},
     {2700, 7, TDR_FMT_PM_16QAM, 32, 20, 6144},
+    {3100, 4, TDR_FMT_SP_128QAM, 48, 33, 6144},
 };
 
 static const cpe_test_t cpe_tests[] = {
-    {"qam", 24000, 0, 16.0, 32, 20, 0, 0, 0, 0},
-    {"commit", 0, 3100, 14.0, 32, 20, 0, 0, 1, 0},
-    {"mixed", 0, 5000, 11.0, 32, 20, 1, 0, 0, 0},
-    {"phase", 32000, 0, 16.0, 20, 20, 0, 1, 0, 0},
-    {"sp128", 0, 3200, 18.0, 32, 20, 0, 0, 0, 700},
+    {"qam", 24000, 0, 16.0, 32, 20, 0, 0, 0, 0, 0, 0, 0, CASE_MIDDLE},
+    {"qam_coarse", 24000, 0, 16.0, 32, 0, 0, 0, 0, 0, 0, 0, 0, CASE_MIDDLE},
+    {"commit", 0, 3800, 14.0, 32, 20, 0, 0, 1, 0, 0, 0, 3400, CASE_MIDDLE | CASE_FINE_COMMIT | CASE_CLEAR},
+    {"mixed", 0, 5000, 11.0, 32, 20, 1, 0, 0, 0, 0, 0, 0, CASE_MIDDLE | CASE_FINE_COMMIT | CASE_CLEAR},
+    {"phase", 32000, 0, 16.0, 20, 20, 0, 1, 0, 0, 0, 0, 0, CASE_MIDDLE},
+    {"sp128", 0, 3200, 18.0, 32, 20, 0, 0, 0, 700, 0, 0, 0, CASE_MIDDLE},
+    {"sp128_coarse", 0, 3200, 18.0, 32, 0, 0, 0, 0, 700, 0, 0, 0, CASE_MIDDLE},
+    {"edge", 0, 2400, 16.0, 32, 20, 0, 0, 0, 0, 1, 0, 1500, CASE_MIDDLE | CASE_STRADDLE | CASE_CLEAR},
+    {"loud", 0, 2400, 20.0, 32, 20, 0, 0, 0, 0, 0, 1, 1200, CASE_MIDDLE | CASE_RAIL | CASE_CLEAR},
 };
 
 static struct {
@@ -87,6 +108,8 @@ static struct {
   long turns;
   long forces;
   long commits;
+  long fine_commits;
+  unsigned active_fine;
   int reported;
 } tb;
 
@@ -136,6 +159,9 @@ int unit_cpe_init(int sym_per_clk, int seed, const char *test, int latency, int 
   }
   tb.model = tdr_cpe_new(sym_per_clk);
   phase_stim_init(&tb.stim, (uint64_t)seed, tb.test.esn0_db, 1e-5);
+  if (tb.test.edge) {
+    phase_stim_hold(&tb.stim, TDR_TWO_PI / 8.0);
+  }
   tdr_rng_seed(&tb.rng, (uint64_t)seed * 7919u + 5u);
   tb.reset_left = RESET_CYCLES;
   tb.last_commit = -(int64_t)1000000;
@@ -144,6 +170,7 @@ int unit_cpe_init(int sym_per_clk, int seed, const char *test, int latency, int 
   tb.cfg_pend.window = (unsigned)tb.test.window;
   tb.cfg_pend.window_fine = (unsigned)tb.test.window_fine;
   tb.cfg_pend.slip_threshold = 6144;
+  tb.active_fine = tb.cfg_pend.window_fine;
   tb.skip = 2 * (tb.test.window + tb.test.window_fine) + 256;
   printf("unit cpe: test %s, N = %d, seed %d, Es/N0 %.1f dB, window %d, fine window %d, %ld symbols\n",
          test, sym_per_clk, seed, tb.test.esn0_db, tb.test.window, tb.test.window_fine,
@@ -154,6 +181,16 @@ int unit_cpe_init(int sym_per_clk, int seed, const char *test, int latency, int 
 static int cpe_chance(int one_in) { return (int)(tdr_rng_next(&tb.rng) % (uint32_t)one_in) == 0; }
 
 static int cpe_random_lane(void) { return (int)(tdr_rng_next(&tb.rng) % (uint32_t)tb.n); }
+
+/* A commit takes the pending set, so count those that change the fine window */
+static void cpe_commit_taken(void)
+{
+  if (tb.cfg_pend.window_fine != tb.active_fine) {
+    tb.fine_commits++;
+  }
+  tb.active_fine = tb.cfg_pend.window_fine;
+  tb.commits++;
+}
 
 static unsigned cpe_random_window(void)
 {
@@ -206,14 +243,20 @@ int unit_cpe_drive(int *rst_n, int *clear, int *x_re, int *x_im, int *y_re, int 
       tb.stim.y_turn += TDR_TWO_PI / 4.0;
       tb.turns++;
     }
+    double gain = 1.0;
+    if (tb.test.loud && age % 64 == 9) {
+      gain = 6.0;
+    } else if (tb.test.loud && age % 16 == 5) {
+      gain = 2.5;
+    }
     for (int k = 0; k < tb.n; k++) {
       double x[2];
       double y[2];
       phase_stim_symbol(&tb.stim, x, y);
-      in.data.x[k].re = phase_stim_quantize(x[0]);
-      in.data.x[k].im = phase_stim_quantize(x[1]);
-      in.data.y[k].re = phase_stim_quantize(y[0]);
-      in.data.y[k].im = phase_stim_quantize(y[1]);
+      in.data.x[k].re = phase_stim_quantize(gain * x[0]);
+      in.data.x[k].im = phase_stim_quantize(gain * x[1]);
+      in.data.y[k].re = phase_stim_quantize(gain * y[0]);
+      in.data.y[k].im = phase_stim_quantize(gain * y[1]);
     }
 
     if (tb.test.directed) {
@@ -228,11 +271,12 @@ int unit_cpe_drive(int *rst_n, int *clear, int *x_re, int *x_im, int *y_re, int 
         tb.cfg_pend.slip_threshold = change->slip_threshold;
         if (change->lane < 0) {
           in.pend.force = 1;
+          tb.active_fine = change->window_fine;
           tb.forces++;
         } else {
           in.data.side.commit_x.valid = 1;
           in.data.side.commit_x.lane = change->lane;
-          tb.commits++;
+          cpe_commit_taken();
         }
       }
     }
@@ -284,17 +328,23 @@ int unit_cpe_drive(int *rst_n, int *clear, int *x_re, int *x_im, int *y_re, int 
         in.data.side.commit_x.valid = 1;
         in.data.side.commit_x.lane = cpe_random_lane();
         tb.last_commit = age;
-        tb.commits++;
+        cpe_commit_taken();
+      }
+      if (force) {
+        tb.active_fine = tb.cfg_pend.window_fine;
       }
       in.pend.force |= force;
       tb.forces += force;
       in.clear = age > 8 && cpe_chance(700);
-      tb.clears += in.clear;
       /* Link settings change only with a clear, as at a reacquisition */
       if (in.clear && cpe_chance(2)) {
         tb.pol_delay = tdr_rng_next(&tb.rng) % 41u;
       }
     }
+    if (tb.test.clear_at > 0 && age == tb.test.clear_at) {
+      in.clear = 1;
+    }
+    tb.clears += in.clear;
     tb.clock++;
   }
   tb.pair_phase[tb.cycle % SIDE_RING] = pair_phase;
@@ -454,6 +504,31 @@ int unit_cpe_finish(void)
   if (tb.test.mixed && (tb.commits == 0 || tb.forces == 0 || tb.clears == 0 || tb.slips == 0)) {
     printf("unit cpe: %s reached no commit, force, clear or slip\n", tb.test.name);
     failed = 1;
+  }
+  tdr_cpe_cases_t cases;
+  tdr_cpe_cases(tb.model, &cases);
+  printf("unit cpe: %s: %ld middle-ring symbols turned by s = +1 and %ld by s = -1, %ld fine inputs at "
+         "the rail, %ld coarse estimates across +/-pi/4 from their neighbour, %ld commits that change "
+         "the fine window\n",
+         tb.test.name, cases.middle[0], cases.middle[1], cases.rail, cases.straddle, tb.fine_commits);
+  static const struct {
+    unsigned mask;
+    const char *what;
+  } wanted[] = {
+      {CASE_MIDDLE, "middle-ring symbols turned both ways"},
+      {CASE_RAIL, "a fine input at the rail"},
+      {CASE_STRADDLE, "neighbouring coarse estimates across +/-pi/4"},
+      {CASE_FINE_COMMIT, "a commit that changes the fine window"},
+      {CASE_CLEAR, "a clear"},
+  };
+  long both_ways = cases.middle[0] < cases.middle[1] ? cases.middle[0] : cases.middle[1];
+  long reached[] = {both_ways, cases.rail, cases.straddle, tb.fine_commits,
+                    tb.clears};
+  for (size_t i = 0; i < sizeof(wanted) / sizeof(wanted[0]); i++) {
+    if ((tb.test.cases & wanted[i].mask) && reached[i] == 0) {
+      printf("unit cpe: %s reached no case of %s\n", tb.test.name, wanted[i].what);
+      failed = 1;
+    }
   }
   if (tb.test.turn_every && (tb.turns == 0 || tb.slips == 0)) {
     printf("unit cpe: %s turned y %ld times and the model counted %ld slips\n", tb.test.name, tb.turns,
