@@ -812,6 +812,73 @@ given the wrong power, and moves their phase by one symbol every 100 to 200
 beats without a mark. The pair phase correction is on only in this run, and
 the run fails unless the model corrects the phase at least twice.
 
+cpe's two stages and the timing of its configuration fields are checked in
+its own unit testbench (``dv/unit/tb_cpe.sv``, ``make -f dv/model/model.mk
+test-unit-cpe``), at N = 8, 4 and 64 with seeds 1, 2 and 3. It drives
+PM-16-QAM or 128-SP-QAM symbols with a Wiener carrier phase
+(linewidth-symbol-time product 1e-5) and white Gaussian noise straight into
+tdr_cpe, and compares every output beat (symbols, erasure mask, sideband,
+phase return and status) with the model's ``cpe`` step. The configuration is
+forced once before the first valid beat, with W = 32 and Wf = 20 unless the
+table says otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - what it checks
+   * - qam
+     - PM-16-QAM, 16 dB
+     - both stages, with the residual added to every coarse estimate
+   * - qam_coarse
+     - as qam, Wf = 0
+     - the coarse estimate alone, with the fine stage off
+   * - sp128
+     - 128-SP-QAM with even D4 parity, 18 dB, a quarter turn of y every 700
+       clocks
+     - both stages on the 128-SP-QAM points, and each turn counted as a slip
+       of y by the joint lock
+   * - sp128_coarse
+     - as sp128, Wf = 0
+     - the joint lock behind the coarse estimate alone
+   * - commit
+     - PM-16-QAM at 14 dB, with commits on lanes 0 to 7 and a force at fixed
+       clocks, then a clear
+     - each field taken at its own stage from a commit or a force. The fine
+       window steps through 40, 20, 7 (by the force), 0 on a commit into
+       128-SP-QAM, 20 in PM-16-QAM and 33 on a commit into 128-SP-QAM
+   * - mixed
+     - random formats, windows (0 to 511, both windows), slip thresholds,
+       commits, forces, clears, erasures, ramps and D, 11 dB
+     - the generation rule and the clear rule of both stages in every
+       format, and the phase return on delayed links
+   * - phase
+     - PM-16-QAM, 16 dB, W = Wf = 20
+     - the phase error of the RTL's return, as in accept-phase
+   * - edge
+     - PM-16-QAM with the carrier held at pi/4, 16 dB, a clear at clock 1500
+     - neighbouring coarse estimates on either side of +/-pi/4, derotated a
+       quarter turn apart, in one fine window
+   * - loud
+     - PM-16-QAM at 20 dB, with one beat in 16 at 2.5 times and one in 64 at
+       6 times the symbol scale, a clear at clock 1200
+     - fourth powers at the 12-bit rail in the fine window sums, and input
+       symbols clipped at full scale
+
+Each run also prints the fine-stage cases that the model met, and fails if
+one that it was written for is missing. Every run must turn middle-ring
+symbols both ways (s = +1 and s = -1). loud must put a fine input at the
+rail, edge must see neighbouring coarse estimates more than pi/4 apart,
+which only the edge can cause, commit and mixed must take a commit that changes
+the fine window, and commit, mixed, edge and loud must clear. The rail is
+reached through the saturation of the fourth power, because the turned fourth
+power of a middle-ring symbol stays below 503 in each part and cannot reach
+the saturation of the turn. The model self-test checks the fine stage on its
+own as well: noiseless middle-ring symbols, which the coarse stage leaves
+out, must return their carrier phase within 24 units with the fine stage on
+and a phase of 0 with it off.
+
 Slip cost
 ~~~~~~~~~
 
