@@ -37,6 +37,7 @@ module tdr_cpe_coarse
   format_e [LANES-1:0] format_q;
   logic [LANES-1:0] keep_q;
   sym_t [LANES-1:0] power4;
+  logic [LANES-1:0] unused_middle;
 
   always_ff @(posedge clk_i) begin
     data_q   <= data_i;
@@ -54,7 +55,8 @@ module tdr_cpe_coarse
       .data_i  (data_q),
       .format_i(format_q),
       .keep_i  (keep_q),
-      .power4_o(power4)
+      .power4_o(power4),
+      .middle_o(unused_middle)
   );
 
   // Window sums of the fourth powers and their angles

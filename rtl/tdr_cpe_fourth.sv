@@ -3,11 +3,15 @@
 // The square is formed twice with rounding back to 12 bits, so a PM-QPSK point
 // of the nominal scale gives a fourth power of magnitude 256. The symbol power
 // picks the QPSK-like rings of the 16-point formats and the powered PPM slot,
-// and an unselected or masked symbol gives zero.
+// and an unselected or masked symbol gives zero. The middle-ring flag leaves
+// with the fourth power, whatever the selection.
 module tdr_cpe_fourth
   import tdr_pkg::*;
 #(
     parameter int LANES = 8,
+    // 1 registers the inputs before the squares, for a caller that drives them
+    // from across a module border
+    parameter bit INPUT_REGISTER = 1'b0,
     // 0 leaves the output register to a caller that registers its input
     parameter bit OUTPUT_REGISTER = 1'b1
 ) (
@@ -16,7 +20,8 @@ module tdr_cpe_fourth
     input  sym_t    [LANES-1:0] data_i,
     input  format_e [LANES-1:0] format_i,
     input  logic    [LANES-1:0] keep_i,
-    output sym_t    [LANES-1:0] power4_o
+    output sym_t    [LANES-1:0] power4_o,
+    output logic    [LANES-1:0] middle_o
 );
 
   `include "tdr_assert.svh"
@@ -55,6 +60,9 @@ module tdr_cpe_fourth
     endcase
   endfunction
 
+  sym_t    [LANES-1:0] data;
+  format_e [LANES-1:0] format;
+  logic    [LANES-1:0] keep;
   square_t [LANES-1:0] first_d;
   square_t [LANES-1:0] first_q;
   format_e [LANES-1:0] format_q;
@@ -67,14 +75,35 @@ module tdr_cpe_fourth
   square_t [LANES-1:0] second_q;
   logic    [LANES-1:0] use_second_q;
   sym_t    [LANES-1:0] power4;
+  logic    [LANES-1:0] middle_d;
+  logic    [LANES-1:0] middle_q;
+  logic    [LANES-1:0] middle_second_q;
+
+  if (INPUT_REGISTER) begin : g_input_register
+    sym_t    [LANES-1:0] data_q;
+    format_e [LANES-1:0] format_in_q;
+    logic    [LANES-1:0] keep_in_q;
+    always_ff @(posedge clk_i) begin
+      data_q <= data_i;
+      format_in_q <= format_i;
+      keep_in_q <= keep_i;
+    end
+    assign data   = data_q;
+    assign format = format_in_q;
+    assign keep   = keep_in_q;
+  end else begin : g_input_wire
+    assign data   = data_i;
+    assign format = format_i;
+    assign keep   = keep_i;
+  end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     logic [POWER_W-1:0] power;
 
     // First square
-    assign first_d[lane].re_re = data_i[lane].re * data_i[lane].re;
-    assign first_d[lane].im_im = data_i[lane].im * data_i[lane].im;
-    assign first_d[lane].re_im = data_i[lane].re * data_i[lane].im;
+    assign first_d[lane].re_re = data[lane].re * data[lane].re;
+    assign first_d[lane].im_im = data[lane].im * data[lane].im;
+    assign first_d[lane].re_im = data[lane].re * data[lane].im;
 
     assign power = POWER_W'(first_q[lane].re_re) + POWER_W'(first_q[lane].im_im);
     assign square_d[lane].re = round_saturate(
@@ -82,6 +111,7 @@ module tdr_cpe_fourth
     );
     assign square_d[lane].im = round_saturate(POWER_W'(first_q[lane].re_im) <<< 1, FIRST_SHIFT);
     assign use_d[lane] = keep_q[lane] && selected(format_q[lane], power);
+    assign middle_d[lane] = power >= RING_INNER && power <= RING_OUTER;
 
     // Second square
     assign second_d[lane].re_re = square_q[lane].re * square_q[lane].re;
@@ -99,22 +129,28 @@ module tdr_cpe_fourth
   // Data pipeline, no reset: the caller qualifies the result
   always_ff @(posedge clk_i) begin
     first_q <= first_d;
-    format_q <= format_i;
-    keep_q <= keep_i;
+    format_q <= format;
+    keep_q <= keep;
     square_q <= square_d;
     use_q <= use_d;
     second_q <= second_d;
     use_second_q <= use_q;
+    middle_q <= middle_d;
+    middle_second_q <= middle_q;
   end
 
   if (OUTPUT_REGISTER) begin : g_output_register
     sym_t [LANES-1:0] power4_q;
+    logic [LANES-1:0] middle_out_q;
     always_ff @(posedge clk_i) begin
       power4_q <= power4;
+      middle_out_q <= middle_second_q;
     end
     assign power4_o = power4_q;
+    assign middle_o = middle_out_q;
   end else begin : g_output_wire
     assign power4_o = power4;
+    assign middle_o = middle_second_q;
   end
 
   // A masked symbol must leave as zero

@@ -204,6 +204,7 @@ module tdr_foe
   logic [LANES-1:0] keep_q;
   sym_t [LANES-1:0] symbols_q;
   sym_t [LANES-1:0] power4;
+  logic [LANES-1:0] unused_middle;
 
   always_ff @(posedge clk_i) begin
     symbols_q <= symbols;
@@ -219,7 +220,8 @@ module tdr_foe
       .data_i  (symbols_q),
       .format_i(lane_format_q),
       .keep_i  (keep_q),
-      .power4_o(power4)
+      .power4_o(power4),
+      .middle_o(unused_middle)
   );
 
   // Pairs with the previous symbol of the same polarization
