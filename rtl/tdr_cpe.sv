@@ -3,9 +3,10 @@
 // Prefix sums of the fourth powers are kept in RAM, so the window sum of any
 // symbol is the difference of two reads, one ahead of it and one behind. Each
 // lane takes the angle of its sum and divides by four (Viterbi-and-Viterbi).
-// In the 16-QAM formats the fine stage corrects that coarse estimate from
-// decisions on the coarse-derotated symbols, and the sum is unwrapped against
-// the lane before it with a prefix tree over the quadrant steps. The data wait
+// In the 16-QAM formats the fine stage turns the middle ring of the
+// coarse-derotated symbols onto the other rings and adds the quarter angle of
+// a second window to the coarse estimate. The sum is unwrapped against the
+// lane before it with a prefix tree over the quadrant steps. The data wait
 // in fixed delays for both look-aheads, and the total carrier phase of the
 // equalizer's update lanes is returned for its decision-directed rules. In
 // 128-SP-QAM and PS-QPSK a joint lock turns y by a quarter turn where odd
@@ -66,13 +67,16 @@ module tdr_cpe
   localparam int AT_ANGLE = AT_SHIFT + 1 + ANGLE_LATENCY;
   localparam int AT_COARSE = AT_ANGLE + 1;
   localparam int AT_DEROTATED = AT_COARSE + ROTATE_LATENCY;
-  localparam int FINE_GATE = 3 + PREFIX_LATENCY;
-  localparam int FINE_CONFIG = FINE_GATE + 1 + LOOK_BEATS;
-  localparam int FINE_ANGLE = FINE_CONFIG + 3 + ANGLE_LATENCY;
+  // Fine stage from the derotated symbols: its input register, fourth power,
+  // border register, turn products and sums, then the window's input
+  // register and prefix tree
+  localparam int FINE_GATE = 10 + PREFIX_LATENCY;
+  localparam int FINE_CONFIG = FINE_GATE + LOOK_BEATS;
+  localparam int FINE_ANGLE = FINE_CONFIG + 4 + ANGLE_LATENCY;
   localparam int AT_FINE_GATE = AT_DEROTATED + FINE_GATE;
   localparam int AT_FINE_CONFIG = AT_DEROTATED + FINE_CONFIG;
   localparam int AT_FINE_ANGLE = AT_DEROTATED + FINE_ANGLE;
-  localparam int AT_FINAL = AT_FINE_ANGLE + 1;
+  localparam int AT_FINAL = AT_FINE_ANGLE + 2;
   localparam int AT_STEP = AT_FINAL + 1;
   localparam int AT_PHASE = AT_STEP + 1;
   localparam int AT_TOTAL = AT_PHASE + 1;
@@ -341,8 +345,6 @@ module tdr_cpe
   cpe_cfg_t fine_cfg_old;
   cpe_cfg_t fine_cfg_new;
   mark_t fine_cfg_bound;
-  phase_t [LANES-1:0] fine_angle;
-  logic [LANES-1:0] fine_valid;
 
   tdr_gen_track #(
       .cfg_t(cpe_cfg_t)
@@ -357,24 +359,11 @@ module tdr_cpe
       .bound_o (fine_cfg_bound)
   );
 
-  tdr_cpe_fine #(
-      .N(N),
-      .WINDOW_W(WINDOW_W)
-  ) u_fine (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .clear_i (clear_i),
-      .data_i  (derotated),
-      .use_i   (partition_q[ROTATE_LATENCY-1]),
-      .gate_i  (fresh_q[AT_FINE_GATE-1]),
-      .window_i(fine_cfg_new.window_fine),
-      .angle_o (fine_angle),
-      .valid_o (fine_valid)
-  );
-
-  // Coarse estimates wait for the fine correction
+  // Coarse estimates wait for the fine residual
   lane_coarse_t [N-1:0] coarse_in;
   lane_coarse_t [N-1:0] coarse_late;
+  logic signed [LANES-1:0][COARSE_W-1:0] coarse_wait;
+  logic [LANES-1:0] coarse_wait_valid;
 
   for (genvar lane = 0; lane < N; lane++) begin : g_coarse_in
     assign coarse_in[lane] = '{
@@ -383,6 +372,10 @@ module tdr_cpe
             x_valid: coarse_valid_q[lane],
             x: coarse_q[lane]
         };
+    assign coarse_wait[lane] = coarse_late[lane].x;
+    assign coarse_wait[N+lane] = coarse_late[lane].y;
+    assign coarse_wait_valid[lane] = coarse_late[lane].x_valid;
+    assign coarse_wait_valid[N+lane] = coarse_late[lane].y_valid;
   end
 
   tdr_cpe_delay #(
@@ -395,27 +388,28 @@ module tdr_cpe
       .data_o(coarse_late)
   );
 
-  // Coarse plus correction, brought back to -pi/4 to pi/4
-  phase_t [LANES-1:0] final_q;
-  logic   [LANES-1:0] final_valid_q;
+  // Combined estimate, coarse plus residual. The gate is taken a clock
+  // earlier than the coarse stage's, because the fine stage registers it
+  // before the window does.
+  phase_t [LANES-1:0] final_estimate;
+  logic   [LANES-1:0] final_valid;
 
-  always_ff @(posedge clk_i) begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      logic signed [COARSE_W-1:0] estimate;
-      logic estimate_valid;
-      logic [COARSE_W-1:0] sum;
-      if (lane < N) begin
-        estimate = coarse_late[lane].x;
-        estimate_valid = coarse_late[lane].x_valid;
-      end else begin
-        estimate = coarse_late[lane-N].y;
-        estimate_valid = coarse_late[lane-N].y_valid;
-      end
-      sum = estimate + (fine_valid[lane] ? fine_angle[lane][COARSE_W-1:0] : '0);
-      final_q[lane] <= phase_t'($signed(sum));
-      final_valid_q[lane] <= estimate_valid || fine_valid[lane];
-    end
-  end
+  tdr_cpe_fine #(
+      .N(N),
+      .WINDOW_W(WINDOW_W)
+  ) u_fine (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear_i),
+      .data_i        (derotated),
+      .use_i         (partition_q[ROTATE_LATENCY-1]),
+      .gate_i        (fresh_q[AT_FINE_GATE-2]),
+      .window_i      (fine_cfg_new.window_fine),
+      .coarse_i      (coarse_wait),
+      .coarse_valid_i(coarse_wait_valid),
+      .estimate_o    (final_estimate),
+      .valid_o       (final_valid)
+  );
 
   // Unwrap
   cpe_cfg_t step_cfg_old;
@@ -443,8 +437,8 @@ module tdr_cpe
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .clear_i         (clear_i),
-      .estimate_i      (final_q),
-      .estimate_valid_i(final_valid_q),
+      .estimate_i      (final_estimate),
+      .estimate_valid_i(final_valid),
       .fresh_estimate_i(fresh_q[AT_FINAL]),
       .fresh_step_i    (fresh_q[AT_STEP]),
       .valid_step_i    (side_step.valid),

@@ -1,171 +1,254 @@
-// Second stage of the QPSK partitioning: decision-directed phase correction
+// Fine stage of cpe: second stage of the QPSK partitioning
 //
-// Each coarse-derotated symbol is decided on the 16-QAM grid and multiplied by
-// its conjugate decision. The products go through the same window as the
-// coarse stage, and the angle of each lane's window sum is the correction to
-// its coarse estimate.
+// The fourth power of every coarse-derotated symbol is taken without a ring
+// selection, and a middle-ring symbol is turned by exp(+/-j*4*atan(1/2)),
+// with the sign from the imaginary part of its fourth power, onto the points
+// of the other rings. The turned powers go through the same window as the
+// coarse stage, and the quarter angle of each lane's window sum is a residual
+// that is added to the lane's coarse estimate modulo a quarter turn.
 module tdr_cpe_fine
   import tdr_pkg::*;
 #(
     parameter int N = 8,
     parameter int WINDOW_W = 9
 ) (
-    input  logic                  clk_i,
+    input  logic                                    clk_i,
     // Assertions sample the reset in their disable condition, which is harmless
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                  rst_ni,
+    input  logic                                    rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                  clear_i,
-    input  sym_t   [     2*N-1:0] data_i,
-    input  logic   [       N-1:0] use_i,
-    input  logic                  gate_i,
-    input  logic   [WINDOW_W-1:0] window_i,
-    output phase_t [     2*N-1:0] angle_o,
-    output logic   [     2*N-1:0] valid_o
+    input  logic                                    clear_i,
+    input  sym_t        [     2*N-1:0]              data_i,
+    input  logic        [       N-1:0]              use_i,
+    input  logic                                    gate_i,
+    input  logic        [WINDOW_W-1:0]              window_i,
+    input  logic signed [     2*N-1:0][PHASE_W-3:0] coarse_i,
+    input  logic        [     2*N-1:0]              coarse_valid_i,
+    output phase_t      [     2*N-1:0]              estimate_o,
+    output logic        [     2*N-1:0]              valid_o
 );
 
   `include "tdr_assert.svh"
 
   localparam int LANES = 2 * N;
-
-  // Decision threshold between the inner and outer levels (2b)
-  localparam int OUTER = 229;
-
-  // Widths
-  localparam int MAGNITUDE_W = SYM_W;
-  localparam int PARTIAL_W = SYM_W + 2;
-  localparam int PRODUCT_W = SYM_W + 3;
-  localparam int SUM_W = 23;
+  localparam int COARSE_W = PHASE_W - 2;
+  localparam int SUM_W = 21;
   localparam int COMPONENTS = 4;
   localparam int ANGLE_LATENCY = 16;
-  localparam int ON_DELAY = ANGLE_LATENCY + 3;
+
+  // A beat's angle reaches the angle register here 20 clocks after the
+  // window reads its length from the length register
+  localparam int ON_DELAY = ANGLE_LATENCY + 4;
+
+  // exp(j*4*atan(1/2)) = (-7 + 24j)/25 in units of 1/1024
+  localparam int TURN_SHIFT = 10;
+  localparam int TURN_COS = -287;
+  localparam int TURN_SIN = 983;
+  localparam int TURN_W = SYM_W + 11;
+
+  // Copies of the stage-on flag, one per group of lanes
+  localparam int GROUP = 8;
+  localparam int GROUPS = (LANES + GROUP - 1) / GROUP;
 
   typedef struct packed {
-    logic [MAGNITUDE_W-1:0] re;
-    logic [MAGNITUDE_W-1:0] im;
-    logic outer_re;
-    logic outer_im;
-    logic negate;
-  } decided_t;
-
-  typedef struct packed {
-    logic [PARTIAL_W-1:0] re_by_re;
-    logic [PARTIAL_W-1:0] im_by_im;
-    logic [PARTIAL_W-1:0] im_by_re;
-    logic [PARTIAL_W-1:0] re_by_im;
-    logic negate;
-  } partial_t;
-
-  typedef struct packed {
-    logic signed [PRODUCT_W-1:0] re;
-    logic signed [PRODUCT_W-1:0] im;
+    logic signed [TURN_W-1:0] cos_re;
+    logic signed [TURN_W-1:0] cos_im;
+    logic signed [TURN_W-1:0] sin_re;
+    logic signed [TURN_W-1:0] sin_im;
+    sym_t power4;
+    logic middle;
+    logic negative;
   } product_t;
 
-  function automatic logic [MAGNITUDE_W-1:0] magnitude(logic signed [SYM_W-1:0] value);
-    return value[SYM_W-1] ? MAGNITUDE_W'(-value) : MAGNITUDE_W'(value);
+  function automatic logic signed [SYM_W-1:0] saturate(logic signed [TURN_W-1:0] value);
+    if (value > TURN_W'((1 << (SYM_W - 1)) - 1)) begin
+      return SYM_W'((1 << (SYM_W - 1)) - 1);
+    end else if (value < -TURN_W'(1 << (SYM_W - 1))) begin
+      return SYM_W'(-(1 << (SYM_W - 1)));
+    end
+    return value[SYM_W-1:0];
   endfunction
 
-  // The outer level is three times the inner one, 3a = a + 2a
-  function automatic logic [PARTIAL_W-1:0] scale(logic [MAGNITUDE_W-1:0] value, logic outer);
-    return outer ? PARTIAL_W'(value) + (PARTIAL_W'(value) << 1) : PARTIAL_W'(value);
+  function automatic logic signed [SYM_W-1:0] round_turn(logic signed [TURN_W-1:0] value);
+    return saturate((value + TURN_W'(1 << (TURN_SHIFT - 1))) >>> TURN_SHIFT);
   endfunction
 
-  // Input register, so the decisions start from a flop of this module
+  // Input registers
   sym_t [LANES-1:0] data_q;
-  logic [1:0][N-1:0] use_q;
+  logic [LANES-1:0] use_q;
+  logic gate_q;
+  logic [WINDOW_W-1:0] window_q;
+  logic signed [LANES-1:0][COARSE_W-1:0] coarse_q;
+  logic [LANES-1:0] coarse_valid_q;
 
   always_ff @(posedge clk_i) begin
     data_q <= data_i;
-    use_q  <= {use_q[0], use_i};
+    use_q <= {use_i, use_i};
+    coarse_q <= coarse_i;
+    coarse_valid_q <= coarse_valid_i;
   end
 
-  // Decision: sign from the component, level from its magnitude. A component
-  // of -2048 has magnitude 2048, which needs the top bit unsigned.
-  decided_t [LANES-1:0] decided;
-  partial_t [LANES-1:0] partial_q;
-  product_t [LANES-1:0] product;
-
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      decided[lane].re = magnitude(data_q[lane].re);
-      decided[lane].im = magnitude(data_q[lane].im);
-      decided[lane].outer_re = data_q[lane].re >= SYM_W'(OUTER) ||
-          data_q[lane].re <= -SYM_W'(OUTER);
-      decided[lane].outer_im = data_q[lane].im >= SYM_W'(OUTER) ||
-          data_q[lane].im <= -SYM_W'(OUTER);
-      decided[lane].negate = data_q[lane].re[SYM_W-1] ^ data_q[lane].im[SYM_W-1];
+  // The gate is cleared with the window's own, or a beat that was in flight
+  // at a clear would still pass into the sums a clock later.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gate_q <= 1'b0;
+    end else if (clear_i) begin
+      gate_q <= 1'b0;
+    end else begin
+      gate_q <= gate_i;
     end
   end
 
-  // Partial products by the decided levels
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_q <= '0;
+    end else begin
+      window_q <= window_i;
+    end
+  end
+
+  // Fourth power and middle-ring flag. PM-QPSK selects every symbol, so only
+  // the lane mask zeroes a power.
+  format_e [LANES-1:0] every_format;
+  sym_t [LANES-1:0] power4;
+  logic [LANES-1:0] middle;
+
+  assign every_format = {LANES{FMT_PM_QPSK}};
+
+  tdr_cpe_fourth #(
+      .LANES          (LANES),
+      .INPUT_REGISTER (1'b1),
+      .OUTPUT_REGISTER(1'b1)
+  ) u_fourth (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .data_i  (data_q),
+      .format_i(every_format),
+      .keep_i  (use_q),
+      .power4_o(power4),
+      .middle_o(middle)
+  );
+
+  // Middle-ring turn: constant products, then their sums
+  sym_t [LANES-1:0] power4_q;
+  logic [LANES-1:0] middle_q;
+  product_t [LANES-1:0] product_q;
+  sym_t [LANES-1:0] turned_q;
+
+  always_ff @(posedge clk_i) begin
+    power4_q <= power4;
+    middle_q <= middle;
+  end
+
   always_ff @(posedge clk_i) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      partial_q[lane].re_by_re <= scale(decided[lane].re, decided[lane].outer_re);
-      partial_q[lane].im_by_im <= scale(decided[lane].im, decided[lane].outer_im);
-      partial_q[lane].im_by_re <= scale(decided[lane].im, decided[lane].outer_re);
-      partial_q[lane].re_by_im <= scale(decided[lane].re, decided[lane].outer_im);
-      partial_q[lane].negate   <= decided[lane].negate;
+      product_q[lane].cos_re   <= TURN_W'(TURN_COS) * TURN_W'(power4_q[lane].re);
+      product_q[lane].cos_im   <= TURN_W'(TURN_COS) * TURN_W'(power4_q[lane].im);
+      product_q[lane].sin_re   <= TURN_W'(TURN_SIN) * TURN_W'(power4_q[lane].re);
+      product_q[lane].sin_im   <= TURN_W'(TURN_SIN) * TURN_W'(power4_q[lane].im);
+      product_q[lane].power4   <= power4_q[lane];
+      product_q[lane].middle   <= middle_q[lane];
+      product_q[lane].negative <= power4_q[lane].im[SYM_W-1];
     end
   end
 
-  // z * conj(d), zero for lanes outside the partitioned formats. The window
-  // registers it on the way in.
-  always_comb begin
+  // s = +1 turns by (C + jS), s = -1 by (C - jS)
+  always_ff @(posedge clk_i) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      logic signed [PRODUCT_W-1:0] difference;
-      difference = PRODUCT_W'(partial_q[lane].im_by_re) - PRODUCT_W'(partial_q[lane].re_by_im);
-      if (use_q[1][lane%N]) begin
-        product[lane].re = PRODUCT_W'(partial_q[lane].re_by_re) +
-            PRODUCT_W'(partial_q[lane].im_by_im);
-        product[lane].im = partial_q[lane].negate ? -difference : difference;
+      logic signed [TURN_W-1:0] sum_re;
+      logic signed [TURN_W-1:0] sum_im;
+      if (product_q[lane].negative) begin
+        sum_re = product_q[lane].cos_re + product_q[lane].sin_im;
+        sum_im = product_q[lane].cos_im - product_q[lane].sin_re;
       end else begin
-        product[lane] = '0;
+        sum_re = product_q[lane].cos_re - product_q[lane].sin_im;
+        sum_im = product_q[lane].cos_im + product_q[lane].sin_re;
+      end
+      if (product_q[lane].middle) begin
+        turned_q[lane].re <= round_turn(sum_re);
+        turned_q[lane].im <= round_turn(sum_im);
+      end else begin
+        turned_q[lane] <= product_q[lane].power4;
       end
     end
   end
 
-  // Window sums of the products and their angles
-  logic signed [COMPONENTS-1:0][N-1:0][PRODUCT_W-1:0] window_in;
+  // Window sums of the turned powers and their angles
+  logic signed [COMPONENTS-1:0][N-1:0][SYM_W-1:0] window_in;
+  phase_t [LANES-1:0] angle;
   logic [LANES-1:0] nonzero;
-  logic [ON_DELAY-1:0] on_q;
 
   for (genvar lane = 0; lane < N; lane++) begin : g_window_in
-    assign window_in[0][lane] = product[lane].re;
-    assign window_in[1][lane] = product[lane].im;
-    assign window_in[2][lane] = product[N+lane].re;
-    assign window_in[3][lane] = product[N+lane].im;
+    assign window_in[0][lane] = turned_q[lane].re;
+    assign window_in[1][lane] = turned_q[lane].im;
+    assign window_in[2][lane] = turned_q[N+lane].re;
+    assign window_in[3][lane] = turned_q[N+lane].im;
   end
 
   tdr_cpe_window #(
       .N       (N),
       .WINDOW_W(WINDOW_W),
-      .INPUT_W (PRODUCT_W),
+      .INPUT_W (SYM_W),
       .SUM_W   (SUM_W)
   ) u_window (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .clear_i  (clear_i),
       .data_i   (window_in),
-      .gate_i   (gate_i),
-      .window_i (window_i),
-      .angle_o  (angle_o),
+      .gate_i   (gate_q),
+      .window_i (window_q),
+      .angle_o  (angle),
       .nonzero_o(nonzero)
   );
 
   // A window of 0 turns the stage off
+  logic [ON_DELAY-2:0] on_q;
+  logic [  GROUPS-1:0] on_group_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       on_q <= '0;
+      on_group_q <= '0;
     end else begin
-      on_q <= {on_q[ON_DELAY-2:0], window_i != '0};
+      on_q <= {on_q[ON_DELAY-3:0], window_q != '0};
+      on_group_q <= {GROUPS{on_q[ON_DELAY-2]}};
     end
   end
 
-  assign valid_o = on_q[ON_DELAY-1] ? nonzero : '0;
+  // Angle register, so the residual starts from a flop of this module
+  phase_t [LANES-1:0] angle_q;
+  logic   [LANES-1:0] nonzero_q;
 
-  // The real part of z*conj(d) is never negative
+  always_ff @(posedge clk_i) begin
+    angle_q   <= angle;
+    nonzero_q <= nonzero;
+  end
+
+  // Residual: half a turn removes the pi of the QPSK fourth power, and the
+  // quarter angle is added to the coarse estimate modulo a quarter turn
+  phase_t [LANES-1:0] estimate_q;
+  logic   [LANES-1:0] valid_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic fine_valid;
+      logic signed [COARSE_W-1:0] residual;
+      logic signed [COARSE_W-1:0] sum;
+      fine_valid = on_group_q[lane/GROUP] && nonzero_q[lane];
+      residual = {~angle_q[lane][PHASE_W-1], angle_q[lane][PHASE_W-2:2]};
+      sum = coarse_q[lane] + (fine_valid ? residual : '0);
+      estimate_q[lane] <= phase_t'(sum);
+      valid_q[lane] <= coarse_valid_q[lane] || fine_valid;
+    end
+  end
+
+  assign estimate_o = estimate_q;
+  assign valid_o = valid_q;
+
+  // A masked lane, whose fourth power is zero, enters the window as zero
   for (genvar lane = 0; lane < LANES; lane++) begin : g_check
-    `TDR_ASSERT(a_real_positive, $isunknown(product[lane]) || product[lane].re >= 0, clk_i, rst_ni)
+    `TDR_ASSERT(a_zero_stays, product_q[lane].power4 == '0 |=> turned_q[lane] == '0, clk_i, rst_ni)
   end
 
 endmodule
