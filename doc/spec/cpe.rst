@@ -59,9 +59,9 @@ Latency
 
 With TQ = ceil(log2(N)/2) and LA = 1 + floor(14/N),
 
-    cpe_latency(N) = 62 + 3*TQ + 256/N + LA
+    cpe_latency(N) = 70 + 3*TQ + 256/N + LA
 
-which is 133, 102, 85, 80 and 76 clocks for N = 4, 8, 16, 32 and 64. Data,
+which is 141, 110, 93, 88 and 84 clocks for N = 4, 8, 16, 32 and 64. Data,
 erase mask, ramps and sideband entering in clock c leave in clock c +
 cpe_latency(N), in every format. The fine residual is zero in PM-QPSK,
 PS-QPSK and PM-2-PPM-QPSK, and the joint lock turns y only in 128-SP-QAM and
@@ -76,8 +76,8 @@ Offset             Clocks after the input      Step
 =================  ==========================  =======================================
 A_c                6 + TQ + 128/N              coarse window length read
 A_e                26 + TQ + 128/N             coarse estimate e registered
-A_f                33 + 2*TQ + 256/N           fine window length read
-A_u                54 + 2*TQ + 256/N           unwrap
+A_f                39 + 2*TQ + 256/N           fine window length read
+A_u                62 + 2*TQ + 256/N           unwrap
 =================  ==========================  =======================================
 
 Positions
@@ -405,6 +405,8 @@ stays as short as it is without the lock:
     return_delay(N) = pal_latency(N) + foe_latency(N) + (A_u + 4)
                       + ceil(32/N) + ROTATE_LATENCY + 2, rounded up to even
 
+which is 160, 122, 102, 94 and 90 clocks for N = 4, 8, 16, 32 and 64.
+
 A quarter turn does not change a decision-directed error on the square
 grids, so the equalizer does not need J. In PS-QPSK both returned phases
 belong to the same cpe position N*c + k_u - D, the aligned pair whose y left
@@ -439,9 +441,9 @@ therefore sees an invalid predecessor and M = 0. The fine stage follows the
 same rule. A beat that entered in clock c0 or earlier contributes r = 0 to
 the fine windows of later beats, and is not used by the joint lock.
 
-For example, at N = 8 (L = 102) with a clear in clock 200, the beats that
-entered in clocks 99 to 200 leave invalid in clocks 201 to 302, and the beat
-entering in clock 201 leaves in clock 303 as the first beat after a reset
+For example, at N = 8 (L = 110) with a clear in clock 200, the beats that
+entered in clocks 91 to 200 leave invalid in clocks 201 to 310, and the beat
+entering in clock 201 leaves in clock 311 as the first beat after a reset
 would.
 
 Formats
@@ -498,11 +500,11 @@ running counts per lane over at most ten beats) are kept in registers.
 =====  ============  ============  ============  ============  ============  ============  ============  ==========  ========
 N      coarse lead   coarse trail  fine lead     fine trail    first delay   second delay  estimates     lock        total
 =====  ============  ============  ============  ============  ============  ============  ============  ==========  ========
-4      4x17x336      4x34x336      4x17x368      4x34x368      2x28x340      2x30x336      2x32x120      2x4x196     192 kbit
-8      4x9x672       4x18x672      4x9x736       4x18x736      2x21x680      2x22x672      2x21x240      2x2x392     222 kbit
-16     4x5x1344      4x10x1344     4x5x1472      4x10x1472     2x17x1360     2x18x1344     2x17x480      2x2x784     283 kbit
-32     4x3x2688      4x6x2688      4x3x2944      4x6x2944      2x15x2720     2x17x2688     2x15x960      2x2x1568    411 kbit
-64     4x2x5376      4x4x5376      4x2x5888      4x4x5888      2x14x5440     2x16x5376     2x14x1920     2x2x3136    661 kbit
+4      4x17x336      4x34x336      4x17x336      4x34x336      2x28x340      2x34x336      2x32x120      2x4x196     188 kbit
+8      4x9x672       4x18x672      4x9x672       4x18x672      2x21x680      2x26x672      2x24x240      2x2x392     222 kbit
+16     4x5x1344      4x10x1344     4x5x1344      4x10x1344     2x17x1360     2x22x1344     2x20x480      2x2x784     289 kbit
+32     4x3x2688      4x6x2688      4x3x2688      4x6x2688      2x15x2720     2x21x2688     2x19x960      2x2x1568    431 kbit
+64     4x2x5376      4x4x5376      4x2x5376      4x4x5376      2x14x5440     2x20x5376     2x18x1920     2x2x3136    707 kbit
 =====  ============  ============  ============  ============  ============  ============  ============  ==========  ========
 
 Each entry is RAMs x rows x bits. A fixed delay whose RAM is small enough
