@@ -9,8 +9,8 @@ estimator over a window centred on each symbol, which in PM-16-QAM and
 128-SP-QAM takes the inner and outer rings only. In those two formats the
 fine stage follows. It derotates each symbol by its coarse estimate, turns
 the middle-ring symbols onto the QPSK points of the other rings and applies
-Viterbi-and-Viterbi over a second window to every symbol. The coarse
-estimate plus the residual is unwrapped against the previous symbol.
+Viterbi-and-Viterbi over a second window to every symbol. The resulting
+estimate is unwrapped against the previous symbol.
 Both windows cross lane and beat boundaries, so each stage keeps a look-ahead
 of 128 symbols. In 128-SP-QAM and PS-QPSK a joint lock follows, which turns y
 by a quarter turn wherever odd parity dominates. cpe also counts cycle slips
@@ -63,7 +63,7 @@ With TQ = ceil(log2(N)/2) and LA = 1 + floor(14/N),
 
 which is 133, 102, 85, 80 and 76 clocks for N = 4, 8, 16, 32 and 64. Data,
 erase mask, ramps and sideband entering in clock c leave in clock c +
-cpe_latency(N), in every format. The fine residual is zero in PM-QPSK,
+cpe_latency(N), in every format. The fine stage sums nothing in PM-QPSK,
 PS-QPSK and PM-2-PPM-QPSK, and the joint lock turns y only in 128-SP-QAM and
 PS-QPSK. Where a stage changes nothing, the data only waits. Only the
 rotations change the data, and only a clear changes the sideband (see Clear).
@@ -143,7 +143,7 @@ inner and outer rings, which form two QPSK sets. The fine stage derotates
 every symbol by its coarse estimate, turns each middle-ring symbol onto the
 QPSK points of the other rings by the angle of its hard decision, and applies
 Viterbi-and-Viterbi again, now to every symbol. The angle of that second
-window sum is a residual phase, which is added to the coarse estimate.
+window sum is the two-stage estimate.
 
 Each symbol is first derotated by its coarse estimate with tdr_rotate
 (*Rotator*), z[n] = rotate(x[n], e[n] mod 2^16), and likewise for y with the
@@ -174,11 +174,26 @@ symbol whose lane is erased, whose beat is invalid, whose format (by the
 generation rule at ``commit_x`` of its input beat) is other than PM-16-QAM or
 128-SP-QAM, and for beats that entered at or before a clear.
 
+The coarse estimates slide with n, so the fine window sums its terms in the
+frame of the input rather than each in its own coarse frame. Each r is turned
+back by four times its own coarse estimate with tdr_rotate:
+
+    q[n] = rotate(r[n], (-4*e[n]) mod 2^16)
+
+For an inner or outer ring symbol q is then the plain fourth power of x[n]
+in foe's arithmetic, and for a middle-ring symbol it is that fourth power
+turned by s*4*theta, with s decided in the coarse frame. Were the r summed as
+they are, the angle of their sum would be a residual against the mean of e
+over the fine window rather than against e[n], and the difference between
+the two, as large as the coarse estimate's own noise, would stay in the
+result. An invalid e turns by 0. Note that rotate with phase 0 is not exactly
+the identity (*Rotator*, Arithmetic), and the model must follow it there too.
+
 For output position n with fine window Wf and Hf = floor(Wf/2), the window
 covers positions n - Hf to n - Hf + Wf - 1, as the coarse window does
 (Wf = 20 covers n-10 to n+9, and Wf = 21 covers n-10 to n+10), and
 
-    F[n] = sum of r[k] over the window
+    F[n] = sum of q[k] over the window
 
 separately for re and im. The sums are exact in 21 bits, as the coarse ones.
 Positions before the first clock after reset contribute zero. The window
@@ -186,29 +201,26 @@ length of a beat follows the rule of the coarse window, with the fine
 configuration read at A_f.
 
 phi_f[n] is the CORDIC angle of F[n] (*Frequency offset estimator*, Angle,
-with 21-bit inputs held in 23 bits). The residual is found the way the coarse
-estimate is, with the half turn of the QPSK fourth power removed:
+with 21-bit inputs held in 23 bits). The fine estimate is found the way the
+coarse estimate is, with the half turn of the QPSK fourth power removed:
 
-    delta[n] = ((phi_f[n] + 32768) mod 2^16, read as signed 16-bit) >>> 2
+    g[n] = ((phi_f[n] + 32768) mod 2^16, read as signed 16-bit) >>> 2
 
-when the beat's ``window_fine`` is not 0 and F[n] is not (0, 0), and the fine
-estimate is then valid. Otherwise delta[n] = 0 and the fine estimate is
-invalid. delta lies in -8192 to 8191.
+It is valid when the beat's ``window_fine`` is not 0 and F[n] is not (0, 0).
+g lies in -8192 to 8191 and is the coarse estimate plus the residual of the
+second stage, both taken over the fine window. The combined estimate is
 
-The combined estimate adds the residual to the coarse estimate and brings
-the sum back to -pi/4 to pi/4:
-
-    f[n] = ((e[n] + delta[n] + 8192) mod 16384) - 8192
+* f[n] = g[n] when the fine estimate is valid
+* f[n] = e[n] otherwise
 
 It is valid when the coarse or the fine estimate is valid and the beat
 entered after the last clear. An invalid combined estimate has f[n] = 0. In
-PM-QPSK, PS-QPSK and PM-2-PPM-QPSK every r is zero, so f = e.
+PM-QPSK, PS-QPSK and PM-2-PPM-QPSK every r is zero, so F is zero and f = e.
 
 Neighbouring symbols whose coarse estimates sit on either side of +/-pi/4
 are derotated a quarter turn apart. Their fourth powers, and so their middle
-ring decisions and their r, do not change under a quarter turn, so they still
-add up coherently, and delta is a residual against each symbol's own e modulo
-pi/2.
+ring decisions and their r, do not change under a quarter turn, and 4*e
+turns by a whole turn between them, so their q still add up coherently.
 
 Unwrap
 ------
@@ -227,8 +239,8 @@ previous position (lane N-1 of the previous clock for lane 0):
 
 M and the previous estimate start at 0 and invalid. The RTL forms the running
 M of a beat with a prefix tree over the lanes, and only M and the last
-estimate carry from one beat to the next. phi[n] equals the coarse estimate
-plus the correction modulo pi/2, and the unwrap picks the quadrant.
+estimate carry from one beat to the next. phi[n] equals the combined estimate
+f[n] modulo pi/2, and the unwrap picks the quadrant.
 
 Each symbol is derotated by phi[n] through tdr_rotate, giving u[n], and the
 joint lock below turns u of y by a quarter turn where J[n] is 1:
@@ -299,7 +311,7 @@ that a valid beat with at least one counted slip in x (y) leaves cpe.
 
 The invariant is that ``|phi[n] - phi[n-1]|``, taken modulo 2^16 as a signed
 value, is at most 8192 (pi/4) except at a counted slip. phi is the final
-phase (coarse plus correction, and for y the quarter turn of the joint lock),
+phase (the unwrapped combined estimate, and for y the quarter turn of the joint lock),
 and the invariant is a concurrent assertion in the RTL.
 
 Which slips can be seen depends on the format. An abrupt rotation by pi/2 of
@@ -485,7 +497,7 @@ four lane flags (fine stage, joint lock, the 16-QAM grid of the lock and
 PS-QPSK for the return) wait in a first delay up to the coarse derotation, and
 the same without the fine-stage flag in a second delay up to the final
 derotation. The coarse estimates (14 bits and a valid bit per polarization)
-wait for the fine correction in a third delay, and the derotated symbols and
+wait for the fine estimate in a third delay, and the derotated symbols and
 erase mask wait for the joint lock in a fourth. Each store is built from
 ping-pong pairs of one-port RAMs through ``tdr_ram_sp``. In a window history
 one pair is written in the clock the beat arrives and the other one clock
