@@ -1092,10 +1092,13 @@ static void check_cpe_fine_stage(void)
   long expected = lround(0.25 / TDR_TWO_PI * 65536.0);
   check(returns > 0 && worst == expected, "cpe middle ring alone with the fine stage off returns phase 0", worst,
         expected);
-  /* The residual is taken after the rotator, which drops the low 6 bits of e */
+  /*
+   * The rotators read only the top 10 bits of e and of -4*e, which leaves the
+   * two-stage estimate up to 63 units high.
+   */
   for (unsigned window_fine = 0; window_fine <= 20; window_fine += 20) {
     cpe_fixed_phase(0, 0.6, window_fine, &worst, &returns, &cases);
-    check(returns > 0 && worst <= 88, "cpe all rings at 0.6 rad: phase error (units)", worst, 88);
+    check(returns > 0 && worst <= 80, "cpe all rings at 0.6 rad: phase error (units)", worst, 80);
   }
 }
 

@@ -64,7 +64,7 @@ struct tdr_cpe {
 
   /* Window inputs, coarse estimates and total phases by position, entries by clock */
   tdr_cplx_t v[2][CPE_RING];
-  tdr_cplx_t r[2][CPE_RING];
+  tdr_cplx_t q[2][CPE_RING];
   tdr_acc_t e[2][CPE_RING];
   unsigned char e_valid[2][CPE_RING];
   uint16_t total[2][CPE_RING];
@@ -137,7 +137,7 @@ void tdr_cpe_reset(tdr_cpe_t *cpe)
   cpe->delay = 0;
   tdr_gen_track_reset(&cpe->track);
   memset(cpe->v, 0, sizeof(cpe->v));
-  memset(cpe->r, 0, sizeof(cpe->r));
+  memset(cpe->q, 0, sizeof(cpe->q));
   memset(cpe->e, 0, sizeof(cpe->e));
   memset(cpe->e_valid, 0, sizeof(cpe->e_valid));
   memset(cpe->total, 0, sizeof(cpe->total));
@@ -233,21 +233,7 @@ static int cpe_window_fine(unsigned setting)
   return setting > CPE_MAX_WINDOW ? CPE_MAX_WINDOW : (int)setting;
 }
 
-/* Back into -pi/4 to pi/4 */
-static tdr_acc_t cpe_wrap_quarter(tdr_acc_t value)
-{
-#ifdef TDR_MODEL_DOUBLE
-  double wrapped = fmod(value + CPE_EIGHTH, (double)CPE_QUARTER);
-  if (wrapped < 0) {
-    wrapped += CPE_QUARTER;
-  }
-  return wrapped - CPE_EIGHTH;
-#else
-  return (((value + CPE_EIGHTH) % CPE_QUARTER + CPE_QUARTER) % CPE_QUARTER) - CPE_EIGHTH;
-#endif
-}
-
-/* Derotation by the coarse estimate, exact in the double build */
+/* Derotation, exact in the double build */
 static tdr_cplx_t cpe_derotate(tdr_cplx_t value, tdr_acc_t angle)
 {
 #ifdef TDR_MODEL_DOUBLE
@@ -355,11 +341,13 @@ static void cpe_coarse(tdr_cpe_t *cpe, const cpe_entry_t *entry, int64_t source)
         }
       }
 
-      tdr_cplx_t r = {0, 0};
+      /* Back in the input's frame, so that the fine window sums against e[n] */
+      tdr_cplx_t q = {0, 0};
       if (!entry->stale && ((entry->fine >> k) & 1)) {
-        r = cpe_fine_input(cpe, cpe_derotate(data[k], e));
+        tdr_cplx_t r = cpe_fine_input(cpe, cpe_derotate(data[k], e));
+        q = cpe_derotate(r, -4 * e);
       }
-      cpe->r[pol][slot] = r;
+      cpe->q[pol][slot] = q;
     }
   }
 }
@@ -381,7 +369,7 @@ static tdr_cplx_t cpe_quarter_turn(tdr_cplx_t value)
   return out;
 }
 
-/* Fine residual, unwrap and derotation of the beat that entered in clock source */
+/* Fine estimate, unwrap and derotation of the beat that entered in clock source */
 static void cpe_unwrap(tdr_cpe_t *cpe, cpe_entry_t *entry, int64_t source, unsigned threshold)
 {
   int n = cpe->n;
@@ -401,19 +389,21 @@ static void cpe_unwrap(tdr_cpe_t *cpe, cpe_entry_t *entry, int64_t source, unsig
         cpe->last_e[pol] = 0;
         cpe->quarter[pol] = 0;
       } else {
-        tdr_acc_t delta = 0;
+        tdr_acc_t f = cpe->e[pol][slot];
         int fine_valid = 0;
         if (entry->window_fine > 0) {
           tdr_acc_t sum_re;
           tdr_acc_t sum_im;
-          cpe_window_sum(cpe->r[pol], position, entry->window_fine, &sum_re, &sum_im);
+          cpe_window_sum(cpe->q[pol], position, entry->window_fine, &sum_re, &sum_im);
           if (!(sum_re == 0 && sum_im == 0)) {
-            delta = TDR_SHR(cpe_signed(tdr_cordic_angle(sum_re, sum_im) + 32768), 2);
+            f = TDR_SHR(cpe_signed(tdr_cordic_angle(sum_re, sum_im) + 32768), 2);
             fine_valid = 1;
           }
         }
         int valid = cpe->e_valid[pol][slot] || fine_valid;
-        tdr_acc_t f = valid ? cpe_wrap_quarter(cpe->e[pol][slot] + delta) : 0;
+        if (!valid) {
+          f = 0;
+        }
 
         int turn = 0;
         tdr_acc_t diff = f - cpe->last_e[pol];
@@ -579,7 +569,7 @@ void tdr_cpe_step(tdr_cpe_t *cpe, const tdr_cpe_in_t *in, tdr_cpe_out_t *out)
   if (in->clear) {
     cpe->clear_clock = c;
     memset(cpe->v, 0, sizeof(cpe->v));
-    memset(cpe->r, 0, sizeof(cpe->r));
+    memset(cpe->q, 0, sizeof(cpe->q));
     memset(cpe->lock_used, 0, sizeof(cpe->lock_used));
     memset(cpe->lock_odd, 0, sizeof(cpe->lock_odd));
     for (int i = 0; i < CPE_BEATS; i++) {
