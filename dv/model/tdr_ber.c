@@ -78,8 +78,8 @@ int tdr_ber_run(int format, double esn0_db, long symbols, uint64_t seed, int sym
    * windows. At the reset value of 2^8 beats its jitter costs PM-16-QAM about
    * 0.1 dB more, which leaves too little of the tolerance. Only a third of the
    * 16-QAM points carry the coarse estimate, so that window is longer. The
-   * fine window follows it, because the residual of a fine window of 20 adds
-   * its own noise to the long coarse average and costs about 0.17 dB.
+   * two-stage estimate is taken over the fine window, so it is as long. At
+   * the reset fine window of 20 the crossing moves 0.2 dB later.
    */
   pend.cfg.foe.block_log2 = BER_FOE_BLOCK_LOG2;
   if (qam) {
