@@ -830,7 +830,7 @@ table says otherwise.
      - what it checks
    * - qam
      - PM-16-QAM, 16 dB
-     - both stages, with the residual added to every coarse estimate
+     - both stages, with the fine estimate in place of the coarse one
    * - qam_coarse
      - as qam, Wf = 0
      - the coarse estimate alone, with the fine stage off
