@@ -4,13 +4,13 @@
 // symbol is the difference of two reads, one ahead of it and one behind. Each
 // lane takes the angle of its sum and divides by four (Viterbi-and-Viterbi).
 // In the 16-QAM formats the fine stage turns the middle ring of the
-// coarse-derotated symbols onto the other rings and adds the quarter angle of
-// a second window to the coarse estimate. The sum is unwrapped against the
-// lane before it with a prefix tree over the quadrant steps. The data wait
-// in fixed delays for both look-aheads, and the total carrier phase of the
-// equalizer's update lanes is returned for its decision-directed rules. In
-// 128-SP-QAM and PS-QPSK a joint lock turns y by a quarter turn where odd
-// parity dominates.
+// coarse-derotated symbols onto the other rings, rotates every term back into
+// the input's frame and takes the quarter angle of a second window in place of
+// the coarse estimate. The estimate is unwrapped against the lane before it
+// with a prefix tree over the quadrant steps. The data wait in fixed delays
+// for both look-aheads, and the total carrier phase of the equalizer's update
+// lanes is returned for its decision-directed rules. In 128-SP-QAM and
+// PS-QPSK a joint lock turns y by a quarter turn where odd parity dominates.
 module tdr_cpe
   import tdr_pkg::*;
   import tdr_rotate_pkg::*;
@@ -68,9 +68,9 @@ module tdr_cpe
   localparam int AT_COARSE = AT_ANGLE + 1;
   localparam int AT_DEROTATED = AT_COARSE + ROTATE_LATENCY;
   // Fine stage from the derotated symbols: its input register, fourth power,
-  // border register, turn products and sums, then the window's input
-  // register and prefix tree
-  localparam int FINE_GATE = 10 + PREFIX_LATENCY;
+  // border register, turn products and sums, back rotation, then the
+  // window's input register and prefix tree
+  localparam int FINE_GATE = 10 + ROTATE_LATENCY + PREFIX_LATENCY;
   localparam int FINE_CONFIG = FINE_GATE + LOOK_BEATS;
   localparam int FINE_ANGLE = FINE_CONFIG + 4 + ANGLE_LATENCY;
   localparam int AT_FINE_GATE = AT_DEROTATED + FINE_GATE;
@@ -359,7 +359,7 @@ module tdr_cpe
       .bound_o (fine_cfg_bound)
   );
 
-  // Coarse estimates wait for the fine residual
+  // Coarse estimates wait for the fine estimate
   lane_coarse_t [N-1:0] coarse_in;
   lane_coarse_t [N-1:0] coarse_late;
   logic signed [LANES-1:0][COARSE_W-1:0] coarse_wait;
@@ -388,9 +388,9 @@ module tdr_cpe
       .data_o(coarse_late)
   );
 
-  // Combined estimate, coarse plus residual. The gate is taken a clock
-  // earlier than the coarse stage's, because the fine stage registers it
-  // before the window does.
+  // Combined estimate, fine where it is valid and coarse elsewhere. The gate
+  // is taken a clock earlier than the coarse stage's, because the fine stage
+  // registers it before the window does.
   phase_t [LANES-1:0] final_estimate;
   logic   [LANES-1:0] final_valid;
 
@@ -405,6 +405,7 @@ module tdr_cpe
       .use_i         (partition_q[ROTATE_LATENCY-1]),
       .gate_i        (fresh_q[AT_FINE_GATE-2]),
       .window_i      (fine_cfg_new.window_fine),
+      .early_coarse_i(coarse_q),
       .coarse_i      (coarse_wait),
       .coarse_valid_i(coarse_wait_valid),
       .estimate_o    (final_estimate),

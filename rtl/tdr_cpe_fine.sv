@@ -3,11 +3,13 @@
 // The fourth power of every coarse-derotated symbol is taken without a ring
 // selection, and a middle-ring symbol is turned by exp(+/-j*4*atan(1/2)),
 // with the sign from the imaginary part of its fourth power, onto the points
-// of the other rings. The turned powers go through the same window as the
-// coarse stage, and the quarter angle of each lane's window sum is a residual
-// that is added to the lane's coarse estimate modulo a quarter turn.
+// of the other rings. Each turned power is rotated back by four times its own
+// coarse estimate, so that the window sums every term in the frame of the
+// input. The quarter angle of a lane's window sum then replaces its coarse
+// estimate wherever the sum is not zero.
 module tdr_cpe_fine
   import tdr_pkg::*;
+  import tdr_rotate_pkg::*;
 #(
     parameter int N = 8,
     parameter int WINDOW_W = 9
@@ -22,6 +24,7 @@ module tdr_cpe_fine
     input  logic        [       N-1:0]              use_i,
     input  logic                                    gate_i,
     input  logic        [WINDOW_W-1:0]              window_i,
+    input  logic signed [     2*N-1:0][PHASE_W-3:0] early_coarse_i,
     input  logic signed [     2*N-1:0][PHASE_W-3:0] coarse_i,
     input  logic        [     2*N-1:0]              coarse_valid_i,
     output phase_t      [     2*N-1:0]              estimate_o,
@@ -45,6 +48,17 @@ module tdr_cpe_fine
   localparam int TURN_COS = -287;
   localparam int TURN_SIN = 983;
   localparam int TURN_W = SYM_W + 11;
+
+  // Table step of the fold and a quarter wave in table entries
+  localparam int FOLD_STEP_W = 10;
+  localparam int FOLD_QUARTER = 1 << (ROTATE_INDEX_W - 1);
+
+  // The coarse estimates come straight from the coarse stage, a rotator's
+  // latency ahead of data_i, and the turned power is ready 9 clocks after
+  // data_i. The table step of the back rotation waits for the difference,
+  // less the input register and the table read.
+  localparam int TURN_LATENCY = 9;
+  localparam int STEP_STAGES = ROTATE_LATENCY + TURN_LATENCY - 2;
 
   // Copies of the stage-on flag, one per group of lanes
   localparam int GROUP = 8;
@@ -78,12 +92,14 @@ module tdr_cpe_fine
   logic [LANES-1:0] use_q;
   logic gate_q;
   logic [WINDOW_W-1:0] window_q;
+  logic signed [LANES-1:0][COARSE_W-1:0] early_coarse_q;
   logic signed [LANES-1:0][COARSE_W-1:0] coarse_q;
   logic [LANES-1:0] coarse_valid_q;
 
   always_ff @(posedge clk_i) begin
     data_q <= data_i;
     use_q <= {use_i, use_i};
+    early_coarse_q <= early_coarse_i;
     coarse_q <= coarse_i;
     coarse_valid_q <= coarse_valid_i;
   end
@@ -174,16 +190,88 @@ module tdr_cpe_fine
     end
   end
 
-  // Window sums of the turned powers and their angles
+  // Table step of the back rotation by -4*e. Only the top ten bits of -4*e
+  // reach the table, and they are bits 13 to 4 of -e, so only those wait.
+  logic [STEP_STAGES-1:0][LANES-1:0][FOLD_STEP_W-1:0] step_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      step_q[0][lane] <= FOLD_STEP_W'(COARSE_W'(-early_coarse_q[lane]) >> (COARSE_W - FOLD_STEP_W));
+    end
+    for (int stage = 1; stage < STEP_STAGES; stage++) begin
+      step_q[stage] <= step_q[stage-1];
+    end
+  end
+
+  // Table read in the clock before the turned power reaches the rotator
+  rotate_value_t [LANES-1:0] back_d;
+  rotate_value_t [LANES-1:0] back_q;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_back
+    logic [FOLD_STEP_W-1:0] step;
+    logic [1:0] quadrant;
+    logic [ROTATE_INDEX_W-1:0] near_index;
+    logic [ROTATE_INDEX_W-1:0] far_index;
+    rotate_index_t index;
+
+    assign step = step_q[STEP_STAGES-1][lane];
+    assign quadrant = step[FOLD_STEP_W-1-:2];
+    assign near_index = {1'b0, step[ROTATE_INDEX_W-2:0]};
+    assign far_index = ROTATE_INDEX_W'(FOLD_QUARTER) - near_index;
+
+    assign index.cos_index = quadrant[0] ? near_index : far_index;
+    assign index.sin_index = quadrant[0] ? far_index : near_index;
+    assign index.cos_negate = quadrant[1] ^ quadrant[0];
+    assign index.sin_negate = quadrant[1];
+    assign index.cos_clip = !index.cos_negate &&
+        index.cos_index >= ROTATE_INDEX_W'(FOLD_QUARTER - 1);
+    assign index.sin_clip = !index.sin_negate &&
+        index.sin_index >= ROTATE_INDEX_W'(FOLD_QUARTER - 1);
+
+    tdr_rotate_table u_cos (
+        .index_i(index.cos_index),
+        .value_o(back_d[lane].cos_value)
+    );
+
+    tdr_rotate_table u_sin (
+        .index_i(index.sin_index),
+        .value_o(back_d[lane].sin_value)
+    );
+
+    assign back_d[lane].cos_negate = index.cos_negate;
+    assign back_d[lane].sin_negate = index.sin_negate;
+    assign back_d[lane].cos_clip   = index.cos_clip;
+    assign back_d[lane].sin_clip   = index.sin_clip;
+  end
+
+  always_ff @(posedge clk_i) begin
+    back_q <= back_d;
+  end
+
+  // Back into the input's frame
+  sym_t [LANES-1:0] framed;
+
+  tdr_rotate_core #(
+      .LANES(LANES)
+  ) u_back_rotate (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .data_i (turned_q),
+      .value_i(back_q),
+      .data_o (framed)
+  );
+
+  // Window sums of the framed powers and their angles. The window registers
+  // the rotator's output on the way in.
   logic signed [COMPONENTS-1:0][N-1:0][SYM_W-1:0] window_in;
   phase_t [LANES-1:0] angle;
   logic [LANES-1:0] nonzero;
 
   for (genvar lane = 0; lane < N; lane++) begin : g_window_in
-    assign window_in[0][lane] = turned_q[lane].re;
-    assign window_in[1][lane] = turned_q[lane].im;
-    assign window_in[2][lane] = turned_q[N+lane].re;
-    assign window_in[3][lane] = turned_q[N+lane].im;
+    assign window_in[0][lane] = framed[lane].re;
+    assign window_in[1][lane] = framed[lane].im;
+    assign window_in[2][lane] = framed[N+lane].re;
+    assign window_in[3][lane] = framed[N+lane].im;
   end
 
   tdr_cpe_window #(
@@ -216,7 +304,7 @@ module tdr_cpe_fine
     end
   end
 
-  // Angle register, so the residual starts from a flop of this module
+  // Angle register, so the selection starts from a flop of this module
   phase_t [LANES-1:0] angle_q;
   logic   [LANES-1:0] nonzero_q;
 
@@ -225,20 +313,20 @@ module tdr_cpe_fine
     nonzero_q <= nonzero;
   end
 
-  // Residual: half a turn removes the pi of the QPSK fourth power, and the
-  // quarter angle is added to the coarse estimate modulo a quarter turn
+  // Combined estimate: half a turn removes the pi of the QPSK fourth power,
+  // and the coarse estimate stands in where the fine sum is zero or off
   phase_t [LANES-1:0] estimate_q;
   logic   [LANES-1:0] valid_q;
 
   always_ff @(posedge clk_i) begin
     for (int lane = 0; lane < LANES; lane++) begin
       logic fine_valid;
-      logic signed [COARSE_W-1:0] residual;
-      logic signed [COARSE_W-1:0] sum;
+      logic signed [COARSE_W-1:0] fine;
+      logic signed [COARSE_W-1:0] selected;
       fine_valid = on_group_q[lane/GROUP] && nonzero_q[lane];
-      residual = {~angle_q[lane][PHASE_W-1], angle_q[lane][PHASE_W-2:2]};
-      sum = coarse_q[lane] + (fine_valid ? residual : '0);
-      estimate_q[lane] <= phase_t'(sum);
+      fine = {~angle_q[lane][PHASE_W-1], angle_q[lane][PHASE_W-2:2]};
+      selected = fine_valid ? fine : coarse_q[lane];
+      estimate_q[lane] <= phase_t'(selected);
       valid_q[lane] <= coarse_valid_q[lane] || fine_valid;
     end
   end
@@ -246,9 +334,15 @@ module tdr_cpe_fine
   assign estimate_o = estimate_q;
   assign valid_o = valid_q;
 
-  // A masked lane, whose fourth power is zero, enters the window as zero
+  // A masked lane, whose fourth power is zero, enters the window as zero.
+  // The coarse estimates are unknown until the first beats have passed the
+  // coarse stage, so the rotation is checked only with a known table read.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_check
     `TDR_ASSERT(a_zero_stays, product_q[lane].power4 == '0 |=> turned_q[lane] == '0, clk_i, rst_ni)
+    `TDR_ASSERT(
+        a_zero_rotates,
+        turned_q[lane] == '0 && !$isunknown(back_q[lane]) |-> ##ROTATE_LATENCY framed[lane] == '0,
+        clk_i, rst_ni)
   end
 
 endmodule
