@@ -59,9 +59,9 @@ Latency
 
 With TQ = ceil(log2(N)/2) and LA = 1 + floor(14/N),
 
-    cpe_latency(N) = 70 + 3*TQ + 256/N + LA
+    cpe_latency(N) = 73 + 3*TQ + 256/N + LA
 
-which is 141, 110, 93, 88 and 84 clocks for N = 4, 8, 16, 32 and 64. Data,
+which is 144, 113, 96, 91 and 87 clocks for N = 4, 8, 16, 32 and 64. Data,
 erase mask, ramps and sideband entering in clock c leave in clock c +
 cpe_latency(N), in every format. The fine stage sums nothing in PM-QPSK,
 PS-QPSK and PM-2-PPM-QPSK, and the joint lock turns y only in 128-SP-QAM and
@@ -76,8 +76,8 @@ Offset             Clocks after the input      Step
 =================  ==========================  =======================================
 A_c                6 + TQ + 128/N              coarse window length read
 A_e                26 + TQ + 128/N             coarse estimate e registered
-A_f                39 + 2*TQ + 256/N           fine window length read
-A_u                62 + 2*TQ + 256/N           unwrap
+A_f                42 + 2*TQ + 256/N           fine window length read
+A_u                65 + 2*TQ + 256/N           unwrap
 =================  ==========================  =======================================
 
 Positions
@@ -417,7 +417,7 @@ stays as short as it is without the lock:
     return_delay(N) = pal_latency(N) + foe_latency(N) + (A_u + 4)
                       + ceil(32/N) + ROTATE_LATENCY + 2, rounded up to even
 
-which is 160, 122, 102, 94 and 90 clocks for N = 4, 8, 16, 32 and 64.
+which is 164, 126, 106, 98 and 92 clocks for N = 4, 8, 16, 32 and 64.
 
 A quarter turn does not change a decision-directed error on the square
 grids, so the equalizer does not need J. In PS-QPSK both returned phases
@@ -453,9 +453,9 @@ therefore sees an invalid predecessor and M = 0. The fine stage follows the
 same rule. A beat that entered in clock c0 or earlier contributes r = 0 to
 the fine windows of later beats, and is not used by the joint lock.
 
-For example, at N = 8 (L = 110) with a clear in clock 200, the beats that
-entered in clocks 91 to 200 leave invalid in clocks 201 to 310, and the beat
-entering in clock 201 leaves in clock 311 as the first beat after a reset
+For example, at N = 8 (L = 113) with a clear in clock 200, the beats that
+entered in clocks 88 to 200 leave invalid in clocks 201 to 313, and the beat
+entering in clock 201 leaves in clock 314 as the first beat after a reset
 would.
 
 Formats
@@ -507,16 +507,19 @@ later, so that every clock one RAM of each parity is free and any two
 neighbouring beats can be read. A fixed delay needs one pair. Every history
 and delay registers its input before the RAMs, and the RAMs are written from
 registers of the same store. The parity counts of the joint lock (two 6-bit
-running counts per lane over at most ten beats) are kept in registers.
+running counts per lane over at most ten beats) are kept in registers, and so
+is the table step of the fine stage's rotation by -4*e (the top 10 bits of -e
+per lane and polarization), which waits ten clocks from the coarse estimate
+to its r.
 
 =====  ============  ============  ============  ============  ============  ============  ============  ==========  ========
 N      coarse lead   coarse trail  fine lead     fine trail    first delay   second delay  estimates     lock        total
 =====  ============  ============  ============  ============  ============  ============  ============  ==========  ========
-4      4x17x336      4x34x336      4x17x336      4x34x336      2x28x340      2x34x336      2x32x120      2x4x196     188 kbit
-8      4x9x672       4x18x672      4x9x672       4x18x672      2x21x680      2x26x672      2x24x240      2x2x392     222 kbit
-16     4x5x1344      4x10x1344     4x5x1344      4x10x1344     2x17x1360     2x22x1344     2x20x480      2x2x784     289 kbit
-32     4x3x2688      4x6x2688      4x3x2688      4x6x2688      2x15x2720     2x21x2688     2x19x960      2x2x1568    431 kbit
-64     4x2x5376      4x4x5376      4x2x5376      4x4x5376      2x14x5440     2x20x5376     2x18x1920     2x2x3136    707 kbit
+4      4x17x336      4x34x336      4x17x336      4x34x336      2x28x340      2x35x336      2x64x120      2x4x196     197 kbit
+8      4x9x672       4x18x672      4x9x672       4x18x672      2x21x680      2x28x672      2x26x240      2x2x392     225 kbit
+16     4x5x1344      4x10x1344     4x5x1344      4x10x1344     2x17x1360     2x24x1344     2x22x480      2x2x784     296 kbit
+32     4x3x2688      4x6x2688      4x3x2688      4x6x2688      2x15x2720     2x22x2688     2x20x960      2x2x1568    438 kbit
+64     4x2x5376      4x4x5376      4x2x5376      4x4x5376      2x14x5440     2x21x5376     2x19x1920     2x2x3136    722 kbit
 =====  ============  ============  ============  ============  ============  ============  ============  ==========  ========
 
 Each entry is RAMs x rows x bits. A fixed delay whose RAM is small enough
