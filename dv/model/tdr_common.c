@@ -66,9 +66,9 @@ static int cpe_tq(int sym_per_clk)
 
 int tdr_cpe_coarse_read(int n) { return 6 + cpe_tq(n) + 128 / n; }
 int tdr_cpe_coarse_done(int n) { return 26 + cpe_tq(n) + 128 / n; }
-int tdr_cpe_fine_read(int n) { return 39 + 2 * cpe_tq(n) + 256 / n; }
-int tdr_cpe_unwrap(int n) { return 62 + 2 * cpe_tq(n) + 256 / n; }
-int tdr_cpe_latency(int n) { return 70 + 3 * cpe_tq(n) + 256 / n + 1 + 14 / n; }
+int tdr_cpe_fine_read(int n) { return 42 + 2 * cpe_tq(n) + 256 / n; }
+int tdr_cpe_unwrap(int n) { return 65 + 2 * cpe_tq(n) + 256 / n; }
+int tdr_cpe_latency(int n) { return 73 + 3 * cpe_tq(n) + 256 / n + 1 + 14 / n; }
 
 int tdr_det_latency(int sym_per_clk) { (void)sym_per_clk; return 3; }
 int tdr_dif_latency(int sym_per_clk) { (void)sym_per_clk; return 3; }
