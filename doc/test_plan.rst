@@ -1032,8 +1032,9 @@ results table.
        symbols
    * - PM-16-QAM phase accuracy against the double model
      - accept-phase
-     - every point within 1% of the double model, the fine stage better than
-       the coarse one at 16 dB
+     - every point within 0.5% of the double model, and the two-stage
+       estimate better than the coarse one at 16 dB (0.0453 against
+       0.0659 rad at W = 20, 0.0349 against 0.0364 rad at W = 200)
    * - pi/2 slip costs at most four symbol errors and is counted
      - rotation
      - passes in every format. PS-QPSK (D = 16) and 128-SP-QAM (D = 0,
