@@ -6,7 +6,9 @@
 module tdr_cpe_angle
   import tdr_pkg::*;
 #(
-    parameter int WIDTH = 21
+    parameter int WIDTH = 21,
+    // 1 registers the value before the fold, one clock more
+    parameter bit INPUT_REGISTER = 1'b0
 ) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
@@ -51,20 +53,36 @@ module tdr_cpe_angle
     logic [ANGLE_W-1:0] angle;
   } vector_t;
 
+  logic signed [WIDTH-1:0] re;
+  logic signed [WIDTH-1:0] im;
   vector_t [STAGES-1:0] stage_d;
   vector_t [STAGES-1:0] stage_q;
   phase_t angle_d;
   phase_t angle_q;
 
+  if (INPUT_REGISTER) begin : g_input_register
+    logic signed [WIDTH-1:0] re_q;
+    logic signed [WIDTH-1:0] im_q;
+    always_ff @(posedge clk_i) begin
+      re_q <= re_i;
+      im_q <= im_i;
+    end
+    assign re = re_q;
+    assign im = im_q;
+  end else begin : g_input_wire
+    assign re = re_i;
+    assign im = im_i;
+  end
+
   // Fold into the right half-plane
   always_comb begin
-    if (re_i < 0) begin
-      stage_d[0].re = -VECTOR_W'(re_i);
-      stage_d[0].im = -VECTOR_W'(im_i);
+    if (re < 0) begin
+      stage_d[0].re = -VECTOR_W'(re);
+      stage_d[0].im = -VECTOR_W'(im);
       stage_d[0].angle = HALF_TURN;
     end else begin
-      stage_d[0].re = VECTOR_W'(re_i);
-      stage_d[0].im = VECTOR_W'(im_i);
+      stage_d[0].re = VECTOR_W'(re);
+      stage_d[0].im = VECTOR_W'(im);
       stage_d[0].angle = '0;
     end
   end

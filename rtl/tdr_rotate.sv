@@ -2,12 +2,16 @@
 //
 // Each phase is folded into quarter-wave table addresses and read from the
 // table, and the rotation itself runs in tdr_rotate_core: signs, products,
-// then rounding and saturation, one register each.
+// then rounding and saturation, one register each. With TABLE_REGISTERS the
+// phase and the addresses are registered, and the core registers the values
+// read, so that the fold, the table and the signs each sit alone between two
+// registers of one module. The data then take three clocks longer.
 module tdr_rotate
   import tdr_pkg::*;
   import tdr_rotate_pkg::*;
 #(
-    parameter int LANES = 8
+    parameter int LANES = 8,
+    parameter bit TABLE_REGISTERS = 1'b0
 ) (
     input  logic               clk_i,
     input  logic               rst_ni,
@@ -18,27 +22,70 @@ module tdr_rotate
 
   `include "tdr_assert.svh"
 
+phase_t [LANES-1:0] phase;
   rotate_index_t [LANES-1:0] index;
   rotate_value_t [LANES-1:0] value;
+  sym_t [LANES-1:0] data_core;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_index
     tdr_rotate_index u_index (
-        .phase_i(phase_i[lane]),
+        .phase_i(phase[lane]),
         .index_o(index[lane])
-    );
-
-    tdr_rotate_read u_read (
-        .index_i(index[lane]),
-        .value_o(value[lane])
     );
   end
 
+  if (TABLE_REGISTERS) begin : g_table_registers
+    phase_t [LANES-1:0] phase_q;
+    rotate_index_t [LANES-1:0] index_q;
+    sym_t [1:0][LANES-1:0] data_q;
+
+    // Data pipeline, no reset: the sideband travels beside it
+    always_ff @(posedge clk_i) begin
+      phase_q <= phase_i;
+      index_q <= index;
+      data_q  <= {data_q[0], data_i};
+    end
+
+    assign phase = phase_q;
+    assign data_core = data_q[1];
+
+    // The tables alone, without the read wrapper, so that the addresses
+    // reach them through one border
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_table
+      tdr_rotate_table u_cos (
+          .index_i(index_q[lane].cos_index),
+          .value_o(value[lane].cos_value)
+      );
+
+      tdr_rotate_table u_sin (
+          .index_i(index_q[lane].sin_index),
+          .value_o(value[lane].sin_value)
+      );
+
+      assign value[lane].cos_negate = index_q[lane].cos_negate;
+      assign value[lane].sin_negate = index_q[lane].sin_negate;
+      assign value[lane].cos_clip   = index_q[lane].cos_clip;
+      assign value[lane].sin_clip   = index_q[lane].sin_clip;
+    end
+  end else begin : g_table_wires
+    assign phase = phase_i;
+    assign data_core = data_i;
+
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_read
+      tdr_rotate_read u_read (
+          .index_i(index[lane]),
+          .value_o(value[lane])
+      );
+    end
+  end
+
   tdr_rotate_core #(
-      .LANES(LANES)
+      .LANES         (LANES),
+      .INPUT_REGISTER(TABLE_REGISTERS)
   ) u_core (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .data_i (data_i),
+      .data_i (data_core),
       .value_i(value),
       .data_o (data_o)
   );
@@ -46,7 +93,7 @@ module tdr_rotate
   // The near and far addresses of a fold add up to a quarter wave
   for (genvar lane = 0; lane < LANES; lane++) begin : g_check
     localparam int QUARTER = 1 << (ROTATE_INDEX_W - 1);
-    `TDR_ASSERT(a_fold_quarter, $isunknown(phase_i[lane]
+    `TDR_ASSERT(a_fold_quarter, $isunknown(phase[lane]
                 ) || 32'(index[lane].cos_index) + 32'(index[lane].sin_index) == QUARTER, clk_i,
                 rst_ni)
   end

@@ -4,12 +4,14 @@
 // coefficients, the second forms the four products and the third rounds,
 // shifts and saturates the two sums. A caller that has its phase a clock early
 // folds it and reads the table there, which leaves only the signs to this
-// stage.
+// stage. INPUT_REGISTER registers the data and the table values first, one
+// clock more, for a caller that drives them from across a module border.
 module tdr_rotate_core
   import tdr_pkg::*;
   import tdr_rotate_pkg::*;
 #(
-    parameter int LANES = 8
+    parameter int LANES = 8,
+    parameter bit INPUT_REGISTER = 1'b0
 ) (
     input  logic                      clk_i,
     input  logic                      rst_ni,
@@ -28,16 +30,32 @@ module tdr_rotate_core
     logic signed [COEF_W-1:0] sin;
   } coef_t;
 
+  sym_t [LANES-1:0] data;
+  rotate_value_t [LANES-1:0] value;
   coef_t [LANES-1:0] coef_d;
   coef_t [LANES-1:0] coef_q;
   sym_t [LANES-1:0] data_q;
   logic [LANES-1:0][COEF_W-1:0] cos_q;
   logic [LANES-1:0][COEF_W-1:0] sin_q;
 
+  if (INPUT_REGISTER) begin : g_input_register
+    sym_t [LANES-1:0] data_in_q;
+    rotate_value_t [LANES-1:0] value_in_q;
+    always_ff @(posedge clk_i) begin
+      data_in_q  <= data_i;
+      value_in_q <= value_i;
+    end
+    assign data  = data_in_q;
+    assign value = value_in_q;
+  end else begin : g_input_wire
+    assign data  = data_i;
+    assign value = value_i;
+  end
+
   // Stage 1: signs and clip
   for (genvar lane = 0; lane < LANES; lane++) begin : g_sign
     tdr_rotate_sign u_sign (
-        .value_i(value_i[lane]),
+        .value_i(value[lane]),
         .cos_o  (coef_d[lane].cos),
         .sin_o  (coef_d[lane].sin)
     );
@@ -45,7 +63,7 @@ module tdr_rotate_core
 
   always_ff @(posedge clk_i) begin
     coef_q <= coef_d;
-    data_q <= data_i;
+    data_q <= data;
   end
 
   // Stages 2 and 3: products, then rounded sums
@@ -81,11 +99,10 @@ module tdr_rotate_core
 
     assign on_circle = radius_sq > RADIUS_ONE - RADIUS_SLACK && radius_sq < RADIUS_ONE + RADIUS_SLACK;
 
-    assign in_quadrant = (value_i[lane].cos_negate ? cos_wide <= 0 : cos_wide >= 0) &&
-        (value_i[lane].sin_negate ? sin_wide <= 0 : sin_wide >= 0);
+    assign in_quadrant = (value[lane].cos_negate ? cos_wide <= 0 : cos_wide >= 0) &&
+        (value[lane].sin_negate ? sin_wide <= 0 : sin_wide >= 0);
 
-    `TDR_ASSERT(a_unit_circle, $isunknown(value_i[lane]) || (on_circle && in_quadrant), clk_i,
-                rst_ni)
+    `TDR_ASSERT(a_unit_circle, $isunknown(value[lane]) || (on_circle && in_quadrant), clk_i, rst_ni)
   end
 
 endmodule
