@@ -18,7 +18,6 @@ ${TDR_ROOT}/rtl/tdr_rotate_core.sv
 ${TDR_ROOT}/rtl/tdr_rotate.sv
 ${TDR_ROOT}/rtl/tdr_cpe_fourth.sv
 ${TDR_ROOT}/rtl/tdr_cpe_angle.sv
-${TDR_ROOT}/rtl/tdr_cpe_prefix.sv
 ${TDR_ROOT}/rtl/tdr_cpe_history.sv
 ${TDR_ROOT}/rtl/tdr_cpe_delay.sv
 ${TDR_ROOT}/rtl/tdr_cpe_unwrap.sv

@@ -55,36 +55,54 @@ module tdr_cpe
   localparam int LOOK_BEATS = LOOK / N;
   localparam int WINDOW_W = 9;
 
-  // Stage offsets in clocks from the input
-  // Fourth power, and the window's input register
-  localparam int FOURTH_LATENCY = 4;
+  // Copies of the lane flags, one per group of lanes
+  localparam int GROUP = 8;
+  localparam int GROUPS = (N + GROUP - 1) / GROUP;
+
+  // Clocks through the window, from its data input: the gate comes with the
+  // last prefix register, the length four clocks before the edges are read,
+  // and the angle 22 clocks after that read
   localparam int PREFIX_LATENCY = (LANE_LOG2 + 1) / 2;
-  localparam int AT_GATE = 1 + FOURTH_LATENCY + PREFIX_LATENCY;
-  localparam int AT_WRITE = AT_GATE + 1;
-  localparam int AT_SHIFT = AT_WRITE + LOOK_BEATS + 2;
-  localparam int AT_CONFIG = AT_SHIFT - 2;
-  localparam int ANGLE_LATENCY = 16;
-  localparam int AT_ANGLE = AT_SHIFT + 1 + ANGLE_LATENCY;
-  localparam int AT_COARSE = AT_ANGLE + 1;
-  localparam int AT_DEROTATED = AT_COARSE + ROTATE_LATENCY;
+  localparam int WINDOW_READ = 3 + PREFIX_LATENCY + LOOK_BEATS;
+  localparam int WINDOW_CONFIG = WINDOW_READ - 4;
+  localparam int WINDOW_LATENCY = WINDOW_READ + 22;
+
+  // Stage offsets in clocks from the input. Lane formats and data are
+  // registered here first, and the fourth power registers both its ends.
+  localparam int AT_ENTRY = 1;
+  localparam int FOURTH_LATENCY = 5;
+  localparam int AT_WINDOW = AT_ENTRY + FOURTH_LATENCY;
+  localparam int AT_GATE = AT_WINDOW + PREFIX_LATENCY;
+  localparam int AT_CONFIG = AT_WINDOW + WINDOW_CONFIG;
+  localparam int AT_ANGLE = AT_WINDOW + WINDOW_LATENCY;
+  localparam int AT_COARSE = AT_ANGLE + 3;
+  localparam int DEROTATE_LATENCY = ROTATE_LATENCY + 1;
+  localparam int AT_DEROTATED = AT_COARSE + DEROTATE_LATENCY;
   // Fine stage from the derotated symbols: its input register, fourth power,
-  // border register, turn products and sums, back rotation, then the
-  // window's input register and prefix tree
-  localparam int FINE_GATE = 10 + ROTATE_LATENCY + PREFIX_LATENCY;
-  localparam int FINE_CONFIG = FINE_GATE + LOOK_BEATS;
-  localparam int FINE_ANGLE = FINE_CONFIG + 4 + ANGLE_LATENCY;
+  // border register, turn products and sums, back rotation with its input
+  // register, then the window. The stage registers the window length and the
+  // gate before the window does.
+  localparam int FINE_WINDOW = 10 + ROTATE_LATENCY;
+  localparam int FINE_GATE = FINE_WINDOW + 1 + PREFIX_LATENCY;
+  localparam int FINE_CONFIG = FINE_WINDOW + WINDOW_CONFIG - 1;
+  localparam int FINE_ANGLE = FINE_WINDOW + WINDOW_LATENCY;
   localparam int AT_FINE_GATE = AT_DEROTATED + FINE_GATE;
   localparam int AT_FINE_CONFIG = AT_DEROTATED + FINE_CONFIG;
   localparam int AT_FINE_ANGLE = AT_DEROTATED + FINE_ANGLE;
   localparam int AT_FINAL = AT_FINE_ANGLE + 2;
+  // The unwrap registers its inputs, so the step flags come a clock after the
+  // estimate and the threshold a clock after them
   localparam int AT_STEP = AT_FINAL + 1;
-  localparam int AT_PHASE = AT_STEP + 1;
-  localparam int AT_TOTAL = AT_PHASE + 1;
-  localparam int AT_ROTATED = AT_PHASE + ROTATE_LATENCY;
-  localparam int JOINT_GATE = 1 + PREFIX_LATENCY;
+  localparam int AT_UNWRAP = AT_STEP + 1;
+  localparam int AT_PHASE = AT_UNWRAP + 1;
+  localparam int AT_ROTATED = AT_PHASE + ROTATE_LATENCY + ROTATE_TABLE_STAGES;
+  // Joint lock from the rotated symbols: its input register, parity, prefix
+  // tree, running counts and look-ahead to the turn. The turn change and the
+  // erase mask leave a clock after it, and the symbols three clocks after it.
   localparam int JOINT_AHEAD = (N + 14) / N;
-  localparam int AT_TURN = AT_ROTATED + 3 + PREFIX_LATENCY + JOINT_AHEAD;
-  localparam int AT_SELECT = AT_TOTAL + 1;
+  localparam int JOINT_TURN = 3 + PREFIX_LATENCY + JOINT_AHEAD;
+  localparam int AT_TURN = AT_ROTATED + JOINT_TURN;
+  localparam int AT_SELECT = AT_PHASE + 3;
 
   // Phase return
   localparam int RETURN_EXTRA = return_delay(N) - pal_latency(N) - foe_latency(N) - AT_SELECT;
@@ -92,7 +110,7 @@ module tdr_cpe
   localparam int FRESH_TOP = (AT_RETURN > LATENCY) ? AT_RETURN : LATENCY;
   localparam int SIDE_REST_W = $bits(side_t) - 1;
 
-  if (AT_TURN + 1 != LATENCY) begin : g_bad_latency
+  if (AT_TURN + 3 != LATENCY) begin : g_bad_latency
     $error("cpe_latency does not match the pipeline");
   end
   if (RETURN_EXTRA < 1) begin : g_bad_return
@@ -144,62 +162,17 @@ module tdr_cpe
       .bound_o (format_bound)
   );
 
-  // Sideband taps
-  side_t side_config;
-  side_t side_fine_config;
-  side_t side_step;
-  side_t side_total;
-  side_t side_late;
+  // Sideband pipeline, tapped where the stages read it
+  localparam int SIDE_TOP = FRESH_TOP - 1;
+  side_t [SIDE_TOP:1] side_q;
 
-  tdr_delay #(
-      .WIDTH($bits(side_t)),
-      .DEPTH(AT_CONFIG)
-  ) u_side_config (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .data_i(side_i),
-      .data_o(side_config)
-  );
-
-  tdr_delay #(
-      .WIDTH($bits(side_t)),
-      .DEPTH(AT_FINE_CONFIG - AT_CONFIG)
-  ) u_side_fine_config (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .data_i(side_config),
-      .data_o(side_fine_config)
-  );
-
-  tdr_delay #(
-      .WIDTH($bits(side_t)),
-      .DEPTH(AT_STEP - AT_FINE_CONFIG)
-  ) u_side_step (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .data_i(side_fine_config),
-      .data_o(side_step)
-  );
-
-  tdr_delay #(
-      .WIDTH($bits(side_t)),
-      .DEPTH(AT_TOTAL - AT_STEP)
-  ) u_side_total (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .data_i(side_step),
-      .data_o(side_total)
-  );
-
-  tdr_delay #(
-      .WIDTH($bits(side_t)),
-      .DEPTH(LATENCY - AT_TOTAL)
-  ) u_side_out (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .data_i(side_total),
-      .data_o(side_late)
-  );
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      side_q <= '0;
+    end else begin
+      side_q <= {side_q[SIDE_TOP-1:1], side_i};
+    end
+  end
 
   // Fresh flags: a clear makes every beat in flight stale, and stale beats
   // leave invalid. They reach as far as the phase return.
@@ -215,8 +188,36 @@ module tdr_cpe
     end
   end
 
-  // Lane formats and flags
-  sym_t [LANES-1:0] symbols;
+  // Input registers, with the lane formats resolved
+  sym_t [LANES-1:0] symbols_q;
+  phase_t [N-1:0] ramp_x_q;
+  phase_t [N-1:0] ramp_y_q;
+  logic [N-1:0] erase_q;
+  logic [GROUPS-1:0] valid_q;
+  format_e [N-1:0] lane_format_q;
+
+  always_ff @(posedge clk_i) begin
+    symbols_q <= {y_i, x_i};
+    ramp_x_q  <= ramp_x_i;
+    ramp_y_q  <= ramp_y_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      erase_q <= '0;
+      valid_q <= '0;
+      lane_format_q <= {N{FMT_PM_QPSK}};
+    end else begin
+      erase_q <= erase_i;
+      valid_q <= {GROUPS{side_i.valid}};
+      for (int lane = 0; lane < N; lane++) begin
+        lane_format_q[lane] <= format_e'((format_bound.valid && lane >= int'(format_bound.lane)) ?
+            format_new : format_old);
+      end
+    end
+  end
+
+  // Lane flags
   format_e [LANES-1:0] lane_format;
   logic [LANES-1:0] keep;
   logic [N-1:0] partition;
@@ -225,23 +226,19 @@ module tdr_cpe
   logic [N-1:0] pair_switched;
 
   for (genvar lane = 0; lane < N; lane++) begin : g_input
-    logic use_new;
-    assign use_new = format_bound.valid && lane >= int'(format_bound.lane);
-    assign lane_format[lane] = format_e'(use_new ? format_new : format_old);
-    assign lane_format[N+lane] = lane_format[lane];
-    assign symbols[lane] = x_i[lane];
-    assign symbols[N+lane] = y_i[lane];
-    assign keep[lane] = side_i.valid && !erase_i[lane];
+    assign lane_format[lane] = lane_format_q[lane];
+    assign lane_format[N+lane] = lane_format_q[lane];
+    assign keep[lane] = valid_q[lane/GROUP] && !erase_q[lane];
     assign keep[N+lane] = keep[lane];
     assign partition[lane] = keep[lane] &&
-        (lane_format[lane] == FMT_PM_16QAM || lane_format[lane] == FMT_SP_128QAM);
+        (lane_format_q[lane] == FMT_PM_16QAM || lane_format_q[lane] == FMT_SP_128QAM);
     assign joint[lane] = keep[lane] &&
-        (lane_format[lane] == FMT_SP_128QAM || lane_format[lane] == FMT_PS_QPSK);
-    assign joint_grid[lane] = lane_format[lane] == FMT_SP_128QAM;
-    assign pair_switched[lane] = lane_format[lane] == FMT_PS_QPSK;
+        (lane_format_q[lane] == FMT_SP_128QAM || lane_format_q[lane] == FMT_PS_QPSK);
+    assign joint_grid[lane] = lane_format_q[lane] == FMT_SP_128QAM;
+    assign pair_switched[lane] = lane_format_q[lane] == FMT_PS_QPSK;
   end
 
-  // Window of the beat about to be read
+  // Window of the beat whose length the coarse window takes now
   cpe_cfg_t cfg_old;
   cpe_cfg_t cfg_new;
   mark_t cfg_bound;
@@ -253,7 +250,7 @@ module tdr_cpe
       .rst_ni  (rst_ni),
       .pend_i  (cfg_pend_i),
       .force_i (cfg_force_i),
-      .commit_i(side_config.commit_x),
+      .commit_i(side_q[AT_CONFIG].commit_x),
       .old_o   (cfg_old),
       .new_o   (cfg_new),
       .bound_o (cfg_bound)
@@ -261,6 +258,7 @@ module tdr_cpe
 
   // Coarse stage
   logic signed [LANES-1:0][COARSE_W-1:0] coarse_q;
+  logic signed [LANES-1:0][COARSE_W-1:0] coarse_copy;
   logic [LANES-1:0] coarse_valid_q;
   rotate_value_t [LANES-1:0] coarse_value_q;
 
@@ -271,13 +269,14 @@ module tdr_cpe
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .clear_i (clear_i),
-      .data_i  (symbols),
+      .data_i  (symbols_q),
       .format_i(lane_format),
       .keep_i  (keep),
-      .gate_i  (fresh_q[AT_GATE-1]),
+      .gate_i  (fresh_q[AT_GATE]),
       .fresh_i (fresh_q[AT_ANGLE]),
       .window_i(cfg_new.window),
       .coarse_o(coarse_q),
+      .coarse_copy_o(coarse_copy),
       .valid_o (coarse_valid_q),
       .value_o (coarse_value_q)
   );
@@ -293,18 +292,19 @@ module tdr_cpe
                 joint: joint[lane],
                 joint_grid: joint_grid[lane],
                 pair_switched: pair_switched[lane],
-                erase: erase_i[lane],
-                ramp_y: ramp_y_i[lane],
-                ramp_x: ramp_x_i[lane],
-                y: y_i[lane],
-                x: x_i[lane]
+                erase: erase_q[lane],
+                ramp_y: ramp_y_q[lane],
+                ramp_x: ramp_x_q[lane],
+                y: symbols_q[N+lane],
+                x: symbols_q[lane]
             }
         };
   end
 
   tdr_cpe_delay #(
-      .WIDTH($bits(early_in)),
-      .DELAY(AT_COARSE)
+      .WIDTH ($bits(early_in)),
+      .DELAY (AT_COARSE - AT_ENTRY),
+      .GROUPS(GROUPS)
   ) u_early_delay (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
@@ -312,10 +312,10 @@ module tdr_cpe
       .data_o(early_late)
   );
 
-  // Coarse derotation for the fine stage
+  // Coarse derotation for the fine stage, registered on the way in
   sym_t [LANES-1:0] early_symbols;
   sym_t [LANES-1:0] derotated;
-  logic [ROTATE_LATENCY-1:0][N-1:0] partition_q;
+  logic [DEROTATE_LATENCY-1:0][N-1:0] partition_q;
 
   for (genvar lane = 0; lane < N; lane++) begin : g_early
     assign early_symbols[lane]   = early_late[lane].data.x;
@@ -323,7 +323,8 @@ module tdr_cpe
   end
 
   tdr_rotate_core #(
-      .LANES(LANES)
+      .LANES         (LANES),
+      .INPUT_REGISTER(1'b1)
   ) u_coarse_rotate (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -336,7 +337,7 @@ module tdr_cpe
     for (int lane = 0; lane < N; lane++) begin
       partition_q[0][lane] <= early_late[lane].partition;
     end
-    for (int stage = 1; stage < ROTATE_LATENCY; stage++) begin
+    for (int stage = 1; stage < DEROTATE_LATENCY; stage++) begin
       partition_q[stage] <= partition_q[stage-1];
     end
   end
@@ -353,7 +354,7 @@ module tdr_cpe
       .rst_ni  (rst_ni),
       .pend_i  (cfg_pend_i),
       .force_i (cfg_force_i),
-      .commit_i(side_fine_config.commit_x),
+      .commit_i(side_q[AT_FINE_CONFIG].commit_x),
       .old_o   (fine_cfg_old),
       .new_o   (fine_cfg_new),
       .bound_o (fine_cfg_bound)
@@ -379,8 +380,9 @@ module tdr_cpe
   end
 
   tdr_cpe_delay #(
-      .WIDTH($bits(coarse_in)),
-      .DELAY(AT_FINE_ANGLE - AT_COARSE)
+      .WIDTH ($bits(coarse_in)),
+      .DELAY (AT_FINE_ANGLE - AT_COARSE),
+      .GROUPS(GROUPS)
   ) u_coarse_delay (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
@@ -402,10 +404,10 @@ module tdr_cpe
       .rst_ni        (rst_ni),
       .clear_i       (clear_i),
       .data_i        (derotated),
-      .use_i         (partition_q[ROTATE_LATENCY-1]),
+      .use_i         (partition_q[DEROTATE_LATENCY-1]),
       .gate_i        (fresh_q[AT_FINE_GATE-2]),
       .window_i      (fine_cfg_new.window_fine),
-      .early_coarse_i(coarse_q),
+      .early_coarse_i(coarse_copy),
       .coarse_i      (coarse_wait),
       .coarse_valid_i(coarse_wait_valid),
       .estimate_o    (final_estimate),
@@ -417,6 +419,7 @@ module tdr_cpe
   cpe_cfg_t step_cfg_new;
   mark_t step_cfg_bound;
   phase_t [LANES-1:0] phase_q;
+  phase_t [LANES-1:0] phase_copy;
   logic [LANES-1:0] slip_q;
 
   tdr_gen_track #(
@@ -426,7 +429,7 @@ module tdr_cpe
       .rst_ni  (rst_ni),
       .pend_i  (cfg_pend_i),
       .force_i (cfg_force_i),
-      .commit_i(side_step.commit_x),
+      .commit_i(side_q[AT_UNWRAP].commit_x),
       .old_o   (step_cfg_old),
       .new_o   (step_cfg_new),
       .bound_o (step_cfg_bound)
@@ -442,9 +445,10 @@ module tdr_cpe
       .estimate_valid_i(final_valid),
       .fresh_estimate_i(fresh_q[AT_FINAL]),
       .fresh_step_i    (fresh_q[AT_STEP]),
-      .valid_step_i    (side_step.valid),
+      .valid_step_i    (side_q[AT_STEP].valid),
       .threshold_i     (step_cfg_new.slip_threshold),
       .phase_o         (phase_q),
+      .phase_copy_o    (phase_copy),
       .slip_o          (slip_q)
   );
 
@@ -457,8 +461,9 @@ module tdr_cpe
   end
 
   tdr_cpe_delay #(
-      .WIDTH($bits(data_mid)),
-      .DELAY(AT_PHASE - AT_COARSE)
+      .WIDTH ($bits(data_mid)),
+      .DELAY (AT_PHASE - AT_COARSE),
+      .GROUPS(GROUPS)
   ) u_data_delay (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
@@ -466,26 +471,31 @@ module tdr_cpe
       .data_o(data_late)
   );
 
-  // Final derotation
+  // Final derotation, with the table registered so that the fold and the
+  // table each sit between two registers
+  localparam int ROTATE_STAGES = ROTATE_LATENCY + ROTATE_TABLE_STAGES;
   sym_t [LANES-1:0] late_symbols;
   sym_t [LANES-1:0] rotated;
-  logic [ROTATE_LATENCY-1:0][N-1:0] erase_pipe_q;
-  logic [ROTATE_LATENCY-1:0][N-1:0] joint_pipe_q;
-  logic [ROTATE_LATENCY-1:0][N-1:0] grid_pipe_q;
-  logic [ROTATE_LATENCY-1:0][N-1:0] format_pipe_q;
+  logic [ROTATE_STAGES-1:0][N-1:0] erase_pipe_q;
+  logic [ROTATE_STAGES-1:0][N-1:0] joint_pipe_q;
+  logic [ROTATE_STAGES-1:0][N-1:0] grid_pipe_q;
+  logic [ROTATE_STAGES-1:0][N-1:0] format_pipe_q;
 
   phase_t [N-1:0] ramp_x_late;
   phase_t [N-1:0] ramp_y_late;
+  logic [N-1:0] pair_switched_late;
 
   for (genvar lane = 0; lane < N; lane++) begin : g_late
-    assign late_symbols[lane]   = data_late[lane].x;
-    assign late_symbols[N+lane] = data_late[lane].y;
-    assign ramp_x_late[lane]    = data_late[lane].ramp_x;
-    assign ramp_y_late[lane]    = data_late[lane].ramp_y;
+    assign late_symbols[lane]       = data_late[lane].x;
+    assign late_symbols[N+lane]     = data_late[lane].y;
+    assign ramp_x_late[lane]        = data_late[lane].ramp_x;
+    assign ramp_y_late[lane]        = data_late[lane].ramp_y;
+    assign pair_switched_late[lane] = data_late[lane].pair_switched;
   end
 
   tdr_rotate #(
-      .LANES(LANES)
+      .LANES          (LANES),
+      .TABLE_REGISTERS(1'b1)
   ) u_rotate (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -501,7 +511,7 @@ module tdr_cpe
       grid_pipe_q[0][lane]   <= data_late[lane].joint_grid;
       format_pipe_q[0][lane] <= data_late[lane].joint_grid || data_late[lane].pair_switched;
     end
-    for (int stage = 1; stage < ROTATE_LATENCY; stage++) begin
+    for (int stage = 1; stage < ROTATE_STAGES; stage++) begin
       erase_pipe_q[stage]  <= erase_pipe_q[stage-1];
       joint_pipe_q[stage]  <= joint_pipe_q[stage-1];
       grid_pipe_q[stage]   <= grid_pipe_q[stage-1];
@@ -509,119 +519,46 @@ module tdr_cpe
     end
   end
 
-  // Joint lock
-  logic [N-1:0] turn;
-  logic [N-1:0] turn_change;
-  logic delayed_q;
+  // Joint lock, which holds the symbols and turns y on the way out
+  logic [N-1:0] erase_late;
+  logic turn_change;
   logic pair_random;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      delayed_q <= 1'b0;
-    end else begin
-      delayed_q <= link_i.pol_delay != '0;
-    end
-  end
 
   tdr_cpe_joint #(
       .N(N)
   ) u_joint (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .clear_i (clear_i),
-      .data_i  (rotated),
-      .use_i   (joint_pipe_q[ROTATE_LATENCY-1]),
-      .grid_i  (grid_pipe_q[ROTATE_LATENCY-1]),
-      .format_i(format_pipe_q[ROTATE_LATENCY-1]),
-      .gate_i  (fresh_q[AT_ROTATED+JOINT_GATE-1]),
-      .fresh_i (fresh_q[AT_TURN]),
-      .delayed_i(delayed_q),
-      .turn_o  (turn),
-      .change_o(turn_change),
-      .random_o(pair_random)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .data_i     (rotated),
+      .use_i      (joint_pipe_q[ROTATE_STAGES-1]),
+      .grid_i     (grid_pipe_q[ROTATE_STAGES-1]),
+      .format_i   (format_pipe_q[ROTATE_STAGES-1]),
+      .gate_i     (fresh_q[AT_ROTATED+PREFIX_LATENCY]),
+      .fresh_i    (fresh_q[AT_TURN-1]),
+      .pol_delay_i(link_i.pol_delay),
+      .erase_i    (erase_pipe_q[ROTATE_STAGES-1]),
+      .x_o        (x_o),
+      .y_o        (y_o),
+      .erase_o    (erase_late),
+      .change_o   (turn_change),
+      .random_o   (pair_random)
   );
 
-  // Symbols and total phases wait for the lock
-  typedef struct packed {
-    logic erase;
-    sym_t y;
-    sym_t x;
-  } lane_lock_t;
+  // Unwrap slips, lined up with the clock before their beat leaves
+  logic [1:0] unwrap_slip;
 
-  lane_lock_t [N-1:0] lock_in;
-  lane_lock_t [N-1:0] lock_late;
-
-  for (genvar lane = 0; lane < N; lane++) begin : g_lock_in
-    assign lock_in[lane] = '{
-            erase: erase_pipe_q[ROTATE_LATENCY-1][lane],
-            y: rotated[N+lane],
-            x: rotated[lane]
-        };
-  end
-
-  tdr_cpe_delay #(
-      .WIDTH($bits(lock_in)),
-      .DELAY(AT_TURN - AT_ROTATED)
-  ) u_lock_delay (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .data_i(lock_in),
-      .data_o(lock_late)
-  );
-
-  // A quarter turn of y: j * (re + j im) = -im + j re
-  function automatic sym_t quarter_turn(sym_t value);
-    sym_t turned;
-    turned.re = (value.im == -SYM_W'(1 << (SYM_W - 1))) ? SYM_W'((1 << (SYM_W - 1)) - 1) :
-        -value.im;
-    turned.im = value.re;
-    return turned;
-  endfunction
-
-  sym_t [N-1:0] x_q;
-  sym_t [N-1:0] y_q;
-  logic [N-1:0] erase_q;
-
-  always_ff @(posedge clk_i) begin
-    for (int lane = 0; lane < N; lane++) begin
-      x_q[lane] <= lock_late[lane].x;
-      y_q[lane] <= turn[lane] ? quarter_turn(lock_late[lane].y) : lock_late[lane].y;
-      erase_q[lane] <= lock_late[lane].erase;
-    end
-  end
-
-  assign x_o = x_q;
-  assign y_o = y_q;
-
-  always_comb begin
-    side_o = side_late;
-    side_o.valid = side_late.valid && fresh_q[LATENCY];
-    erase_o = fresh_q[LATENCY] ? erase_q : '0;
-  end
-
-  // Slip pulses and lock
   tdr_cpe_status #(
       .N          (N),
-      .SLIP_STAGES(LATENCY - AT_PHASE - 1)
+      .SLIP_STAGES(LATENCY - 2 - (AT_PHASE + 1))
   ) u_status (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .clear_i      (clear_i),
-      .slip_i       (slip_q),
-      .turn_change_i(turn_change),
-      .valid_i      (side_o.valid),
-      .pair_random_i(pair_random),
-      .stat_o       (stat_o)
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .slip_i(slip_q),
+      .slip_o(unwrap_slip)
   );
 
   // Phase return
-  logic [N-1:0] pair_switched_late;
-  logic return_valid_late;
-
-  for (genvar lane = 0; lane < N; lane++) begin : g_return_in
-    assign pair_switched_late[lane] = data_late[lane].pair_switched;
-  end
-
   tdr_cpe_return #(
       .N    (N),
       .EXTRA(RETURN_EXTRA)
@@ -630,16 +567,119 @@ module tdr_cpe
       .rst_ni         (rst_ni),
       .ramp_x_i       (ramp_x_late),
       .ramp_y_i       (ramp_y_late),
-      .phase_i        (phase_q),
+      .phase_i        (phase_copy),
       .pair_switched_i(pair_switched_late),
-      .valid_i        (side_total.valid),
       .pol_delay_i    (link_i.pol_delay),
       .phase_x_o      (phase_x_o),
-      .phase_y_o      (phase_y_o),
-      .valid_o        (return_valid_late)
+      .phase_y_o      (phase_y_o)
   );
 
-  assign phase_valid_o = return_valid_late && fresh_q[AT_RETURN];
+  // Outputs. A clear in the clock before still drops the beat that leaves,
+  // so its register copies and the flags of the joint lock and the status are
+  // taken into registers here first, and the valid bits, the erase mask and
+  // the status are formed from them and the clear as they leave.
+  logic [N-1:0] erase_exit_q;
+  logic [1:0] unwrap_slip_q;
+  logic turn_change_q;
+  logic pair_random_q;
+  logic [1:0] clear_late_q;
+  logic delayed_q;
+  logic leave_valid;
+  side_t side_o_q;
+  logic [N-1:0] erase_o_q;
+  logic phase_valid_q;
+  logic slip_x_q;
+  logic slip_y_q;
+  logic carrier_slip_q;
+  logic random_q;
+  side_t side_leave;
+
+  assign leave_valid = side_q[LATENCY-1].valid && fresh_q[LATENCY-1] && !clear_i;
+
+  always_comb begin
+    side_leave = side_q[LATENCY-1];
+    side_leave.valid = leave_valid;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      erase_exit_q <= '0;
+      unwrap_slip_q <= '0;
+      turn_change_q <= 1'b0;
+      pair_random_q <= 1'b0;
+      clear_late_q <= '0;
+      delayed_q <= 1'b0;
+      side_o_q <= '0;
+      erase_o_q <= '0;
+      phase_valid_q <= 1'b0;
+      slip_x_q <= 1'b0;
+      slip_y_q <= 1'b0;
+      carrier_slip_q <= 1'b0;
+      random_q <= 1'b0;
+    end else begin
+      erase_exit_q <= erase_late;
+      unwrap_slip_q <= unwrap_slip;
+      turn_change_q <= turn_change;
+      pair_random_q <= pair_random;
+      clear_late_q <= {clear_late_q[0], clear_i};
+      delayed_q <= link_i.pol_delay != '0;
+      side_o_q <= side_leave;
+      erase_o_q <= (fresh_q[LATENCY-1] && !clear_i) ? erase_exit_q : '0;
+      phase_valid_q <= side_q[AT_RETURN-1].valid && fresh_q[AT_RETURN-1] && !clear_i;
+      slip_x_q <= leave_valid && unwrap_slip_q[0];
+      slip_y_q <= leave_valid && (unwrap_slip_q[1] || turn_change_q);
+      carrier_slip_q <= leave_valid && (|unwrap_slip_q);
+      // The joint lock clears its flag on a registered clear, three clocks
+      // after which the flag reaches here; a clear in those clocks, or D of
+      // 0, holds the output low meanwhile.
+      random_q <= pair_random_q && !clear_i && !(|clear_late_q) && delayed_q;
+    end
+  end
+
+  assign side_o = side_o_q;
+  assign erase_o = erase_o_q;
+  assign phase_valid_o = phase_valid_q;
+
+  // Lock: valid beats in a row without an unwrap slip. A change of the joint
+  // lock counts as a slip of y but leaves the lock alone: on a wrong
+  // polarization assignment the pairs are 2D apart and the joint lock changes
+  // every few symbols, and the lock must still rise so that the search can
+  // time out and flip the assignment.
+  localparam int LOCK_BEATS = 256;
+  localparam int LOCK_W = $clog2(LOCK_BEATS + 1);
+  logic [LOCK_W-1:0] lock_count_q;
+  logic [LOCK_W-1:0] lock_count_d;
+  logic locked_q;
+
+  always_comb begin
+    lock_count_d = lock_count_q;
+    if (clear_i) begin
+      lock_count_d = '0;
+    end else if (side_o_q.valid) begin
+      if (carrier_slip_q) begin
+        lock_count_d = '0;
+      end else if (lock_count_q != LOCK_W'(LOCK_BEATS)) begin
+        lock_count_d = lock_count_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_count_q <= '0;
+      locked_q <= 1'b0;
+    end else begin
+      lock_count_q <= lock_count_d;
+      locked_q <= lock_count_d == LOCK_W'(LOCK_BEATS);
+    end
+  end
+
+  assign stat_o = '{
+          locked: locked_q,
+          slip_x: slip_x_q,
+          slip_y: slip_y_q,
+          pair_random: random_q
+      };
 
   // Each tracker reads its own field for whole beats, so the old generation,
   // the bound lane and the other fields are not used.
@@ -658,11 +698,7 @@ module tdr_cpe
     step_cfg_new.window,
     step_cfg_new.window_fine,
     link_i.report_delay,
-    link_i.flip_timeout,
-    side_config,
-    side_fine_config,
-    side_step,
-    side_total
+    link_i.flip_timeout
   };
 
   // The latency check waits until the pipeline holds only beats seen after reset

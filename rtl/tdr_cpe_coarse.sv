@@ -2,9 +2,11 @@
 //
 // Each symbol's fourth power goes into the shared window machinery, and the
 // angle of each lane's window sum, turned by half a turn and divided by four,
-// is its coarse estimate. The cosine and sine of the coarse derotation are
-// read from the table before the estimate is registered, so the rotator's
-// first stage only applies their signs.
+// is its coarse estimate. The estimate is folded into the table addresses of
+// its cosine and sine and registered, and the values read from the table are
+// registered again, so the rotator's first stage only applies their signs.
+// The fourth power and the window register their own inputs, and the window's
+// outputs are registered here before any logic.
 module tdr_cpe_coarse
   import tdr_pkg::*;
   import tdr_rotate_pkg::*;
@@ -13,7 +15,10 @@ module tdr_cpe_coarse
     parameter int WINDOW_W = 9
 ) (
     input  logic                                      clk_i,
+    // Assertions sample the reset in their disable condition, which is harmless
+    /* verilator lint_off SYNCASYNCNET */
     input  logic                                      rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
     input  logic                                      clear_i,
     input  sym_t          [     2*N-1:0]              data_i,
     input  format_e       [     2*N-1:0]              format_i,
@@ -22,6 +27,7 @@ module tdr_cpe_coarse
     input  logic                                      fresh_i,
     input  logic          [WINDOW_W-1:0]              window_i,
     output logic signed   [     2*N-1:0][PHASE_W-3:0] coarse_o,
+    output logic signed   [     2*N-1:0][PHASE_W-3:0] coarse_copy_o,
     output logic          [     2*N-1:0]              valid_o,
     output rotate_value_t [     2*N-1:0]              value_o
 );
@@ -32,29 +38,36 @@ module tdr_cpe_coarse
   localparam int COARSE_W = PHASE_W - 2;
   localparam int SUM_W = 21;
 
-  // Input register, so the squares start from a flop
-  sym_t [LANES-1:0] data_q;
-  format_e [LANES-1:0] format_q;
-  logic [LANES-1:0] keep_q;
+  // Copies of the freshness, one per group of lanes
+  localparam int GROUP = 8;
+  localparam int GROUPS = (LANES + GROUP - 1) / GROUP;
+
+  // The clear is registered here and again in the window and its histories,
+  // which takes their reset of the sums past the beats that were in flight
+  logic clear_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_q <= 1'b0;
+    end else begin
+      clear_q <= clear_i;
+    end
+  end
+
+  // Fourth powers, registered at both ends
   sym_t [LANES-1:0] power4;
   logic [LANES-1:0] unused_middle;
 
-  always_ff @(posedge clk_i) begin
-    data_q   <= data_i;
-    format_q <= format_i;
-    keep_q   <= keep_i;
-  end
-
-  // The window registers the fourth powers on the way in
   tdr_cpe_fourth #(
       .LANES          (LANES),
-      .OUTPUT_REGISTER(1'b0)
+      .INPUT_REGISTER (1'b1),
+      .OUTPUT_REGISTER(1'b1)
   ) u_fourth (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .data_i  (data_q),
-      .format_i(format_q),
-      .keep_i  (keep_q),
+      .data_i  (data_i),
+      .format_i(format_i),
+      .keep_i  (keep_i),
       .power4_o(power4),
       .middle_o(unused_middle)
   );
@@ -79,7 +92,7 @@ module tdr_cpe_coarse
   ) u_window (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .clear_i  (clear_i),
+      .clear_i  (clear_q),
       .data_i   (window_in),
       .gate_i   (gate_i),
       .window_i (window_i),
@@ -87,36 +100,52 @@ module tdr_cpe_coarse
       .nonzero_o(nonzero)
   );
 
+  // Angles and the freshness of their beat. fresh_i comes with the angle and
+  // misses a clear in that clock, which the registered clear makes up for.
+  phase_t [ LANES-1:0] angle_q;
+  logic   [ LANES-1:0] nonzero_q;
+  logic   [GROUPS-1:0] fresh_q;
+
+  always_ff @(posedge clk_i) begin
+    angle_q <= angle;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nonzero_q <= '0;
+      fresh_q   <= '0;
+    end else begin
+      nonzero_q <= nonzero;
+      fresh_q   <= {GROUPS{fresh_i}};
+    end
+  end
+
   // Table step of the fold and a quarter wave in table entries
   localparam int FOLD_STEP_W = 10;
   localparam int FOLD_QUARTER = 1 << (ROTATE_INDEX_W - 1);
 
-  // Coarse estimate: half a turn removes the pi of the QPSK fourth power
+  // Coarse estimate: half a turn removes the pi of the QPSK fourth power. Its
+  // quadrant fold is that of tdr_rotate_index, written out here so that the
+  // table sits alone between two registers.
   logic signed [LANES-1:0][COARSE_W-1:0] coarse_d;
   logic [LANES-1:0] valid_d;
   rotate_index_t [LANES-1:0] index_d;
-  rotate_value_t [LANES-1:0] value_d;
   logic signed [LANES-1:0][COARSE_W-1:0] coarse_q;
   logic [LANES-1:0] valid_q;
-  rotate_value_t [LANES-1:0] value_q;
+  rotate_index_t [LANES-1:0] index_q;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_coarse
-    logic signed [ PHASE_W-1:0] centred;
+    logic signed [PHASE_W-1:0] centred;
     logic signed [COARSE_W-1:0] quarter;
-
-    assign centred = $signed(angle[lane] + phase_t'(1 << (PHASE_W - 1)));
-    assign quarter = COARSE_W'(centred >>> 2);
-    assign valid_d[lane] = nonzero[lane] && fresh_i;
-    assign coarse_d[lane] = valid_d[lane] ? quarter : '0;
-
-    // Quadrant fold and table read of the estimate, as tdr_rotate_index and
-    // tdr_rotate_read do them. They are written out here so that the path from
-    // the window's angle to the value register crosses no border but the
-    // table's.
     logic [FOLD_STEP_W-1:0] step;
     logic [1:0] quadrant;
     logic [ROTATE_INDEX_W-1:0] near_index;
     logic [ROTATE_INDEX_W-1:0] far_index;
+
+    assign centred = $signed(angle_q[lane] + phase_t'(1 << (PHASE_W - 1)));
+    assign quarter = COARSE_W'(centred >>> 2);
+    assign valid_d[lane] = nonzero_q[lane] && fresh_q[lane/GROUP] && !clear_q;
+    assign coarse_d[lane] = valid_d[lane] ? quarter : '0;
 
     assign step = FOLD_STEP_W'(phase_t'($signed(coarse_d[lane])) >> (PHASE_W - FOLD_STEP_W));
     assign quadrant = step[FOLD_STEP_W-1-:2];
@@ -131,37 +160,68 @@ module tdr_cpe_coarse
         index_d[lane].cos_index >= ROTATE_INDEX_W'(FOLD_QUARTER - 1);
     assign index_d[lane].sin_clip = !index_d[lane].sin_negate &&
         index_d[lane].sin_index >= ROTATE_INDEX_W'(FOLD_QUARTER - 1);
-
-    tdr_rotate_table u_cos (
-        .index_i(index_d[lane].cos_index),
-        .value_o(value_d[lane].cos_value)
-    );
-
-    tdr_rotate_table u_sin (
-        .index_i(index_d[lane].sin_index),
-        .value_o(value_d[lane].sin_value)
-    );
-
-    assign value_d[lane].cos_negate = index_d[lane].cos_negate;
-    assign value_d[lane].sin_negate = index_d[lane].sin_negate;
-    assign value_d[lane].cos_clip   = index_d[lane].cos_clip;
-    assign value_d[lane].sin_clip   = index_d[lane].sin_clip;
   end
 
   always_ff @(posedge clk_i) begin
     coarse_q <= coarse_d;
-    valid_q  <= valid_d;
-    value_q  <= value_d;
+    index_q  <= index_d;
   end
 
-  assign coarse_o = coarse_q;
-  assign valid_o  = valid_q;
-  assign value_o  = value_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= valid_d;
+    end
+  end
+
+  // Table read, and the estimate waits beside it
+  rotate_value_t [LANES-1:0] value_d;
+  rotate_value_t [LANES-1:0] value_q;
+  logic signed [LANES-1:0][COARSE_W-1:0] coarse_late_q;
+  logic signed [LANES-1:0][COARSE_W-1:0] coarse_copy_q;
+  logic [LANES-1:0] valid_late_q;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_table
+    tdr_rotate_table u_cos (
+        .index_i(index_q[lane].cos_index),
+        .value_o(value_d[lane].cos_value)
+    );
+
+    tdr_rotate_table u_sin (
+        .index_i(index_q[lane].sin_index),
+        .value_o(value_d[lane].sin_value)
+    );
+
+    assign value_d[lane].cos_negate = index_q[lane].cos_negate;
+    assign value_d[lane].sin_negate = index_q[lane].sin_negate;
+    assign value_d[lane].cos_clip   = index_q[lane].cos_clip;
+    assign value_d[lane].sin_clip   = index_q[lane].sin_clip;
+  end
+
+  always_ff @(posedge clk_i) begin
+    value_q <= value_d;
+    coarse_late_q <= coarse_q;
+    coarse_copy_q <= coarse_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_late_q <= '0;
+    end else begin
+      valid_late_q <= valid_q;
+    end
+  end
+
+  assign coarse_o = coarse_late_q;
+  assign coarse_copy_o = coarse_copy_q;
+  assign valid_o = valid_late_q;
+  assign value_o = value_q;
 
   // An invalid estimate derotates by 0
   for (genvar lane = 0; lane < LANES; lane++) begin : g_check
-    `TDR_ASSERT(a_invalid_zero, $isunknown(valid_q[lane]) || valid_q[lane] || coarse_q[lane] == '0,
-                clk_i, rst_ni)
+    `TDR_ASSERT(a_invalid_zero, $isunknown(valid_late_q[lane]
+                ) || valid_late_q[lane] || coarse_late_q[lane] == '0, clk_i, rst_ni)
   end
 
 endmodule

@@ -1,74 +1,88 @@
 // Fixed delay of whole beats through a ping-pong pair of one-port RAMs
 //
 // Beats are registered on the way in, so that the RAMs are written from a
-// flop of this module, and then alternate between the two RAMs. Each clock the
-// RAM that is not written reads the beat due two clocks later, which is then
-// registered. This needs an odd delay inside the pair, so an odd DELAY adds an
-// output register. A RAM small enough to be built from flops gets a
-// power-of-two depth, so that no address can read past its end.
+// flop of this module, and then alternate between the two RAMs. Each clock
+// the RAM that is not written reads the oldest beat it holds. Write enables
+// and addresses are formed a clock ahead and registered, and the read data of
+// both RAMs is registered before the parity select, so the beat read in
+// clock c leaves in clock c + 3. That needs an odd distance between the write
+// and the read of a beat, so an even DELAY adds an output register. A RAM
+// small enough to be built from flops gets a power-of-two depth, so that no
+// address can read past its end.
 module tdr_cpe_delay #(
-    parameter int WIDTH = 64,
-    parameter int DELAY = 9
+    parameter int WIDTH  = 64,
+    parameter int DELAY  = 9,
+    // Copies of the parity select, one per equal slice of the data
+    parameter int GROUPS = 1
 ) (
     input  logic             clk_i,
+    // Assertions sample the reset in their disable condition, which is harmless
+    /* verilator lint_off SYNCASYNCNET */
     input  logic             rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
     input  logic [WIDTH-1:0] data_i,
     output logic [WIDTH-1:0] data_o
 );
 
   `include "tdr_assert.svh"
 
-  localparam int RAM_DELAY = DELAY - 1;
-  localparam bit EXTRA_REGISTER = (RAM_DELAY % 2) == 0;
-  localparam int PAIR_DELAY = EXTRA_REGISTER ? RAM_DELAY - 1 : RAM_DELAY;
-  localparam int DEPTH = (PAIR_DELAY - 1) / 2;
+  localparam int READ_DELAY = DELAY - 4;
+  localparam bit EXTRA_REGISTER = (READ_DELAY % 2) == 0;
+  localparam int GAP = EXTRA_REGISTER ? READ_DELAY - 1 : READ_DELAY;
+  localparam int DEPTH = (GAP + 1) / 2;
   localparam int SPAN = 2 * DEPTH;
-  localparam int INDEX_W = $clog2(SPAN);
+  localparam int INDEX_W = $clog2(SPAN) + 1;
   localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int FLOP_LIMIT = 4096;
   localparam int RAM_DEPTH = (WIDTH * DEPTH <= FLOP_LIMIT) ? (1 << ADDR_W) : DEPTH;
+  localparam int SLICE_W = WIDTH / GROUPS;
 
-  if (PAIR_DELAY < 3) begin : g_too_short
-    $error("tdr_cpe_delay needs DELAY of at least 4");
+  if (GAP < 1) begin : g_too_short
+    $error("tdr_cpe_delay needs DELAY of at least 5");
+  end
+  if (SLICE_W * GROUPS != WIDTH) begin : g_bad_groups
+    $error("tdr_cpe_delay needs WIDTH to be a multiple of GROUPS");
   end
 
   logic [WIDTH-1:0] write_data;
-  logic [INDEX_W-1:0] index_q;
-  logic [INDEX_W-1:0] read_index;
-  logic read_parity_q;
-  logic [1:0][WIDTH-1:0] rdata;
-  logic [WIDTH-1:0] data_q;
 
   always_ff @(posedge clk_i) begin
     write_data <= data_i;
   end
 
-  // The beat read in clock c leaves in clock c + 2
-  always_comb begin
-    logic signed [INDEX_W+1:0] value;
-    value = $signed({2'b0, index_q}) + (INDEX_W + 2)'(2 - PAIR_DELAY);
-    if (value < 0) begin
-      value += (INDEX_W + 2)'(SPAN);
-    end
-    read_index = value[INDEX_W-1:0];
-  end
+  // Slot written in this clock, and the controls of the next clock. With
+  // SPAN = GAP + 1 the slot read is the one written next.
+  logic [INDEX_W-1:0] index_q;
+  logic [INDEX_W-1:0] index_d;
+  logic [INDEX_W-1:0] read_d;
+
+  assign index_d = (index_q == INDEX_W'(SPAN - 1)) ? '0 : index_q + 1'b1;
+  assign read_d  = (index_d == INDEX_W'(SPAN - 1)) ? '0 : index_d + 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       index_q <= '0;
-      read_parity_q <= 1'b0;
     end else begin
-      index_q <= (index_q == INDEX_W'(SPAN - 1)) ? '0 : index_q + 1'b1;
-      read_parity_q <= read_index[0];
+      index_q <= index_d;
     end
   end
 
-  for (genvar parity = 0; parity < 2; parity++) begin : g_parity
-    logic write;
-    logic [ADDR_W-1:0] addr;
+  logic [1:0][WIDTH-1:0] rdata;
+  logic [1:0][WIDTH-1:0] rdata_q;
+  logic [1:0] write_q;
 
-    assign write = index_q[0] == 1'(parity);
-    assign addr  = write ? ADDR_W'(index_q >> 1) : ADDR_W'(read_index >> 1);
+  for (genvar parity = 0; parity < 2; parity++) begin : g_parity
+    logic [ADDR_W-1:0] addr_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        write_q[parity] <= parity == 0;
+        addr_q <= '0;
+      end else begin
+        write_q[parity] <= index_d[0] == 1'(parity);
+        addr_q <= ADDR_W'((index_d[0] == 1'(parity) ? index_d : read_d) >> 1);
+      end
+    end
 
     tdr_ram_sp #(
         .WIDTH(WIDTH),
@@ -76,15 +90,34 @@ module tdr_cpe_delay #(
     ) u_ram (
         .clk_i  (clk_i),
         .ce_i   (1'b1),
-        .we_i   (write),
-        .addr_i (addr),
+        .we_i   (write_q[parity]),
+        .addr_i (addr_q),
         .wdata_i(write_data),
         .rdata_o(rdata[parity])
     );
   end
 
   always_ff @(posedge clk_i) begin
-    data_q <= rdata[read_parity_q];
+    rdata_q <= rdata;
+  end
+
+  // The read data registered in this clock was read two clocks ago, from the
+  // RAM of the parity not written then, which is the parity not written now
+  logic [GROUPS-1:0] select_q;
+  logic [ WIDTH-1:0] data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      select_q <= '0;
+    end else begin
+      select_q <= {GROUPS{!index_d[0]}};
+    end
+  end
+
+  for (genvar group = 0; group < GROUPS; group++) begin : g_select
+    always_ff @(posedge clk_i) begin
+      data_q[group*SLICE_W+:SLICE_W] <= rdata_q[select_q[group]][group*SLICE_W+:SLICE_W];
+    end
   end
 
   if (EXTRA_REGISTER) begin : g_output_register
@@ -97,6 +130,6 @@ module tdr_cpe_delay #(
     assign data_o = data_q;
   end
 
-  `TDR_ASSERT(a_read_free, read_index[0] != index_q[0], clk_i, rst_ni)
+  `TDR_ASSERT(a_one_write, write_q[0] != write_q[1], clk_i, rst_ni)
 
 endmodule

@@ -37,11 +37,11 @@ module tdr_cpe_fine
   localparam int COARSE_W = PHASE_W - 2;
   localparam int SUM_W = 21;
   localparam int COMPONENTS = 4;
-  localparam int ANGLE_LATENCY = 16;
 
-  // A beat's angle reaches the angle register here 20 clocks after the
-  // window reads its length from the length register
-  localparam int ON_DELAY = ANGLE_LATENCY + 4;
+  // A beat's angle reaches the angle register here 27 clocks after the
+  // length register: the window reads the beat's edges four clocks after it
+  // and has their angle 22 clocks after that read
+  localparam int ON_DELAY = 27;
 
   // exp(j*4*atan(1/2)) = (-7 + 24j)/25 in units of 1/1024
   localparam int TURN_SHIFT = 10;
@@ -54,11 +54,11 @@ module tdr_cpe_fine
   localparam int FOLD_QUARTER = 1 << (ROTATE_INDEX_W - 1);
 
   // The coarse estimates come straight from the coarse stage, a rotator's
-  // latency ahead of data_i, and the turned power is ready 9 clocks after
-  // data_i. The table step of the back rotation waits for the difference,
-  // less the input register and the table read.
+  // latency and its input register ahead of data_i, and the turned power is
+  // ready 9 clocks after data_i. The table step of the back rotation waits
+  // for the difference, less the input register and the table read.
   localparam int TURN_LATENCY = 9;
-  localparam int STEP_STAGES = ROTATE_LATENCY + TURN_LATENCY - 2;
+  localparam int STEP_STAGES = ROTATE_LATENCY + 1 + TURN_LATENCY - 2;
 
   // Copies of the stage-on flag, one per group of lanes
   localparam int GROUP = 8;
@@ -248,11 +248,13 @@ module tdr_cpe_fine
     back_q <= back_d;
   end
 
-  // Back into the input's frame
+  // Back into the input's frame. The rotator registers both on the way in,
+  // because the table values would otherwise pass two borders to its signs.
   sym_t [LANES-1:0] framed;
 
   tdr_rotate_core #(
-      .LANES(LANES)
+      .LANES         (LANES),
+      .INPUT_REGISTER(1'b1)
   ) u_back_rotate (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -339,10 +341,11 @@ module tdr_cpe_fine
   // coarse stage, so the rotation is checked only with a known table read.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_check
     `TDR_ASSERT(a_zero_stays, product_q[lane].power4 == '0 |=> turned_q[lane] == '0, clk_i, rst_ni)
-    `TDR_ASSERT(
-        a_zero_rotates,
-        turned_q[lane] == '0 && !$isunknown(back_q[lane]) |-> ##ROTATE_LATENCY framed[lane] == '0,
-        clk_i, rst_ni)
+    `TDR_ASSERT(a_zero_rotates,
+                turned_q[lane] == '0 && !$isunknown(
+                    back_q[lane]
+                ) |-> ##(ROTATE_LATENCY+1) framed[lane] == '0,
+                clk_i, rst_ni)
   end
 
 endmodule

@@ -4,7 +4,9 @@
 // it (lane 0 with the last lane of the previous beat). A step past pi/4 counts
 // one quadrant up or down, and a prefix tree over the lanes adds the quadrant
 // steps to the count carried from the previous beat. Slips are flagged a clock
-// after the phase, from the registered step and threshold.
+// after the phase, from the registered step and threshold. Every input is
+// registered first, the clear and freshness with them, so the unwrap runs a
+// clock after its inputs as a whole.
 module tdr_cpe_unwrap
   import tdr_pkg::*;
 #(
@@ -23,6 +25,7 @@ module tdr_cpe_unwrap
     input  logic                 valid_step_i,
     input  logic   [PHASE_W-1:0] threshold_i,
     output phase_t [    2*N-1:0] phase_o,
+    output phase_t [    2*N-1:0] phase_copy_o,
     output logic   [    2*N-1:0] slip_o
 );
 
@@ -32,6 +35,41 @@ module tdr_cpe_unwrap
   localparam int LANE_LOG2 = $clog2(N);
   localparam int QUARTER = 1 << (PHASE_W - 2);
   localparam int EIGHTH = 1 << (PHASE_W - 3);
+
+  // Copies of the beat flags and the threshold, one per group of lanes
+  localparam int GROUP = 8;
+  localparam int GROUPS = (LANES + GROUP - 1) / GROUP;
+
+  // Input registers
+  phase_t [LANES-1:0] estimate_in_q;
+  logic [LANES-1:0] estimate_valid_in_q;
+  logic clear_q;
+  logic [GROUPS-1:0] fresh_estimate_q;
+  logic [GROUPS-1:0] fresh_step_q;
+  logic [GROUPS-1:0] valid_step_q;
+  logic [GROUPS-1:0][PHASE_W-1:0] threshold_q;
+
+  always_ff @(posedge clk_i) begin
+    estimate_in_q <= estimate_i;
+    threshold_q   <= {GROUPS{threshold_i}};
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      estimate_valid_in_q <= '0;
+      clear_q <= 1'b0;
+      fresh_estimate_q <= '0;
+      fresh_step_q <= '0;
+      valid_step_q <= '0;
+    end else begin
+      estimate_valid_in_q <= estimate_valid_i;
+      clear_q <= clear_i;
+      fresh_estimate_q <= {GROUPS{fresh_estimate_i}};
+      fresh_step_q <= {GROUPS{fresh_step_i}};
+      valid_step_q <= {GROUPS{valid_step_i}};
+    end
+  end
+
 
   // Quadrant step against the previous symbol
   logic signed [LANES-1:0][PHASE_W-1:0] estimate;
@@ -51,8 +89,8 @@ module tdr_cpe_unwrap
     logic [1:0] turn;
     logic both_valid;
 
-    assign estimate_valid[lane] = estimate_valid_i[lane] && fresh_estimate_i;
-    assign estimate[lane] = estimate_valid[lane] ? $signed(estimate_i[lane]) : '0;
+    assign estimate_valid[lane] = estimate_valid_in_q[lane] && fresh_estimate_q[lane/GROUP];
+    assign estimate[lane] = estimate_valid[lane] ? $signed(estimate_in_q[lane]) : '0;
 
     if (lane == FIRST) begin : g_first
       assign previous = last_estimate_q[lane/N];
@@ -80,7 +118,7 @@ module tdr_cpe_unwrap
     if (!rst_ni) begin
       last_estimate_q <= '0;
       last_valid_q <= '0;
-    end else if (clear_i) begin
+    end else if (clear_q) begin
       last_estimate_q <= '0;
       last_valid_q <= '0;
     end else begin
@@ -94,9 +132,9 @@ module tdr_cpe_unwrap
   logic [LANES-1:0][1:0] quadrant;
   phase_t [LANES-1:0] phase_d;
   phase_t [LANES-1:0] phase_q;
+  phase_t [LANES-1:0] phase_copy_q;
   logic [LANES-1:0][PHASE_W-1:0] magnitude_q;
   logic [LANES-1:0] counted_q;
-  logic [PHASE_W-1:0] threshold_q;
   logic [LANES-1:0] slip_d;
   logic [LANES-1:0] slip_q;
 
@@ -105,7 +143,7 @@ module tdr_cpe_unwrap
     logic [LANE_LOG2:0][N-1:0][1:0] level;
 
     for (genvar lane = 0; lane < N; lane++) begin : g_turn
-      assign level[0][lane] = fresh_step_i ? turn_q[pol*N+lane] : 2'd0;
+      assign level[0][lane] = fresh_step_q[(pol*N+lane)/GROUP] ? turn_q[pol*N+lane] : 2'd0;
     end
 
     for (genvar l = 0; l < LANE_LOG2; l++) begin : g_level
@@ -124,38 +162,41 @@ module tdr_cpe_unwrap
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_phase
-    assign phase_d[lane] = !fresh_step_i ? '0 :
+    assign phase_d[lane] = !fresh_step_q[lane/GROUP] ? '0 :
         phase_t'(estimate_q[lane]) + {quadrant[lane], {(PHASE_W - 2) {1'b0}}};
-    assign slip_d[lane] = counted_q[lane] && magnitude_q[lane] > threshold_q;
+    assign slip_d[lane] = counted_q[lane] && magnitude_q[lane] > threshold_q[lane/GROUP];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       quadrant_q <= '0;
       phase_q <= '0;
+      phase_copy_q <= '0;
       counted_q <= '0;
       slip_q <= '0;
     end else begin
-      quadrant_q <= clear_i ? '0 : {quadrant[LANES-1], quadrant[N-1]};
+      quadrant_q <= clear_q ? '0 : {quadrant[LANES-1], quadrant[N-1]};
       phase_q <= phase_d;
+      phase_copy_q <= phase_d;
       for (int lane = 0; lane < LANES; lane++) begin
-        counted_q[lane] <= fresh_step_i && valid_step_i && pair_valid_q[lane];
+        counted_q[lane] <= fresh_step_q[lane/GROUP] && valid_step_q[lane/GROUP] &&
+            pair_valid_q[lane];
       end
       slip_q <= slip_d;
     end
   end
 
-  // The threshold is taken with the step of its beat and compared a clock
-  // later, so the configuration does not reach the comparators directly
+  // The threshold is taken a clock after the step of its beat, so that it
+  // meets the step's magnitude
   always_ff @(posedge clk_i) begin
-    threshold_q <= threshold_i;
     for (int lane = 0; lane < LANES; lane++) begin
       magnitude_q[lane] <= step_q[lane][PHASE_W-1] ? -step_q[lane] : step_q[lane];
     end
   end
 
   assign phase_o = phase_q;
-  assign slip_o  = slip_q;
+  assign phase_copy_o = phase_copy_q;
+  assign slip_o = slip_q;
 
   // Invariant: the unwrapped phase steps by at most pi/4 except at a slip
   phase_t [1:0] last_phase_q;
@@ -179,7 +220,7 @@ module tdr_cpe_unwrap
 
     assign within_eighth = jump <= PHASE_W'(EIGHTH) && jump >= -PHASE_W'(EIGHTH);
 
-    `TDR_ASSERT(a_unwrap_step, !$past(fresh_step_i, 2) || !$past(fresh_step_i, 3
+    `TDR_ASSERT(a_unwrap_step, !$past(fresh_step_q[0], 2) || !$past(fresh_step_q[0], 3
                 ) || slip_q[lane] || $past(within_eighth), clk_i, rst_ni)
   end
 

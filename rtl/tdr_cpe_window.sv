@@ -5,7 +5,9 @@
 // the window. The window sum of a lane is the leading edge read minus the
 // trailing one, each lined up with its lane by a shifter, and a CORDIC takes
 // its angle. A beat whose prefix sums come a clock after gate_i was low adds
-// nothing.
+// nothing. The window length is taken four clocks before the histories read
+// the beat's edges, because it passes the length register, the edge delays
+// and the histories' own input registers first.
 module tdr_cpe_window
   import tdr_pkg::*;
 #(
@@ -42,13 +44,24 @@ module tdr_cpe_window
   localparam int COMPONENTS = 4;
   localparam int LANE_SUM_W = COMPONENTS * SUM_W;
   localparam int BEAT_SUM_W = N * LANE_SUM_W;
-  localparam int ANGLE_LATENCY = 16;
+
+  // The angle registers its input
+  localparam int ANGLE_LATENCY = 17;
+
+  // Copies of the gate and the shifter selects, one per group of lanes
+  localparam int GROUP = 8;
+  localparam int GROUPS = (N + GROUP - 1) / GROUP;
 
   // Read delays of the two window edges
   localparam int LEAD_MAX = LOOK_BEATS + 1;
   localparam int TRAIL_MAX = LOOK_BEATS + 2 + (MAX_WINDOW / 2 + 1) / N;
   localparam int LEAD_W = $clog2(LEAD_MAX + 1);
   localparam int TRAIL_W = $clog2(TRAIL_MAX + 1);
+
+  // Clocks from the edge delays to the shifter: the history's delay and
+  // address registers, its read, read data and output registers, and the
+  // edge registers here
+  localparam int SHIFT_STAGES = 5;
 
   typedef struct packed {
     logic signed [SUM_W-1:0] y_im;
@@ -57,11 +70,26 @@ module tdr_cpe_window
     logic signed [SUM_W-1:0] x_re;
   } lane_sum_t;
 
-  // Input register, so the trees start from a flop of this module
+  // Input registers. The histories take the clear from here.
   logic signed [COMPONENTS-1:0][N-1:0][INPUT_W-1:0] data_q;
+  logic [GROUPS-1:0] gate_q;
+  logic clear_q;
+  logic [WINDOW_W-1:0] window_q;
 
   always_ff @(posedge clk_i) begin
     data_q <= data_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gate_q   <= '0;
+      clear_q  <= 1'b0;
+      window_q <= '0;
+    end else begin
+      gate_q   <= {GROUPS{gate_i}};
+      clear_q  <= clear_i;
+      window_q <= window_i;
+    end
   end
 
   // Prefix sums within the beat, a Kogge-Stone tree per component with a
@@ -106,16 +134,17 @@ module tdr_cpe_window
   end
 
   // Running prefix sums modulo 2^SUM_W, gated beats add nothing. The gate is
-  // registered here, with the clear, because it fans out to every lane. The
-  // sums go to the histories unregistered, and each history registers them.
-  logic gate_q;
+  // not cleared here. The beats that still pass the gate after a clear, and
+  // the sums taken from the base before its clear, are written before the
+  // histories' own clear takes effect, so that they read as zero. Each
+  // history registers the sums on the way in.
   logic signed [COMPONENTS-1:0][SUM_W-1:0] base_q;
   lane_sum_t [N-1:0] running;
 
   for (genvar lane = 0; lane < N; lane++) begin : g_running
     logic signed [COMPONENTS-1:0][SUM_W-1:0] part;
     for (genvar component = 0; component < COMPONENTS; component++) begin : g_component
-      assign part[component] = gate_q ? SUM_W'($signed(prefix[component][lane])) : '0;
+      assign part[component] = gate_q[lane/GROUP] ? SUM_W'($signed(prefix[component][lane])) : '0;
     end
     assign running[lane].x_re = base_q[0] + part[0];
     assign running[lane].x_im = base_q[1] + part[1];
@@ -125,18 +154,15 @@ module tdr_cpe_window
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      gate_q <= 1'b0;
       base_q <= '0;
-    end else if (clear_i) begin
-      gate_q <= 1'b0;
+    end else if (clear_q) begin
       base_q <= '0;
     end else begin
-      gate_q <= gate_i;
       base_q <= {running[N-1].y_im, running[N-1].y_re, running[N-1].x_im, running[N-1].x_re};
     end
   end
 
-  // Window of the beat about to be read
+  // Window of the beat whose edges are read four clocks from now
   logic [WINDOW_W-1:0] window;
   logic [WINDOW_W-1:0] half;
   logic [WINDOW_W-1:0] ahead;
@@ -145,48 +171,66 @@ module tdr_cpe_window
   logic [ TRAIL_W-1:0] trail_delay_q;
   logic [ LANE_LOG2:0] ahead_lane_q;
   logic [ LANE_LOG2:0] behind_lane_q;
-  logic [ LANE_LOG2:0] ahead_shift_q;
-  logic [ LANE_LOG2:0] behind_shift_q;
 
   // W symbols cover n - H to n + A, and the trailing read is at n - H - 1. A
   // window of 0 reads as 1.
-  assign window = (window_i == '0) ? WINDOW_W'(1) :
-      (window_i > WINDOW_W'(MAX_WINDOW)) ? WINDOW_W'(MAX_WINDOW) : window_i;
+  assign window = (window_q == '0) ? WINDOW_W'(1) :
+      (window_q > WINDOW_W'(MAX_WINDOW)) ? WINDOW_W'(MAX_WINDOW) : window_q;
   assign half = window >> 1;
   assign ahead = window - half - 1'b1;
   assign behind = half + 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lead_delay_q   <= LEAD_W'(LEAD_MAX);
-      trail_delay_q  <= TRAIL_W'(LOOK_BEATS + 2);
-      ahead_lane_q   <= '0;
-      behind_lane_q  <= '0;
-      ahead_shift_q  <= '0;
-      behind_shift_q <= '0;
+      lead_delay_q  <= LEAD_W'(LEAD_MAX);
+      trail_delay_q <= TRAIL_W'(LOOK_BEATS + 2);
+      ahead_lane_q  <= '0;
+      behind_lane_q <= '0;
     end else begin
-      lead_delay_q   <= LEAD_W'(LEAD_MAX - 32'(ahead >> LANE_LOG2));
-      trail_delay_q  <= TRAIL_W'(LOOK_BEATS + 2 + 32'(behind >> LANE_LOG2));
-      ahead_lane_q   <= (LANE_LOG2 + 1)'(ahead & WINDOW_W'(N - 1));
-      behind_lane_q  <= (LANE_LOG2 + 1)'(behind & WINDOW_W'(N - 1));
-      ahead_shift_q  <= ahead_lane_q;
-      behind_shift_q <= (LANE_LOG2 + 1)'(N) - behind_lane_q;
+      lead_delay_q  <= LEAD_W'(LEAD_MAX - 32'(ahead >> LANE_LOG2));
+      trail_delay_q <= TRAIL_W'(LOOK_BEATS + 2 + 32'(behind >> LANE_LOG2));
+      ahead_lane_q  <= (LANE_LOG2 + 1)'(ahead & WINDOW_W'(N - 1));
+      behind_lane_q <= (LANE_LOG2 + 1)'(behind & WINDOW_W'(N - 1));
     end
   end
 
-  // Window edges
+  // The lane shifts wait for the edges, and the last stage is copied for
+  // each group of lanes
+  logic [SHIFT_STAGES-1:0][LANE_LOG2:0] ahead_shift_q;
+  logic [SHIFT_STAGES-1:0][LANE_LOG2:0] behind_shift_q;
+  logic [GROUPS-1:0][LANE_LOG2:0] ahead_select_q;
+  logic [GROUPS-1:0][LANE_LOG2:0] behind_select_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_shift_q   <= '0;
+      behind_shift_q  <= {SHIFT_STAGES{(LANE_LOG2 + 1)'(N)}};
+      ahead_select_q  <= '0;
+      behind_select_q <= {GROUPS{(LANE_LOG2 + 1)'(N)}};
+    end else begin
+      ahead_shift_q   <= {ahead_shift_q[SHIFT_STAGES-2:0], ahead_lane_q};
+      behind_shift_q  <= {behind_shift_q[SHIFT_STAGES-2:0], (LANE_LOG2 + 1)'(N) - behind_lane_q};
+      ahead_select_q  <= {GROUPS{ahead_shift_q[SHIFT_STAGES-1]}};
+      behind_select_q <= {GROUPS{behind_shift_q[SHIFT_STAGES-1]}};
+    end
+  end
+
+  // Window edges, registered as they leave the histories
   logic [BEAT_SUM_W-1:0] lead_newer;
   logic [BEAT_SUM_W-1:0] lead_older;
   logic [BEAT_SUM_W-1:0] trail_newer;
   logic [BEAT_SUM_W-1:0] trail_older;
+  lane_sum_t [2*N-1:0] lead_pair_q;
+  lane_sum_t [2*N-1:0] trail_pair_q;
 
   tdr_cpe_history #(
-      .WIDTH(BEAT_SUM_W),
-      .MAX_DELAY(LEAD_MAX)
+      .WIDTH    (BEAT_SUM_W),
+      .MAX_DELAY(LEAD_MAX),
+      .GROUPS   (GROUPS)
   ) u_lead (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .clear_i(clear_i),
+      .clear_i(clear_q),
       .data_i (running),
       .delay_i(lead_delay_q),
       .newer_o(lead_newer),
@@ -194,37 +238,37 @@ module tdr_cpe_window
   );
 
   tdr_cpe_history #(
-      .WIDTH(BEAT_SUM_W),
-      .MAX_DELAY(TRAIL_MAX)
+      .WIDTH    (BEAT_SUM_W),
+      .MAX_DELAY(TRAIL_MAX),
+      .GROUPS   (GROUPS)
   ) u_trail (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .clear_i(clear_i),
+      .clear_i(clear_q),
       .data_i (running),
       .delay_i(trail_delay_q),
       .newer_o(trail_newer),
       .older_o(trail_older)
   );
 
-  // Line the edges up with the output lanes
-  lane_sum_t [2*N-1:0] lead_pair;
-  lane_sum_t [2*N-1:0] trail_pair;
-  lane_sum_t [  N-1:0] lead_q;
-  lane_sum_t [  N-1:0] trail_q;
-
-  assign lead_pair  = {lead_newer, lead_older};
-  assign trail_pair = {trail_newer, trail_older};
+  always_ff @(posedge clk_i) begin
+    lead_pair_q  <= {lead_newer, lead_older};
+    trail_pair_q <= {trail_newer, trail_older};
+  end
 
   // Lane shifters written as selects of constant lanes, so no read can leave
   // the pair
+  lane_sum_t [N-1:0] lead_q;
+  lane_sum_t [N-1:0] trail_q;
+
   always_ff @(posedge clk_i) begin
     for (int lane = 0; lane < N; lane++) begin
       for (int shift = 0; shift < N; shift++) begin
-        if (ahead_shift_q == (LANE_LOG2 + 1)'(shift)) begin
-          lead_q[lane] <= lead_pair[lane+shift];
+        if (ahead_select_q[lane/GROUP] == (LANE_LOG2 + 1)'(shift)) begin
+          lead_q[lane] <= lead_pair_q[lane+shift];
         end
-        if (behind_shift_q == (LANE_LOG2 + 1)'(shift + 1)) begin
-          trail_q[lane] <= trail_pair[lane+shift+1];
+        if (behind_select_q[lane/GROUP] == (LANE_LOG2 + 1)'(shift + 1)) begin
+          trail_q[lane] <= trail_pair_q[lane+shift+1];
         end
       end
     end
@@ -248,7 +292,8 @@ module tdr_cpe_window
     assign nonzero[N+lane] = y_re != '0 || y_im != '0;
 
     tdr_cpe_angle #(
-        .WIDTH(SUM_W)
+        .WIDTH         (SUM_W),
+        .INPUT_REGISTER(1'b1)
     ) u_x (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
@@ -258,7 +303,8 @@ module tdr_cpe_window
     );
 
     tdr_cpe_angle #(
-        .WIDTH(SUM_W)
+        .WIDTH         (SUM_W),
+        .INPUT_REGISTER(1'b1)
     ) u_y (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
@@ -279,8 +325,12 @@ module tdr_cpe_window
   assign nonzero_o = nonzero_q[ANGLE_LATENCY-1];
 
   // The edges are read at most a pair apart
-  `TDR_ASSERT(a_shift_range,
-              ahead_shift_q < (LANE_LOG2 + 1)'(N) && behind_shift_q <= (LANE_LOG2 + 1)'(N), clk_i,
-              rst_ni)
+  for (genvar group = 0; group < GROUPS; group++) begin : g_check
+    `TDR_ASSERT(a_shift_range,
+                ahead_select_q[group] < (LANE_LOG2 + 1)'(N) &&
+                behind_select_q[group] <= (LANE_LOG2 + 1)'(N) &&
+                behind_select_q[group] > '0,
+                clk_i, rst_ni)
+  end
 
 endmodule

@@ -263,6 +263,8 @@ package tdr_pkg;
 
   // Clocks through tdr_rotate, and its Q1.14 coefficients
   localparam int ROTATE_LATENCY = 3;
+  // Added by the table registers of tdr_rotate
+  localparam int ROTATE_TABLE_STAGES = 3;
   localparam int ROTATE_COEF_W = 15;
   localparam int ROTATE_COEF_FRAC = 14;
 
@@ -273,7 +275,7 @@ package tdr_pkg;
 
   // Look-ahead of 128 symbols, prefix tree, CORDIC, unwrap and rotator
   function automatic int cpe_latency(int sym_per_clk);
-    return 73 + 3 * (($clog2(sym_per_clk) + 1) / 2) + 256 / sym_per_clk + 1 + 14 / sym_per_clk;
+    return 93 + 3 * (($clog2(sym_per_clk) + 1) / 2) + 256 / sym_per_clk + 1 + 14 / sym_per_clk;
   endfunction
 
   function automatic int det_latency(int sym_per_clk);
@@ -293,11 +295,11 @@ package tdr_pkg;
 
   // Clocks from a beat leaving eq to the return of its carrier phase from
   // cpe, even so that the eq history splits into two one-port banks. cpe
-  // returns the phase before its joint lock, 69 + 2*TQ + 256/N clocks after
+  // returns the phase before its joint lock, 84 + 2*TQ + 256/N clocks after
   // the beat enters, so the lock's look-ahead does not lengthen the loop.
   function automatic int return_delay(int sym_per_clk);
     int beats;
-    beats = pal_latency(sym_per_clk) + foe_latency(sym_per_clk) + 69 +
+    beats = pal_latency(sym_per_clk) + foe_latency(sym_per_clk) + 84 +
         2 * (($clog2(sym_per_clk) + 1) / 2) + 256 / sym_per_clk +
         (MAX_POL_DELAY + sym_per_clk - 1) / sym_per_clk + ROTATE_LATENCY + 2;
     return beats + (beats % 2);
