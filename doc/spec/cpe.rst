@@ -59,9 +59,9 @@ Latency
 
 With TQ = ceil(log2(N)/2) and LA = 1 + floor(14/N),
 
-    cpe_latency(N) = 73 + 3*TQ + 256/N + LA
+    cpe_latency(N) = 93 + 3*TQ + 256/N + LA
 
-which is 144, 113, 96, 91 and 87 clocks for N = 4, 8, 16, 32 and 64. Data,
+which is 164, 133, 116, 111 and 107 clocks for N = 4, 8, 16, 32 and 64. Data,
 erase mask, ramps and sideband entering in clock c leave in clock c +
 cpe_latency(N), in every format. The fine stage sums nothing in PM-QPSK,
 PS-QPSK and PM-2-PPM-QPSK, and the joint lock turns y only in 128-SP-QAM and
@@ -74,10 +74,10 @@ below refer to:
 =================  ==========================  =======================================
 Offset             Clocks after the input      Step
 =================  ==========================  =======================================
-A_c                6 + TQ + 128/N              coarse window length read
-A_e                26 + TQ + 128/N             coarse estimate e registered
-A_f                42 + 2*TQ + 256/N           fine window length read
-A_u                65 + 2*TQ + 256/N           unwrap
+A_c                5 + TQ + 128/N              coarse window length read
+A_e                34 + TQ + 128/N             coarse estimate e registered
+A_f                49 + 2*TQ + 256/N           fine window length read
+A_u                80 + 2*TQ + 256/N           unwrap
 =================  ==========================  =======================================
 
 Positions
@@ -417,7 +417,7 @@ stays as short as it is without the lock:
     return_delay(N) = pal_latency(N) + foe_latency(N) + (A_u + 4)
                       + ceil(32/N) + ROTATE_LATENCY + 2, rounded up to even
 
-which is 164, 126, 106, 98 and 92 clocks for N = 4, 8, 16, 32 and 64.
+which is 178, 140, 120, 112 and 108 clocks for N = 4, 8, 16, 32 and 64.
 
 A quarter turn does not change a decision-directed error on the square
 grids, so the equalizer does not need J. In PS-QPSK both returned phases
@@ -453,9 +453,9 @@ therefore sees an invalid predecessor and M = 0. The fine stage follows the
 same rule. A beat that entered in clock c0 or earlier contributes r = 0 to
 the fine windows of later beats, and is not used by the joint lock.
 
-For example, at N = 8 (L = 113) with a clear in clock 200, the beats that
-entered in clocks 88 to 200 leave invalid in clocks 201 to 313, and the beat
-entering in clock 201 leaves in clock 314 as the first beat after a reset
+For example, at N = 8 (L = 133) with a clear in clock 200, the beats that
+entered in clocks 68 to 200 leave invalid in clocks 201 to 333, and the beat
+entering in clock 201 leaves in clock 334 as the first beat after a reset
 would.
 
 Formats
@@ -505,21 +505,22 @@ ping-pong pairs of one-port RAMs through ``tdr_ram_sp``. In a window history
 one pair is written in the clock the beat arrives and the other one clock
 later, so that every clock one RAM of each parity is free and any two
 neighbouring beats can be read. A fixed delay needs one pair. Every history
-and delay registers its input before the RAMs, and the RAMs are written from
-registers of the same store. The parity counts of the joint lock (two 6-bit
+and delay registers its input before the RAMs, writes and addresses the RAMs
+from registers of the same store, and registers the read data of every RAM
+before it selects between them. The parity counts of the joint lock (two 6-bit
 running counts per lane over at most ten beats) are kept in registers, and so
 is the table step of the fine stage's rotation by -4*e (the top 10 bits of -e
-per lane and polarization), which waits ten clocks from the coarse estimate
-to its r.
+per lane and polarization), which waits eleven clocks from the coarse
+estimate to its r.
 
 =====  ============  ============  ============  ============  ============  ============  ============  ==========  ========
 N      coarse lead   coarse trail  fine lead     fine trail    first delay   second delay  estimates     lock        total
 =====  ============  ============  ============  ============  ============  ============  ============  ==========  ========
-4      4x17x336      4x34x336      4x17x336      4x34x336      2x28x340      2x35x336      2x64x120      2x4x196     197 kbit
-8      4x9x672       4x18x672      4x9x672       4x18x672      2x21x680      2x28x672      2x26x240      2x2x392     225 kbit
-16     4x5x1344      4x10x1344     4x5x1344      4x10x1344     2x17x1360     2x24x1344     2x22x480      2x2x784     296 kbit
-32     4x3x2688      4x6x2688      4x3x2688      4x6x2688      2x15x2720     2x22x2688     2x20x960      2x2x1568    438 kbit
-64     4x2x5376      4x4x5376      4x2x5376      4x4x5376      2x14x5440     2x21x5376     2x19x1920     2x2x3136    722 kbit
+4      4x17x336      4x34x336      4x17x336      4x34x336      2x31x340      2x38x336      2x36x120      2x2x196     193 kbit
+8      4x9x672       4x18x672      4x9x672       4x18x672      2x24x680      2x31x672      2x28x240      2x2x392     234 kbit
+16     4x5x1344      4x10x1344     4x5x1344      4x10x1344     2x20x1360     2x27x1344     2x24x480      2x2x784     314 kbit
+32     4x3x2688      4x6x2688      4x3x2688      4x6x2688      2x18x2720     2x25x2688     2x23x960      2x2x1568    476 kbit
+64     4x2x5376      4x4x5376      4x2x5376      4x4x5376      2x17x5440     2x24x5376     2x22x1920     2x2x3136    798 kbit
 =====  ============  ============  ============  ============  ============  ============  ============  ==========  ========
 
 Each entry is RAMs x rows x bits. A fixed delay whose RAM is small enough
