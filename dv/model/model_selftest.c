@@ -184,8 +184,8 @@ static void check_eq_converges(void)
  */
 typedef struct {
   int latency;
-  int seen_valid[256];
-  uint64_t seen_erase[256];
+  int seen_valid[512];
+  uint64_t seen_erase[512];
 } drop_probe_t;
 
 static void drop_probe_check(const drop_probe_t *probe, const char *unit, int clear_clock)
@@ -207,8 +207,8 @@ static void drop_probe_check(const drop_probe_t *probe, const char *unit, int cl
 static void check_clear_drops(void)
 {
   int n = 8;
-  int clear_clock = 120;
-  int clocks = 240;
+  int clear_clock = 200;
+  int clocks = 400;
   tdr_pend_t pend;
   memset(&pend, 0, sizeof(pend));
   tdr_gen_cfg_default(&pend.cfg);
