@@ -64,11 +64,11 @@ static int cpe_tq(int sym_per_clk)
   return (log2n + 1) / 2;
 }
 
-int tdr_cpe_coarse_read(int n) { return 6 + cpe_tq(n) + 128 / n; }
-int tdr_cpe_coarse_done(int n) { return 26 + cpe_tq(n) + 128 / n; }
-int tdr_cpe_fine_read(int n) { return 42 + 2 * cpe_tq(n) + 256 / n; }
-int tdr_cpe_unwrap(int n) { return 65 + 2 * cpe_tq(n) + 256 / n; }
-int tdr_cpe_latency(int n) { return 73 + 3 * cpe_tq(n) + 256 / n + 1 + 14 / n; }
+int tdr_cpe_coarse_read(int n) { return 5 + cpe_tq(n) + 128 / n; }
+int tdr_cpe_coarse_done(int n) { return 34 + cpe_tq(n) + 128 / n; }
+int tdr_cpe_fine_read(int n) { return 49 + 2 * cpe_tq(n) + 256 / n; }
+int tdr_cpe_unwrap(int n) { return 80 + 2 * cpe_tq(n) + 256 / n; }
+int tdr_cpe_latency(int n) { return 93 + 3 * cpe_tq(n) + 256 / n + 1 + 14 / n; }
 
 int tdr_det_latency(int sym_per_clk) { (void)sym_per_clk; return 3; }
 int tdr_dif_latency(int sym_per_clk) { (void)sym_per_clk; return 3; }
