@@ -113,6 +113,10 @@ after four clocks.
      - steps and ramps within range, taken at once
    * - ``carrier_target``, ``carrier_slew``, ``rate_target_ppm``, ``rate_slew_ppm``
      - a drift at a fixed rate per symbol that stops at the target
+   * - ``pdl_db``, ``sop_start``, ``sop_rate``
+     - a loss of ``pdl_db`` on the y axis after the Jones matrix, then a
+       rotation of the state of polarization that starts at ``sop_start``
+       radians and turns at ``sop_rate`` radians per symbol
 
 The tests force a slip by ramping the rate beyond the synthesizer range,
 towards +2,300 ppm for a drop or -2,300 ppm for an insert. They keep the
@@ -428,13 +432,17 @@ target is at most 3.8e-3.
      - CI (N = 8, D = 9, order 0-1-0-3-0-4-2-0, and PPM on odd lanes in the
        cases group), accept-switch
    * - singularity
-     - PS-QPSK on a D = 16 link, Jones matrix at 45 degrees with equal
-       phases (theta = pi/4, phi = 0), Es/N0 14 dB. Both equalizer outputs
-       start as equal mixtures, and CMA can take both to the same source
-     - CNT_EQ_SINGULAR counts a rebuild, link up, BER within the target
-       after it, frames, model match
-     - CI (seed 1, whose start goes singular, with a link timeout of 60,000
-       clocks)
+     - PS-QPSK on a D = 16 link at 14 dB with the identity Jones matrix.
+       Transmitted y is weakened by ``+pdl_db`` (6 dB unless given) and
+       turned by 45 degrees onto both receiver axes (``sop_start`` = pi/4),
+       so both equalizer outputs start on transmitted x and the blind rules
+       give them the same taps. STATUS and CNT_EQ_SINGULAR are read back to
+       back until the rebuild is counted, then the loss ends
+     - CNT_EQ_SINGULAR counts a rebuild within 40,000 clocks
+       (``+event_clocks``), link up after the loss ends, BER within the
+       target after it, frames, model match. With ``+pdl_db=0`` the start is
+       an equal mixture, which goes singular on some seeds only
+     - CI (seeds 1, 2 and 3)
    * - pdl_step
      - PM-QPSK at 16 dB. With the link up, a polarization-dependent loss of
        ``+pdl_db`` (30 dB unless given) is stepped in on the y axis after
@@ -974,10 +982,13 @@ results table.
        PM-16-QAM and PPM (D = 9) cost one symbol error each and count
        nothing, as the step is invisible there
    * - start at the CMA singularity
-     - singularity (PS-QPSK, D = 16, Jones matrix at 45 degrees with equal
-       phases)
-     - passes: one rebuild, link up after 12,568 clocks on seed 1, no bit error
-       after it
+     - singularity (PS-QPSK, D = 16, y weakened by 6 dB and turned onto both
+       axes)
+     - passes on seeds 1, 2 and 3: one rebuild each, counted in ACQ_SEARCH
+       4,360, 4,256 and 3,856 clocks after the start, link up 248, 368 and
+       248 clocks after the loss ends, and no bit error in 600,000 bits
+       after it. Seed 2 with ``+pdl_db=0``, the equal mixture that this test
+       used before, comes up without a rebuild and fails the rebuild check
    * - offset near the Rs/8 edge
      - offset_edge, offset_drift
      - passes at N = 8, where FREQ stays within 642 units of the offset
@@ -1126,7 +1137,8 @@ A single run is started with the simulator on ``rtl/tdr_sim.f``,
 (slip_switch), ``+new_format`` (outage), ``+outages``, ``+los_cycles``
 and ``+los_gap`` (los_repeat), ``+captures`` (capture and
 capture_eq), ``+timing_symbols`` and ``+lock_bound`` (timing_lock),
-``+jones_theta`` (swap_acquire), ``+settle_frames`` (offset_switch), and
+``+jones_theta`` (swap_acquire), ``+pdl_db`` and ``+event_clocks``
+(singularity and pdl_step), ``+settle_frames`` (offset_switch), and
 ``+foe_block_log2`` and ``+carrier_slew`` (offset_drift). The tests of the
 power-efficient formats and 128-SP-QAM sit in ``dv/tb/test_formats.svh``,
 and the tap snapshot, capture, interrupt and foe drift tests in

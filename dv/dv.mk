@@ -75,13 +75,13 @@ FORMAT_RUNS := traffic:$(TOP_SIZE):1:+format=4,+pol_delay=9,+measure_symbols=500
   $(foreach delay,0 8 16 32,slips:$(TOP_SIZE):1:+format=4,+pol_delay=$(delay))
 
 # The pi/2 step in PS-QPSK, 128-SP-QAM and PM-2-PPM-QPSK, a PS-QPSK start at
-# the CMA singularity, the singularity guard with the link up after a 30 dB
+# the CMA singularity on three seeds, the singularity guard with the link up after a 30 dB
 # polarization-dependent loss step (10 s), a switch into PS-QPSK after an
 # offset step to 2 GHz, slips in PM-2-PPM-QPSK, a slip mark that moves no
 # symbol in PM-2-PPM-QPSK at 7.8 dB, and switches into and out of it on odd
 # lanes
 CASE_RUNS := rotation:$(TOP_SIZE):1:+format=2,+pol_delay=16 rotation:$(TOP_SIZE):1:+format=3,+esn0_db=24 \
-  rotation:$(TOP_SIZE):1:+format=4,+pol_delay=9 singularity:$(TOP_SIZE):1:+link_timeout=60000 \
+  rotation:$(TOP_SIZE):1:+format=4,+pol_delay=9 $(foreach seed,1 2 3,singularity:$(TOP_SIZE):$(seed):) \
   pdl_step:$(TOP_SIZE):1: \
   offset_switch:$(TOP_SIZE):1: offset_switch:$(TOP_SIZE):2:+settle_frames=0 ppm_slips:$(TOP_SIZE):1: \
   ppm_false_mark:$(TOP_SIZE):8: ppm_false_mark:$(TOP_SIZE):12: ppm_false_mark:$(TOP_SIZE):14: \

@@ -87,6 +87,7 @@ void chan_line_update(chan_line_t *line) {
       line->lo_queue[i] = 0;
     }
     line->sample_time = line->start_phase;
+    line->sop_angle = line->sop_start;
   }
 }
 
@@ -228,7 +229,7 @@ void chan_line_beat(chan_line_t *line, int sym_per_clk, uint32_t synth_word, int
     double complex rotation = cexp(I * (line->carrier_phase + line->noise_phase));
     double complex rx = rotation * (line->jones[0][0] * sx + line->jones[0][1] * sy);
     double complex ry = rotation * (line->jones[1][0] * sx + line->jones[1][1] * sy);
-    if (line->pdl_db != 0.0 || line->sop_rate != 0.0) {
+    if (line->pdl_db != 0.0 || line->sop_rate != 0.0 || line->sop_start != 0.0) {
       double c = cos(line->sop_angle);
       double s = sin(line->sop_angle);
       ry *= pdl_gain;

@@ -139,10 +139,11 @@ typedef struct {
   double rate_slew_ppm;
   double complex jones[2][2];
   /* Polarization-dependent loss in dB on the y axis after the Jones matrix,
-     followed by a rotation of the state of polarization at sop_rate radians
-     per symbol */
+     followed by a rotation of the state of polarization that starts at
+     sop_start radians and turns at sop_rate radians per symbol */
   double pdl_db;
   double sop_rate;
+  double sop_start;
   double adc_rms;
   double start_phase;
 

@@ -68,36 +68,66 @@ task automatic trace_acquisition(input longint timeout, output longint cycles);
   end
 endtask
 
-// PS-QPSK from a Jones matrix at 45 degrees with equal phases, where both
-// equalizer outputs start as equal mixtures of the two polarizations and
-// CMA can take both to the same source. The guard must rebuild y, and the
-// link must come up with the rebuilt filters.
+// PS-QPSK from the CMA singularity. Transmitted y is weakened by a
+// polarization-dependent loss of +pdl_db (6 dB unless given) and then turned
+// by 45 degrees onto both receiver axes, so both equalizer outputs start on
+// transmitted x whatever the seed. The blind rules take the weaker y out of
+// each output by giving both outputs the same taps, which the guard must
+// catch. STATUS and CNT_EQ_SINGULAR are read back to back until the rebuild
+// of y is counted, then the loss ends and the link must come up with the
+// rebuilt filters. Without the loss the start is the old equal mixture,
+// where only some seeds go singular.
 task automatic test_singularity();
+  real pdl;
+  int hold;
   int rebuilds;
+  int acq;
+  longint start;
+  longint rebuild_at;
   longint cycles;
   /* verilator lint_off UNUSEDSIGNAL */
   int status;
   /* verilator lint_on UNUSEDSIGNAL */
   if (!$test$plusargs("format=")) link_format = 2;
   if (!$test$plusargs("pol_delay=")) pol_delay = 16;
-  set("jones_theta", PI / 4.0);
+  if (!$value$plusargs("pdl_db=%f", pdl)) pdl = 6.0;
+  if (!$value$plusargs("event_clocks=%d", hold)) hold = 40000;
+  set("jones_theta", 0.0);
   set("jones_phi", 0.0);
+  set("pdl_db", pdl);
+  set("sop_start", PI / 4.0);
   set("esn0_db", esn0_or(14.0));
   start_link();
+
+  start = cycle;
+  rebuilds = 0;
+  acq = -1;
+  while (rebuilds == 0 && cycle - start < longint'(hold)) begin
+    reg_read("STATUS", status);
+    reg_read("CNT_EQ_SINGULAR", rebuilds);
+    if (int'(status[2:0]) != acq) begin
+      acq = int'(status[2:0]);
+      $display("%s: cycle %0d, ACQ %0d with y weakened", test_name, cycle - start, acq);
+    end
+  end
+  rebuild_at = rebuilds == 0 ? -1 : cycle - start;
+  $display("%s: %0.1f dB loss on transmitted y: %0d rebuilds after %0d clocks, ACQ %0d", test_name,
+           pdl, rebuilds, rebuild_at, status[2:0]);
+  check(rebuilds >= 1, $sformatf("the singularity guard rebuilt the y filters within %0d clocks",
+                                 hold));
+
+  set("pdl_db", 0.0);
   trace_acquisition(link_timeout, cycles);
   show_assignment();
-  reg_read("STATUS", status);
-  $display("%s: link up after %0d cycles, ACQ %0d", test_name, cycles, status[2:0]);
-  check(cycles >= 0, $sformatf("link up within %0d cycles", link_timeout));
+  $display("%s: link up %0d clocks after the loss ended", test_name, cycles);
+  check(cycles >= 0, $sformatf("link up within %0d clocks of the loss's end", link_timeout));
   if (cycles < 0) begin
-    reg_read("CNT_EQ_SINGULAR", rebuilds);
-    check(rebuilds >= 1, "the singularity guard rebuilt the y filters");
     check_model();
     return;
   end
   measure_traffic("after the singular start");
   reg_read("CNT_EQ_SINGULAR", rebuilds);
-  check(rebuilds >= 1, "the singularity guard rebuilt the y filters");
+  $display("%s: %0d rebuilds in the run", test_name, rebuilds);
 endtask
 
 // Acquisition with the polarizations all but swapped by the channel, so
