@@ -857,7 +857,11 @@ simulation. ``dv/channel/ber_sweep.c`` runs the chain over the link model with e
 impairment of the traffic use case, walking up from 6 dB in 0.1 dB steps
 until the BER falls below the target, and interpolates the crossing in log BER.
 It is built once against the fixed-point model and once against the double
-model. A format passes when the two crossings lie within 0.3 dB and an RTL
+model. The chain starts from the register reset values of the size it runs
+at (``ACCEPT_SIZE``), as the RTL and the top-level runs do, so the timing
+loop shifts and the frequency estimator block follow N, and the first line
+of each sweep file gives them (at N = 8, ``ki_shift`` 7, ``kc_shift`` 6 and
+``block_log2`` 8). A format passes when the two crossings lie within 0.3 dB and an RTL
 ``ber_point`` run at the fixed-point crossing matches the fixed-point model
 beat for beat. The RTL therefore shares the fixed-point model's BER curve
 wherever the two have been compared.

@@ -44,8 +44,10 @@ static double run_point(const sweep_t *sweep, double esn0_db, double *bits_out) 
   chan_line_random_jones(line);
   chan_line_update(line);
 
+  /* The timing loop shifts and the frequency estimator block depend on N,
+     so the reset values of this build are taken, as in the top-level runs */
   tdr_model_cfg_t cfg;
-  tdr_gen_cfg_default(&cfg.gen);
+  tdr_gen_cfg_reset(&cfg.gen, sweep->sym_per_clk);
   tdr_link_cfg_default(&cfg.link);
   cfg.gen.format = (tdr_format_t)sweep->format;
   cfg.gen.frame_len = sweep->frame_len;
@@ -111,6 +113,11 @@ int main(int argc, char **argv) {
   if (argc > 6) sweep.seed = (uint64_t)atoll(argv[6]);
   sweep.frame_len = sweep.sym_per_clk <= 8 ? 2048 : 8192;
   sweep.pol_delay = sweep.format == CHAN_PS_QPSK ? 16 : 0;
+
+  tdr_gen_cfg_t loop;
+  tdr_gen_cfg_reset(&loop, sweep.sym_per_clk);
+  printf("format %d N %d kp_shift %u ki_shift %u kc_shift %u foe_block_log2 %u\n", sweep.format,
+         sweep.sym_per_clk, loop.tr.kp_shift, loop.tr.ki_shift, loop.tr.kc_shift, loop.foe.block_log2);
 
   /*
    * A wide range is bracketed first, down from the top in 1 dB steps on a
