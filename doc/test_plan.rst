@@ -535,7 +535,9 @@ target is at most 3.8e-3.
      - N = 64, PM-QPSK at Es/N0 18 dB. After link-up the symbol rate ramps
        to +1,500 ppm at 0.05 ppm per symbol, ten times the ramp that tr's
        loop follows, and stays there. An arm eight frames ahead waits
-       when the ramp starts
+       when the ramp starts. The registers are watched for 200 clocks
+       after the ramp (``+ramp_hold``), or 2,000 at N = 4, where the ramp
+       ends within 30 clocks and its slip comes later
      - the arm cancelled (ARM_CANCELLED) and never committed, slip
        accounting through the whole run (below), TR_TRACK_LOST read
        within 32 clocks after the model's flag rises and never together
@@ -543,13 +545,16 @@ target is at most 3.8e-3.
        and drives ``irq_o``, the state falls to ACQ_TIMING and no further.
        Then link up, TR_LOCKED back, BER within the target over 200,000
        symbols and every frame found from then on marked, model match
-       throughout
+       throughout. At N = 4 tr may follow the ramp at the cost of one
+       slip, so a run whose model keeps its track passes instead when
+       TR_TRACK_LOST is never read, the TRACK_LOST and LINK_DOWN causes
+       and ``irq_o`` stay clear through the run, the state stays in
+       ACQ_UP and the arm commits on its frame. Either way at most one
+       slip is marked at N = 4
      - CI (link group) at N = 64, and at N = 4, 8 and 16 with the ramp
-       scaled by (64/N)^2 (12.8, 3.2 and 0.8 ppm per symbol). At N = 4 the
-       loop follows this ramp at the cost of one slip, which tr's
-       specification allows. In the run that slip is a wrap, so the
-       track-loss checks fail there. At N = 8 one of the three slides at
-       the onset of the ramp goes unreported (both known failures)
+       scaled by (64/N)^2 (12.8, 3.2 and 0.8 ppm per symbol). At N = 8 one
+       of the three slides at the onset of the ramp goes unreported (known
+       failure)
    * - track_force
      - as track_ramp, but the rate ramps to +4,500 ppm at 0.005 ppm per
        symbol, which the loop follows, so the link stays up through the

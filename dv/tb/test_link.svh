@@ -182,6 +182,24 @@
           "the link falls back to ACQ_TIMING and no further, lowest state %0d", watch_lowest_acq));
   endtask
 
+  // A run that keeps its track: the model's flag never rose, and the
+  // registers agree with it
+  task automatic check_track_kept(input string what);
+    int data;
+    reg_read("IRQ_STATUS", data);
+    $display("%s: track kept %s: TR_TRACK_LOST read at %0d, lock fell at %0d, link down at %0d, lowest state %0d, IRQ_STATUS 0x%04x, irq %0d",
+             test_name, what, watch_track_lost, watch_unlocked, watch_link_down, watch_lowest_acq,
+             data, irq);
+    check(tb_link_stat("model_track_rises") == 0, $sformatf("the model's tr keeps its track %s",
+                                                            what));
+    check(watch_track_lost < 0, $sformatf("TR_TRACK_LOST is never read %s", what));
+    check(!data[IRQ_TRACK_LOST], $sformatf("the TRACK_LOST cause stays clear %s", what));
+    check(!data[7], $sformatf("the LINK_DOWN cause stays clear %s", what));
+    check(!irq, $sformatf("irq_o stays low %s", what));
+    check(watch_lowest_acq == ACQ_UP_CODE, $sformatf(
+          "the link stays in ACQ_UP %s, lowest state %0d", what, watch_lowest_acq));
+  endtask
+
   // Once the link is back, the flags are as in steady traffic
   task automatic check_track_back();
     int unit;
@@ -266,16 +284,25 @@
   endtask
 
   // A symbol-rate ramp ten times steeper than tr's loop follows, up to a
-  // rate inside the synthesizer range, where the link must come back
+  // rate inside the synthesizer range, where the link must come back. At
+  // N = 4 the proportional step alone holds the ramp while the integrator
+  // catches up, at the cost of one slip at most, and only a slide sets
+  // track_lost. So there the run may keep its track, which the model's flag
+  // decides, and the link must then stay up and the arm commit on its
+  // frame. At N = 4 the ramp is over in some 30 clocks and the slip comes
+  // more than 200 clocks later, so the hold is longer there.
   task automatic test_track_ramp();
     real target;
     real slope;
     real commits;
     int hold;
     int data;
+    int armed;
+    bit kept;
+    string what;
     if (!$value$plusargs("ramp_target=%f", target)) target = 1500.0;
     if (!$value$plusargs("ramp_slope=%f", slope)) slope = 10.0 * 0.005 * (64.0 / N) * (64.0 / N);
-    if (!$value$plusargs("ramp_hold=%d", hold)) hold = 200;
+    if (!$value$plusargs("ramp_hold=%d", hold)) hold = N == 4 ? 2000 : 200;
     set("esn0_db", esn0_or(18.0));
     start_link();
     bring_up(link_timeout);
@@ -285,25 +312,45 @@
     account_start();
     watch_reset();
 
-    // An arm eight frames ahead, which the track loss must cancel
+    // An arm eight frames ahead, which a track loss must cancel
     reg_read("FRAME", data);
-    reg_write("ARM_FRAME", ((data & 'hffff) + 8) & 'hffff);
+    armed = ((data & 'hffff) + 8) & 'hffff;
+    reg_write("ARM_FRAME", armed);
     reg_write("CTRL", 32'h1);
     reg_read("STATUS", data);
     check(data[5], "the arm before the ramp is pending");
     commits = tb_link_stat("commit_frames");
 
+    what = $sformatf("in the ramp of %0.4f ppm per symbol to %0.0f ppm", slope, target);
     drive_rate(target, slope, longint'(2.0 * target / slope / N) + 1000);
     watch_cycles(longint'(hold));
-    check_track_loss($sformatf("in the ramp of %0.4f ppm per symbol to %0.0f ppm", slope, target));
-    reg_read("IRQ_STATUS", data);
-    check(data[2], "the track loss cancels the pending arm");
-    reg_read("STATUS", data);
-    check(!data[5] && !data[6], "nothing pending or in flight after the track loss");
+    kept = N == 4 && tb_link_stat("model_track_first") < 0;
+    if (kept) begin
+      check_track_kept(what);
+    end else begin
+      check_track_loss(what);
+      reg_read("IRQ_STATUS", data);
+      check(data[2], "the track loss cancels the pending arm");
+      reg_read("STATUS", data);
+      check(!data[5] && !data[6], "nothing pending or in flight after the track loss");
+    end
     check_link_back("after the ramp");
-    check(tb_link_stat("commit_frames") == commits, "the cancelled arm never commits");
+    if (kept) begin
+      check_track_kept("through the run");
+      check(tb_link_stat("commit_frames") == commits + 1 && tb_link_stat(
+            "last_commit_frame") == armed, $sformatf(
+            "the arm commits on frame %0d with the track kept, last commit on %0.0f", armed,
+            tb_link_stat("last_commit_frame")));
+    end else begin
+      check(tb_link_stat("commit_frames") == commits, "the cancelled arm never commits");
+    end
     check_track_back();
     account_check($sformatf("through the ramp to %0.0f ppm", target));
+    if (N == 4) begin
+      check(account_drops + account_inserts <= 1, $sformatf(
+            "at most one slip at N = 4, %0d drops and %0d inserts marked", account_drops,
+            account_inserts));
+    end
     check_model();
   endtask
 
