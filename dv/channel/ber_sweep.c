@@ -49,6 +49,10 @@ static double run_point(const sweep_t *sweep, double esn0_db, double *bits_out) 
   tdr_model_cfg_t cfg;
   tdr_gen_cfg_reset(&cfg.gen, sweep->sym_per_clk);
   tdr_link_cfg_default(&cfg.link);
+  /* The reset flip timeout is in clocks. Hold the same number of symbols at
+     every N, so that a wrong first assignment flips within the bring-up
+     limit of 10^6 symbols above N = 8 as well. */
+  cfg.link.flip_timeout = cfg.link.flip_timeout * 8u / (unsigned)sweep->sym_per_clk;
   cfg.gen.format = (tdr_format_t)sweep->format;
   cfg.gen.frame_len = sweep->frame_len;
   cfg.link.pol_delay = (unsigned)sweep->pol_delay;
