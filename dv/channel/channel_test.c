@@ -434,6 +434,153 @@ static void test_los(void) {
   bench_free(bench);
 }
 
+/* Fields of two pol before the ADC for beats of a noiseless line at two samples per symbol */
+static double complex *line_fields(double ps_nm, double carrier, double start_phase, int beats) {
+  chan_tx_t tx;
+  chan_line_t line;
+  if (chan_tx_init(&tx, 23, CHAN_PM_16QAM, FRAME_LEN, 0) != 0) exit(2);
+  chan_line_init(&line, &tx, 23);
+  line.noise_enable = 0;
+  line.carrier_offset = carrier;
+  line.start_phase = start_phase;
+  line.dispersion_ps_nm = ps_nm;
+  chan_line_update(&line);
+  double complex *field = malloc((size_t)beats * 2 * N * sizeof(double complex));
+  if (!field) exit(2);
+  int8_t adc[4][CHAN_MAX_SAMPLES];
+  for (int beat = 0; beat < beats; beat++) {
+    chan_line_beat(&line, N, line.synth_center, 0, adc);
+    memcpy(&field[beat * 2 * N], line.field[0], 2 * N * sizeof(double complex));
+  }
+  chan_tx_free(&tx);
+  return field;
+}
+
+static double reference_pulse(double u, double rolloff) {
+  if (fabs(u) < 1e-9) return 1.0;
+  double den = 1.0 - 4.0 * rolloff * rolloff * u * u;
+  if (fabs(den) < 1e-9) return M_PI / 4.0 * sin(M_PI / (2.0 * rolloff)) / (M_PI / (2.0 * rolloff));
+  return sin(M_PI * u) / (M_PI * u) * cos(M_PI * rolloff * u) / den;
+}
+
+/*
+ * Dispersion: the conversion against first principles, the pulse table at
+ * zero dispersion against the raised cosine, the dispersed field through the
+ * exact inverse against the undispersed one, and the group delay read off
+ * the cross spectrum of the two.
+ */
+static void test_dispersion(void) {
+  char detail[200];
+  const double rolloff = 0.2;
+  const double ps_nm = 2000.0;
+  const double symbol_ps = 1e12 / 25.6e9;
+
+  /* Spread of the band (1 + rolloff) * Rs as D * L * d(lambda), and beta2 of 17 ps/nm/km fiber */
+  double band_nm = 1550e-9 * 1550e-9 * (1.0 + rolloff) * 25.6e9 / 299792458.0 * 1e9;
+  double spread = ps_nm * band_nm / symbol_ps;
+  double k = chan_dispersion_symbols(ps_nm);
+  double beta2 = chan_dispersion_beta2(17.0) * symbol_ps * symbol_ps;
+  snprintf(detail, sizeof(detail), "k %.4f symbols per Rs, spread %.4f symbols for %.4f, beta2 %.3f ps^2/km", k,
+           k * (1.0 + rolloff), spread, beta2);
+  check(fabs(k * (1.0 + rolloff) / spread - 1.0) < 1e-9 && fabs(beta2 + 21.68) < 0.02, "dispersion_units", detail);
+
+  double worst = 0.0;
+  for (double u = -12.0; u <= 12.0; u += 0.01) {
+    double e = cabs(chan_dispersed_pulse(0.0, rolloff, u) - reference_pulse(u, rolloff));
+    if (e > worst) worst = e;
+  }
+  snprintf(detail, sizeof(detail), "largest error of the table pulse at zero dispersion %.2e", worst);
+  check(worst < 1e-6, "dispersion_pulse", detail);
+
+  /* Inverse, with a carrier offset that moves the dispersed pulses by k * c */
+  static const double inverse_ps_nm[] = {2000.0, -3000.0, 10000.0};
+  for (int i = 0; i < 3; i++) {
+    const int beats = 600;
+    const int samples = beats * 2 * N;
+    double kd = chan_dispersion_symbols(inverse_ps_nm[i]);
+    double complex *sent = line_fields(0.0, 0.05, 0.3, beats);
+    double complex *dispersed = line_fields(inverse_ps_nm[i], 0.05, 0.3, beats);
+    int half = (int)ceil(2.0 * fabs(kd) * 0.95) + 64;
+    double complex *inverse = malloc((size_t)(2 * half + 1) * sizeof(double complex));
+    double complex *wrong = malloc((size_t)(2 * half + 1) * sizeof(double complex));
+    if (!inverse || !wrong) exit(2);
+    chan_dispersion_taps(-kd, 0.7, 0.95, half, inverse);
+    chan_dispersion_taps(kd, 0.7, 0.95, half, wrong);
+    double power = 0.0;
+    double error = 0.0;
+    double error_wrong = 0.0;
+    for (int n = 2 * half + 64; n < samples - half; n++) {
+      double complex back = 0.0;
+      double complex twice = 0.0;
+      for (int m = -half; m <= half; m++) {
+        back += inverse[m + half] * dispersed[n - m];
+        twice += wrong[m + half] * dispersed[n - m];
+      }
+      power += cabs(sent[n]) * cabs(sent[n]);
+      error += cabs(back - sent[n]) * cabs(back - sent[n]);
+      error_wrong += cabs(twice - sent[n]) * cabs(twice - sent[n]);
+    }
+    double ratio_db = 10.0 * log10(error / power);
+    double wrong_db = 10.0 * log10(error_wrong / power);
+    snprintf(detail, sizeof(detail),
+             "%.0f ps/nm then its inverse: error %.1f dB below the signal (%.1f dB for the same sign twice)",
+             inverse_ps_nm[i], -ratio_db, -wrong_db);
+    check(ratio_db < -40.0 && wrong_db > -10.0, "dispersion_inverse", detail);
+    free(sent);
+    free(dispersed);
+    free(inverse);
+    free(wrong);
+  }
+
+  /* Group delay tau(f) = -k f from the cross spectrum, segments of 1,024 samples */
+  const int segment = 1024;
+  const int spectrum_beats = 48 * segment / (2 * N);
+  double complex *sent = line_fields(0.0, 0.0, 0.0, spectrum_beats);
+  double complex *dispersed = line_fields(ps_nm, 0.0, 0.0, spectrum_beats);
+  const int top = 230;
+  static double complex cross[2 * 230 + 1];
+  static double auto_power[2 * 230 + 1];
+  memset(cross, 0, sizeof(cross));
+  memset(auto_power, 0, sizeof(auto_power));
+  for (int start = segment; start + segment <= spectrum_beats * 2 * N; start += segment) {
+    for (int bin = -top; bin <= top; bin++) {
+      double complex x = 0.0;
+      double complex y = 0.0;
+      double complex step = cexp(-I * 2.0 * M_PI * bin / segment);
+      double complex turn = 1.0;
+      for (int n = 0; n < segment; n++) {
+        double window = 0.5 - 0.5 * cos(2.0 * M_PI * (n + 0.5) / segment);
+        x += window * sent[start + n] * turn;
+        y += window * dispersed[start + n] * turn;
+        turn *= step;
+      }
+      cross[bin + top] += y * conj(x);
+      auto_power[bin + top] += cabs(x) * cabs(x);
+    }
+  }
+  /* Least-squares line through the delays between neighbouring bins, f in cycles per symbol */
+  double sf = 0.0, st = 0.0, sff = 0.0, sft = 0.0;
+  int points = 0;
+  for (int bin = -top; bin < top; bin++) {
+    double f = (bin + 0.5) * 2.0 / segment;
+    double complex turn = cross[bin + top + 1] / auto_power[bin + top + 1] * conj(cross[bin + top] / auto_power[bin + top]);
+    double tau = -carg(turn) / (2.0 * M_PI * 2.0 / segment);
+    sf += f;
+    st += tau;
+    sff += f * f;
+    sft += f * tau;
+    points++;
+  }
+  double slope = (points * sft - sf * st) / (points * sff - sf * sf);
+  double offset = (st - slope * sf) / points;
+  snprintf(detail, sizeof(detail),
+           "group delay %.4f symbols per Rs (formula %.4f), spread over the band %.3f symbols (formula %.3f), "
+           "offset %.4f symbols", -slope, k, -slope * (1.0 + rolloff), spread, offset);
+  check(fabs(-slope * (1.0 + rolloff) / spread - 1.0) < 0.01 && fabs(offset) < 0.05, "dispersion_group_delay", detail);
+  free(sent);
+  free(dispersed);
+}
+
 int main(void) {
   test_examples();
   test_loopback();
@@ -444,6 +591,7 @@ int main(void) {
   test_rotation_and_slip();
   test_dropped_header();
   test_los();
+  test_dispersion();
   printf("channel_test: %d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

@@ -16,6 +16,120 @@ static double raised_cosine(double u, double rolloff) {
   return sinc * cos(M_PI * rolloff * u) / den;
 }
 
+/* Spectrum of the raised-cosine pulse, unit area */
+static double raised_cosine_spectrum(double f, double rolloff) {
+  double a = fabs(f);
+  double low = 0.5 * (1.0 - rolloff);
+  double high = 0.5 * (1.0 + rolloff);
+  if (a <= low) return 1.0;
+  if (a >= high) return 0.0;
+  return 0.5 * (1.0 + cos(M_PI / rolloff * (a - low)));
+}
+
+double chan_dispersion_symbols(double ps_nm) {
+  double seconds_per_metre = ps_nm * 1e-3;
+  return seconds_per_metre * CHAN_WAVELENGTH * CHAN_WAVELENGTH / CHAN_LIGHT_SPEED * CHAN_SYMBOL_RATE *
+         CHAN_SYMBOL_RATE;
+}
+
+double chan_dispersion_beta2(double ps_nm) { return -chan_dispersion_symbols(ps_nm) / (2.0 * M_PI); }
+
+/*
+ * Dispersed pulse g(u), the inverse transform of P(f) * exp(j*pi*k*f^2), as
+ * a table at CHAN_PULSE_STEPS points per symbol read by cubic Lagrange
+ * interpolation. The sum over a frequency grid of spacing 1 / (8 * span)
+ * equals the integral up to copies of g spaced 8 * span apart, which the
+ * decay of g makes negligible. Tables are kept for the life of the process,
+ * so that lines can share them.
+ */
+#define CHAN_PULSE_STEPS 64
+#define CHAN_PULSE_GUARD 2
+
+struct chan_pulse {
+  double k;
+  double rolloff;
+  int span;
+  int count;
+  double complex *value;
+  struct chan_pulse *next;
+};
+
+static struct chan_pulse *pulse_tables;
+
+static const struct chan_pulse *pulse_table(double k, double rolloff) {
+  for (struct chan_pulse *table = pulse_tables; table; table = table->next)
+    if (table->k == k && table->rolloff == rolloff) return table;
+
+  struct chan_pulse *table = calloc(1, sizeof(*table));
+  if (!table) abort();
+  int span = (int)ceil(fabs(k) * (1.0 + rolloff) / 2.0) + 2 * CHAN_PULSE_SPAN;
+  if (span > CHAN_DISPERSION_MAX_SPAN) span = CHAN_DISPERSION_MAX_SPAN;
+  table->k = k;
+  table->rolloff = rolloff;
+  table->span = span;
+  table->count = 2 * span * CHAN_PULSE_STEPS + 2 * CHAN_PULSE_GUARD + 1;
+  table->value = calloc((size_t)table->count, sizeof(double complex));
+  if (!table->value) abort();
+
+  double df = 1.0 / (8.0 * span);
+  int bins = (int)floor(0.5 * (1.0 + rolloff) / df);
+  double complex *spectrum = malloc((size_t)(2 * bins + 1) * sizeof(double complex));
+  if (!spectrum) abort();
+  for (int n = -bins; n <= bins; n++) {
+    double f = n * df;
+    spectrum[n + bins] = df * raised_cosine_spectrum(f, rolloff) * cexp(I * M_PI * k * f * f);
+  }
+  for (int i = 0; i < table->count; i++) {
+    double u = (double)(i - CHAN_PULSE_GUARD) / CHAN_PULSE_STEPS - span;
+    double complex step = cexp(I * 2.0 * M_PI * df * u);
+    double complex turn = cexp(-I * 2.0 * M_PI * df * u * bins);
+    double complex sum = 0.0;
+    for (int n = 0; n <= 2 * bins; n++) {
+      sum += spectrum[n] * turn;
+      turn *= step;
+    }
+    table->value[i] = sum;
+  }
+  free(spectrum);
+
+  table->next = pulse_tables;
+  pulse_tables = table;
+  return table;
+}
+
+static double complex pulse_at(const struct chan_pulse *table, double u) {
+  double position = (u + table->span) * CHAN_PULSE_STEPS + CHAN_PULSE_GUARD;
+  int p = (int)floor(position);
+  double m = position - p;
+  if (p < 1 || p + 2 >= table->count) return 0.0;
+  const double complex *v = &table->value[p - 1];
+  return v[0] * (-m * (m - 1.0) * (m - 2.0) / 6.0) + v[1] * ((m + 1.0) * (m - 1.0) * (m - 2.0) / 2.0) +
+         v[2] * (-(m + 1.0) * m * (m - 2.0) / 2.0) + v[3] * ((m + 1.0) * m * (m - 1.0) / 6.0);
+}
+
+double complex chan_dispersed_pulse(double k, double rolloff, double u) {
+  const struct chan_pulse *table = pulse_table(k, rolloff);
+  if (fabs(u) > table->span) return 0.0;
+  return pulse_at(table, u);
+}
+
+void chan_dispersion_taps(double k, double pass, double stop, int half, double complex *taps) {
+  int length = 2 * half + 1;
+  double df = 2.0 / (8.0 * length);
+  int bins = (int)floor(stop / df);
+  for (int m = -half; m <= half; m++) {
+    double complex sum = 0.0;
+    for (int n = -bins; n <= bins; n++) {
+      double f = n * df;
+      double a = fabs(f);
+      double weight = a <= pass ? 1.0 : (a >= stop ? 0.0 : 0.5 * (1.0 + cos(M_PI * (a - pass) / (stop - pass))));
+      if (weight == 0.0) continue;
+      sum += weight * cexp(I * (M_PI * k * f * f + M_PI * f * m));
+    }
+    taps[m + half] = 0.5 * df * sum;
+  }
+}
+
 void chan_line_init(chan_line_t *line, chan_tx_t *tx, uint64_t seed) {
   memset(line, 0, sizeof(*line));
   line->tx = tx;
@@ -81,6 +195,8 @@ void chan_line_update(chan_line_t *line) {
   if (line->synth_latency > 64) line->synth_latency = 64;
   if (line->lo_latency < 1) line->lo_latency = 1;
   if (line->lo_latency > 64) line->lo_latency = 64;
+  line->pulse = line->dispersion_ps_nm != 0.0 ? pulse_table(chan_dispersion_symbols(line->dispersion_ps_nm), line->rolloff)
+                                              : NULL;
   if (line->beats == 0) {
     for (int i = 0; i < 64; i++) {
       line->synth_queue[i] = line->synth_center;
@@ -205,24 +321,53 @@ void chan_line_beat(chan_line_t *line, int sym_per_clk, uint32_t synth_word, int
 
   for (int n = 0; n < 2 * sym_per_clk; n++) {
     double t = line->sample_time;
-    while (line->next_slot_time <= t + CHAN_PULSE_SPAN) send_slot(line);
 
     double complex sx = 0.0;
     double complex sy = 0.0;
     uint64_t oldest = line->slots > CHAN_LINE_RING ? line->slots - CHAN_LINE_RING : 0;
-    for (uint64_t k = line->slots; k-- > oldest;) {
-      const chan_slot_t *slot = &line->ring[k % CHAN_LINE_RING];
-      double u = t - slot->time;
-      if (u > CHAN_PULSE_SPAN) break;
-      if (u < -CHAN_PULSE_SPAN) continue;
-      /* The phase of the nearest sample, carried back to the slot centre */
-      if (line->record_phase && fabs(u) <= 0.25) {
-        line->record_phase[k & line->record_mask] =
-            line->carrier_phase + line->noise_phase - 2.0 * M_PI * carrier * u;
+    if (line->pulse) {
+      /*
+       * The fiber acts on the far-end field, whose offset c from the LO of
+       * word 0 moves every pulse by -k*c and turns the carrier by
+       * exp(j*pi*k*c^2). The LO word only turns the received field.
+       */
+      const struct chan_pulse *pulse = line->pulse;
+      double shift = pulse->k * line->carrier_offset;
+      double span = pulse->span;
+      while (line->next_slot_time <= t + shift + span) send_slot(line);
+      for (uint64_t k = line->slots; k-- > oldest;) {
+        const chan_slot_t *slot = &line->ring[k % CHAN_LINE_RING];
+        double u = t - slot->time;
+        double v = u + shift;
+        if (v > span) break;
+        if (v < -span) continue;
+        if (line->record_phase && fabs(u) <= 0.25) {
+          line->record_phase[k & line->record_mask] =
+              line->carrier_phase + line->noise_phase - 2.0 * M_PI * carrier * u;
+        }
+        double complex g = pulse_at(pulse, v);
+        sx += g * slot->x;
+        sy += g * slot->y;
       }
-      double p = raised_cosine(u, line->rolloff);
-      sx += p * slot->x;
-      sy += p * slot->y;
+      double complex chirp = cexp(I * M_PI * pulse->k * line->carrier_offset * line->carrier_offset);
+      sx *= chirp;
+      sy *= chirp;
+    } else {
+      while (line->next_slot_time <= t + CHAN_PULSE_SPAN) send_slot(line);
+      for (uint64_t k = line->slots; k-- > oldest;) {
+        const chan_slot_t *slot = &line->ring[k % CHAN_LINE_RING];
+        double u = t - slot->time;
+        if (u > CHAN_PULSE_SPAN) break;
+        if (u < -CHAN_PULSE_SPAN) continue;
+        /* The phase of the nearest sample, carried back to the slot centre */
+        if (line->record_phase && fabs(u) <= 0.25) {
+          line->record_phase[k & line->record_mask] =
+              line->carrier_phase + line->noise_phase - 2.0 * M_PI * carrier * u;
+        }
+        double p = raised_cosine(u, line->rolloff);
+        sx += p * slot->x;
+        sy += p * slot->y;
+      }
     }
 
     double complex rotation = cexp(I * (line->carrier_phase + line->noise_phase));
@@ -247,6 +392,8 @@ void chan_line_beat(chan_line_t *line, int sym_per_clk, uint32_t synth_word, int
       ry += sigma * (chan_rng_gauss(&line->rng) + I * chan_rng_gauss(&line->rng));
     }
 
+    line->field[0][n] = rx;
+    line->field[1][n] = ry;
     adc[0][n] = quantize(creal(rx), line->adc_gain);
     adc[1][n] = quantize(cimag(rx), line->adc_gain);
     adc[2][n] = quantize(creal(ry), line->adc_gain);

@@ -114,7 +114,32 @@ uint8_t chan_rx_ref_decide(chan_rx_ref_t *rx, int format, double complex x, doub
 
 /* Line: pulse shaping, impairments, sampling and the ADC */
 #define CHAN_PULSE_SPAN 12
-#define CHAN_LINE_RING 256
+#define CHAN_LINE_RING 1024
+
+/*
+ * Chromatic dispersion. The accumulated dispersion D*L is given in ps/nm and
+ * converted at the symbol rate and wavelength below into k, the group delay
+ * in symbols per symbol rate of bandwidth. The fiber is the all-pass
+ * exp(j*pi*k*f^2), f in cycles per symbol, so tau(f) = -k*f and a band of
+ * B symbol rates spreads by k*B symbols. Equivalently k = -2*pi*beta2*L/T^2.
+ */
+#define CHAN_SYMBOL_RATE 25.6e9
+#define CHAN_WAVELENGTH 1550e-9
+#define CHAN_LIGHT_SPEED 299792458.0
+#define CHAN_DISPERSION_MAX_SPAN 480
+
+double chan_dispersion_symbols(double ps_nm);
+/* beta2*L in units of the symbol period squared */
+double chan_dispersion_beta2(double ps_nm);
+/* Raised-cosine pulse through the fiber, u symbols from its centre */
+double complex chan_dispersed_pulse(double k, double rolloff, double u);
+/*
+ * Taps of the all-pass exp(j*pi*k*f^2) at two samples per symbol, flat to
+ * |f| = pass and tapered to zero at |f| = stop (cycles per symbol). taps
+ * holds 2 * half + 1 values, tap half at zero delay: y[n] = sum_m taps[half
+ * + m] * x[n - m].
+ */
+void chan_dispersion_taps(double k, double pass, double stop, int half, double complex *taps);
 
 typedef struct {
   double complex x;
@@ -143,6 +168,8 @@ typedef struct {
      per symbol */
   double pdl_db;
   double sop_rate;
+  /* Accumulated chromatic dispersion in ps/nm, around the LO frequency of LO word 0 */
+  double dispersion_ps_nm;
   double adc_rms;
   double start_phase;
 
@@ -178,6 +205,10 @@ typedef struct {
   int lo_queue[64];
   uint64_t beats;
   double last_sample_period;
+  /* Dispersed pulse in use, or none */
+  const struct chan_pulse *pulse;
+  /* The field of every sample of the last beat ahead of the ADC, x then y */
+  double complex field[2][CHAN_MAX_SAMPLES];
 
   /* Optional record by slot index: the sent pair and the carrier phase at its centre */
   double complex *record_x;
