@@ -14,7 +14,7 @@ MODEL_DIR := $(TDR_ROOT)/dv/model
 UNIT_DIR := $(TDR_ROOT)/dv/unit
 MODEL_BUILD := $(TDR_ROOT)/build/model
 
-MODEL_UNITS := common fe tr eq pal foe cpe det dif ctl chain
+MODEL_UNITS := common fe cdc tr eq pal foe cpe det dif ctl chain
 MODEL_SOURCES := $(foreach unit,$(MODEL_UNITS),$(MODEL_DIR)/tdr_$(unit).c)
 MODEL_HEADERS := $(MODEL_DIR)/tdr_model.h $(MODEL_DIR)/tdr_model_int.h
 MODEL_CC ?= gcc

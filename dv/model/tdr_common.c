@@ -47,6 +47,17 @@ void tdr_link_cfg_default(tdr_link_cfg_t *link)
 /* Latencies */
 int tdr_fe_latency(int sym_per_clk) { (void)sym_per_clk; return 11; }
 int tdr_tr_latency(int sym_per_clk) { (void)sym_per_clk; return 6; }
+
+int tdr_cdc_stages(int sym_per_clk)
+{
+  int bits = 2;
+  while ((1 << (bits - 2)) < sym_per_clk) {
+    bits++;
+  }
+  return bits % 2 == 0 ? 2 * bits - 2 : 2 * bits - 1;
+}
+
+int tdr_cdc_latency(int sym_per_clk) { return 2 * tdr_cdc_stages(sym_per_clk) + 4; }
 int tdr_ctl_latency(int sym_per_clk) { (void)sym_per_clk; return 1; }
 int tdr_eq_latency(int sym_per_clk) { (void)sym_per_clk; return 7; }
 

@@ -217,6 +217,46 @@ void tdr_fe_reset(tdr_fe_t *unit);
 void tdr_fe_step(tdr_fe_t *unit, const tdr_fe_in_t *in, tdr_fe_out_t *out);
 void tdr_fe_free(tdr_fe_t *unit);
 
+/*
+ * tdr_cdc. The table port (cdc_req_t) and its read data (cdc_coef_t) carry
+ * Q1.14 coefficients. The data path keeps fe's smp_t scale.
+ */
+#define TDR_CDC_COEF_W 16
+#define TDR_CDC_COEF_FRAC 14
+#define TDR_CDC_INDEX_W 8
+#define TDR_CDC_MAX_BINS (4 * TDR_MAX_SYM_PER_CLK)
+
+typedef struct {
+  int write;
+  int swap;
+  int read_standby;
+  unsigned index;
+  int re;
+  int im;
+} tdr_cdc_req_t;
+
+typedef struct tdr_cdc tdr_cdc_t;
+typedef struct {
+  int valid;
+  tdr_smp_beat_t data;
+  tdr_cdc_req_t req;
+} tdr_cdc_in_t;
+typedef struct {
+  int valid;
+  tdr_smp_beat_t data;
+  int coef_re;
+  int coef_im;
+  int swap_pending;
+  int swap_done;
+  int saturated;
+} tdr_cdc_out_t;
+tdr_cdc_t *tdr_cdc_new(int sym_per_clk);
+void tdr_cdc_reset(tdr_cdc_t *unit);
+void tdr_cdc_step(tdr_cdc_t *unit, const tdr_cdc_in_t *in, tdr_cdc_out_t *out);
+void tdr_cdc_free(tdr_cdc_t *unit);
+/* Entry bin of the active (0) or standby (1) table as it stands for the next step */
+void tdr_cdc_table_entry(const tdr_cdc_t *unit, int standby, int bin, int *re, int *im);
+
 /* tdr_tr */
 typedef struct tdr_tr tdr_tr_t;
 typedef struct {
@@ -505,6 +545,9 @@ void tdr_model_set_standin(tdr_model_t *model, const tdr_model_standin_t *standi
 
 /* Per-unit latencies in clocks, as in tdr_pkg */
 int tdr_fe_latency(int sym_per_clk);
+int tdr_cdc_latency(int sym_per_clk);
+/* Pipeline stages of one transform of tdr_cdc (F) */
+int tdr_cdc_stages(int sym_per_clk);
 int tdr_tr_latency(int sym_per_clk);
 int tdr_ctl_latency(int sym_per_clk);
 int tdr_eq_latency(int sym_per_clk);
