@@ -37,7 +37,7 @@ UNIT_RANDOM_SEED ?= 7
 UNIT_OUT := $(TDR_ROOT)/build/model/unit
 
 .PHONY: model-lib model-lib-double model-selftest test-model test-model-selftest test-model-ber \
-  test-unit-tr test-unit-eq test-unit-cpe test-unit-pal test-unit phase-model
+  test-model-cdc test-unit-tr test-unit-eq test-unit-cpe test-unit-pal test-unit-cdc test-unit phase-model
 
 model-lib: $(MODEL_LIB)
 model-lib-double: $(MODEL_LIB_DOUBLE)
@@ -63,13 +63,35 @@ $(MODEL_SELFTEST): $(MODEL_DIR)/model_selftest.c $(MODEL_LIB) $(MODEL_HEADERS) $
 
 model-selftest: $(MODEL_SELFTEST)
 
-test-model: test-model-selftest test-model-ber
+test-model: test-model-selftest test-model-ber test-model-cdc
 
 test-model-selftest: $(MODEL_SELFTEST)
 	$(MODEL_SELFTEST)
 
 test-model-ber: $(MODEL_LIB_DOUBLE)
 	TDR_MODEL_LIB=$(MODEL_LIB_DOUBLE) python3 $(TDR_ROOT)/dv/tests/test_awgn_ber.py
+
+# The cdc model in both builds against the double-precision overlap-save
+# reference, the coefficient formula of sw/ and, in the fixed build, the
+# link's dispersion at the reach
+CDC_SELFTEST_SOURCES := $(UNIT_DIR)/cdc_selftest.c $(UNIT_DIR)/cdc_reference.c $(TDR_ROOT)/sw/tdr_cdc_table.c \
+  $(TDR_ROOT)/dv/channel/tdr_channel.c $(TDR_ROOT)/dv/channel/tdr_tx.c
+CDC_SELFTEST_DEPS := $(CDC_SELFTEST_SOURCES) $(UNIT_DIR)/cdc_reference.h $(TDR_ROOT)/sw/tdr_cdc_table.h \
+  $(TDR_ROOT)/dv/channel/tdr_channel.h $(MODEL_HEADERS)
+CDC_SELFTEST_INCLUDES := -I$(MODEL_DIR) -I$(UNIT_DIR) -I$(TDR_ROOT)/dv/channel -I$(TDR_ROOT)/sw
+
+$(MODEL_BUILD)/cdc_selftest_fixed: $(CDC_SELFTEST_DEPS) $(MODEL_LIB)
+	$(MODEL_CC) $(MODEL_CFLAGS) $(CDC_SELFTEST_INCLUDES) $(CDC_SELFTEST_SOURCES) $(MODEL_LIB) $(MODEL_LIBS) -o $@
+
+$(MODEL_BUILD)/cdc_selftest_double: $(CDC_SELFTEST_DEPS) $(MODEL_LIB_DOUBLE)
+	$(MODEL_CC) $(MODEL_CFLAGS) -DTDR_MODEL_DOUBLE $(CDC_SELFTEST_INCLUDES) $(CDC_SELFTEST_SOURCES) \
+	  $(MODEL_LIB_DOUBLE) -Wl,-rpath,$(MODEL_BUILD) $(MODEL_LIBS) -o $@
+
+test-model-cdc: $(MODEL_BUILD)/cdc_selftest_fixed $(MODEL_BUILD)/cdc_selftest_double
+	@status=0; \
+	$(MODEL_BUILD)/cdc_selftest_double || status=1; \
+	$(MODEL_BUILD)/cdc_selftest_fixed || status=1; \
+	exit $$status
 
 # One simulation per line of the run list; a run that cannot start fails
 # $(1) unit, $(2) tests
