@@ -321,6 +321,13 @@ delay spread over Rs*(1 + rho) + 2 * 0.098 Rs is N symbols:
 At 25.6 GBd, 1550 nm and a roll-off near zero this is about 10,200 ps/nm at
 N = 64 (600 km of fiber at 17 ps/(nm km)) and 1,270 ps/nm at N = 8 (75 km).
 
+Note that the formula leaves no margin. At the reach the band edges of the
+signal are delayed to the edges of the overlap, and the part of their
+response that spreads past an edge wraps into the kept samples. The wrap
+grows as the dispersion approaches the reach, and it is larger at small N,
+where the overlap is short against that spread. The table's clamp outside
+the band keeps the bins that carry no signal from adding to it.
+
 Tables
 ------
 
