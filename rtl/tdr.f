@@ -3,6 +3,8 @@ ${TDR_ROOT}/rtl/tdr_pkg.sv
 ${TDR_ROOT}/rtl/tdr_ctl_pkg.sv
 ${TDR_ROOT}/rtl/tdr_eq_pkg.sv
 ${TDR_ROOT}/rtl/tdr_rotate_pkg.sv
+${TDR_ROOT}/rtl/tdr_cdc_pkg.sv
+${TDR_ROOT}/rtl/tdr_cdc_twiddle_pkg.sv
 ${TDR_ROOT}/rtl/tdr_rst_sync.sv
 ${TDR_ROOT}/rtl/tdr_delay.sv
 ${TDR_ROOT}/rtl/tdr_ram_sp.sv
@@ -33,6 +35,12 @@ ${TDR_ROOT}/rtl/tdr_sum_tree.sv
 ${TDR_ROOT}/rtl/tdr_fe_lagrange.sv
 ${TDR_ROOT}/rtl/tdr_fe_preset.sv
 ${TDR_ROOT}/rtl/tdr_fe.sv
+${TDR_ROOT}/rtl/tdr_cdc_butterfly.sv
+${TDR_ROOT}/rtl/tdr_cdc_twiddle.sv
+${TDR_ROOT}/rtl/tdr_cdc_fft.sv
+${TDR_ROOT}/rtl/tdr_cdc_product.sv
+${TDR_ROOT}/rtl/tdr_cdc_table.sv
+${TDR_ROOT}/rtl/tdr_cdc.sv
 ${TDR_ROOT}/rtl/tdr_tr_farrow.sv
 ${TDR_ROOT}/rtl/tdr_tr_gardner.sv
 ${TDR_ROOT}/rtl/tdr_tr_cordic.sv

@@ -303,4 +303,42 @@ package tdr_pkg;
     return beats + (beats % 2);
   endfunction
 
+  // Chromatic-dispersion equalizer: table entries in Q1.14, one per bin of
+  // up to 256 bins
+  localparam int CDC_COEF_W = 16;
+  localparam int CDC_COEF_FRAC = 14;
+  localparam int CDC_INDEX_W = 8;
+
+  typedef struct packed {
+    logic signed [CDC_COEF_W-1:0] re;
+    logic signed [CDC_COEF_W-1:0] im;
+  } cdc_coef_t;
+
+  // Table access, acting at the end of the cycle
+  typedef struct packed {
+    logic write;
+    logic swap;
+    logic read_standby;
+    logic [CDC_INDEX_W-1:0] index;
+    cdc_coef_t data;
+  } cdc_req_t;
+
+  typedef struct packed {
+    logic swap_pending;
+    logic swap_done;
+    logic saturated;
+  } cdc_stat_t;
+
+  // Butterfly and twiddle stages of one transform of 4N points
+  function automatic int cdc_transform_stages(int sym_per_clk);
+    int points_log2;
+    points_log2 = $clog2(sym_per_clk) + 2;
+    return (points_log2 % 2 == 0) ? 2 * points_log2 - 2 : 2 * points_log2 - 1;
+  endfunction
+
+  // Input register, FFT, table product, inverse FFT and output register
+  function automatic int cdc_latency(int sym_per_clk);
+    return 2 * cdc_transform_stages(sym_per_clk) + 4;
+  endfunction
+
 endpackage

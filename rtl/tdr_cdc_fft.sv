@@ -1,0 +1,120 @@
+// Radix-2 squared FFT of 2^POINTS_LOG2 points, decimation in frequency
+//
+// Each pair of butterfly stages is followed by a layer of constant twiddles
+// that halves the values, except the last pair of an even-sized transform.
+// An odd size ends on a single radix-2 stage. The output is in bit-reversed
+// order, and the inverse transform is the same module between two re/im
+// swaps. Every stage is registered.
+module tdr_cdc_fft
+  import tdr_cdc_pkg::*;
+#(
+    parameter  int POINTS_LOG2 = 5,
+    localparam int POINTS      = 1 << POINTS_LOG2,
+    localparam int OUT_W       = cdc_transform_w(POINTS_LOG2)
+) (
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic [POINTS-1:0][2*CDC_DATA_W-1:0] data_i,
+    output logic [POINTS-1:0][     2*OUT_W-1:0] data_o,
+    output logic                                saturated_o
+);
+
+  localparam int W = CDC_DATA_W;
+  localparam int LAYERS = (POINTS_LOG2 - 1) / 2;
+  localparam int PAIR_STAGES = 4;
+  localparam int STAGES = (POINTS_LOG2 % 2 == 0) ? 2 * POINTS_LOG2 - 2 : 2 * POINTS_LOG2 - 1;
+
+  // Values after each twiddle layer, link[0] being the input
+  logic [LAYERS:0][POINTS-1:0][2*W-1:0] link;
+  logic [LAYERS-1:0] saturated;
+
+  assign link[0] = data_i;
+
+  // Pairs with a twiddle layer
+  for (genvar pair = 0; pair < LAYERS; pair++) begin : g_pair
+    logic [POINTS-1:0][2*(W+1)-1:0] first;
+    logic [POINTS-1:0][2*(W+2)-1:0] second;
+    logic layer_saturated;
+
+    tdr_cdc_butterfly #(
+        .POINTS_LOG2(POINTS_LOG2),
+        .STAGE      (2 * pair + 1),
+        .IN_W       (W)
+    ) u_first (
+        .clk_i (clk_i),
+        .data_i(link[pair]),
+        .data_o(first)
+    );
+
+    tdr_cdc_butterfly #(
+        .POINTS_LOG2(POINTS_LOG2),
+        .STAGE      (2 * pair + 2),
+        .IN_W       (W + 1)
+    ) u_second (
+        .clk_i (clk_i),
+        .data_i(first),
+        .data_o(second)
+    );
+
+    tdr_cdc_twiddle #(
+        .POINTS_LOG2(POINTS_LOG2),
+        .STAGE      (2 * pair + 2),
+        .IN_W       (W + 2)
+    ) u_twiddle (
+        .clk_i      (clk_i),
+        .data_i     (second),
+        .data_o     (link[pair+1]),
+        .saturated_o(layer_saturated)
+    );
+
+    // Saturation flag of the layer, aligned with the output
+    tdr_delay #(
+        .WIDTH(1),
+        .DEPTH(STAGES - PAIR_STAGES * (pair + 1)),
+        .RESET(1'b0)
+    ) u_saturated_delay (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .data_i(layer_saturated),
+        .data_o(saturated[pair])
+    );
+  end
+
+  // Last pair, or the single last stage
+  if (POINTS_LOG2 % 2 == 0) begin : g_last_pair
+    logic [POINTS-1:0][2*(W+1)-1:0] first;
+
+    tdr_cdc_butterfly #(
+        .POINTS_LOG2(POINTS_LOG2),
+        .STAGE      (POINTS_LOG2 - 1),
+        .IN_W       (W)
+    ) u_first (
+        .clk_i (clk_i),
+        .data_i(link[LAYERS]),
+        .data_o(first)
+    );
+
+    tdr_cdc_butterfly #(
+        .POINTS_LOG2(POINTS_LOG2),
+        .STAGE      (POINTS_LOG2),
+        .IN_W       (W + 1)
+    ) u_second (
+        .clk_i (clk_i),
+        .data_i(first),
+        .data_o(data_o)
+    );
+  end else begin : g_last_stage
+    tdr_cdc_butterfly #(
+        .POINTS_LOG2(POINTS_LOG2),
+        .STAGE      (POINTS_LOG2),
+        .IN_W       (W)
+    ) u_last (
+        .clk_i (clk_i),
+        .data_i(link[LAYERS]),
+        .data_o(data_o)
+    );
+  end
+
+  assign saturated_o = |saturated;
+
+endmodule
