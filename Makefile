@@ -46,12 +46,24 @@ all: lint test elab coverage formal mutants
 # Lint
 lint: lint-verilator lint-testbench lint-slang lint-format
 
+# Units linted alone until tdr_top instantiates them, with the files they need
+LINT_UNITS := tdr_cdc
+LINT_FILES_tdr_cdc := $(addprefix $(TDR_ROOT)/rtl/,tdr_pkg.sv tdr_cdc_pkg.sv \
+  tdr_cdc_twiddle_pkg.sv tdr_delay.sv tdr_cdc_butterfly.sv tdr_cdc_twiddle.sv tdr_cdc_fft.sv \
+  tdr_cdc_product.sv tdr_cdc_table.sv tdr_cdc.sv)
+
 lint-verilator:
 	for size in $(LINT_SIZES); do \
 	  echo "verilator SYM_PER_CLK=$$size"; \
 	  verilator --lint-only -Wall $(TDR_ROOT)/rtl/lint.vlt -f $(TDR_ROOT)/rtl/tdr_sim.f \
 	    --top-module tdr_top -GSYM_PER_CLK=$$size || exit 1; \
 	done
+	$(foreach unit,$(LINT_UNITS),for size in $(LINT_SIZES); do \
+	  echo "verilator $(unit) SYM_PER_CLK=$$size"; \
+	  verilator --lint-only -Wall +incdir+$(TDR_ROOT)/rtl $(TDR_ROOT)/rtl/lint.vlt \
+	    $(TDR_ROOT)/rtl/lint_unit.vlt $(LINT_FILES_$(unit)) \
+	    --top-module $(unit) -GSYM_PER_CLK=$$size || exit 1; \
+	done;)
 
 # The testbench too, at the size CI simulates
 lint-testbench:
@@ -63,6 +75,11 @@ lint-slang:
 	  echo "slang SYM_PER_CLK=$$size"; \
 	  slang -q -Werror -f $(TDR_ROOT)/rtl/tdr_sim.f --top tdr_top -GSYM_PER_CLK=$$size || exit 1; \
 	done
+	$(foreach unit,$(LINT_UNITS),for size in $(LINT_SIZES); do \
+	  echo "slang $(unit) SYM_PER_CLK=$$size"; \
+	  slang -q -Werror +incdir+$(TDR_ROOT)/rtl $(LINT_FILES_$(unit)) \
+	    --top $(unit) -GSYM_PER_CLK=$$size || exit 1; \
+	done;)
 
 lint-format:
 	verible-verilog-format --verify --inplace $(FORMAT_SOURCES)
