@@ -250,8 +250,9 @@ only with a table whose gain is above 1 or with an input far from a random
 signal, and the output saturates to the 10 bits of ``smp_t``. Every
 narrowing saturates, and ``stat_o.saturated`` is high with an output beat
 (``valid_o`` high) when any twiddle sum, table sum or output sample of
-either polarization in that beat's path saturated. mon counts these pulses,
-so software can see a table with too much gain.
+either polarization in that beat's path saturated. The pulses are meant for
+an event counter in mon, so that software can see a table with too much
+gain.
 
 Quantization
 ~~~~~~~~~~~~
@@ -261,12 +262,13 @@ only by the roundings. On Gaussian samples at the reset AGC scale (RMS 128
 per component) the difference has a mean square per component of at most
 0.07 LSB^2 (N = 32, the worst size), and at N = 4 none. The input already
 carries 1/12 LSB^2 from fe's rounding and about 1.3 LSB^2 from the ADC's
-quantization at the reset AGC gain, against a noise of about 300 LSB^2 per
-component at the BER crossing of PM-16-QAM. The shift of every format's BER
-crossing is therefore below 0.01 dB, well within the 0.1 dB allowed. The
-twiddles and the table carry 14 fraction bits, which adds noise about 90 dB
-below the signal. Rounding half up leaves a mean offset of the same order
-as the mean square (at most 0.07 LSB), which tr and eq do not see.
+quantization at the reset AGC gain, and the channel noise at the BER
+crossing of PM-16-QAM, the highest of the five formats, is several hundred
+LSB^2 per component. The shift of every format's BER crossing is therefore
+estimated at below 0.01 dB, well within the 0.1 dB allowed. The twiddles and
+the table carry 14 fraction bits, which adds noise about 90 dB below the
+signal. Rounding half up leaves a mean offset of at most 0.07 LSB, which is
+included in the mean square above.
 
 Coefficients
 ------------
