@@ -333,7 +333,8 @@ UNIT_PAL_LEAF := $(if $(wildcard $(TDR_ROOT)/dv/unit/tb_pal.sv),$(call \
 ci-unit:
 	@{ $(call leaf,runs,unit tr,$(TDR_ROOT)/dv/model/model.mk,test-unit-tr); \
 	   $(call leaf,runs,unit eq,$(TDR_ROOT)/dv/model/model.mk,test-unit-eq); \
-	   $(UNIT_CPE_LEAF) $(UNIT_PAL_LEAF) } | $(call known_filter,unit)
+	   $(UNIT_CPE_LEAF) $(UNIT_PAL_LEAF) \
+	   $(call leaf,runs,unit cdc,$(TDR_ROOT)/dv/model/model.mk,test-unit-cdc); } | $(call known_filter,unit)
 
 # Line and branch coverage of the same testbench, built by Verilator. Its C++
 # compiler cannot take the C99 complex code, so the C side is built as a library.

@@ -1,4 +1,4 @@
-# Reference model and the unit testbenches of tr, eq, pal and cpe
+# Reference model and the unit testbenches of tr, eq, pal, cpe and cdc
 
 ifndef TDR_ROOT
 TDR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
@@ -32,6 +32,7 @@ UNIT_TR_TESTS ?= steady late early events beyond
 UNIT_EQ_TESTS ?= cma switch clear mixed singular
 UNIT_CPE_TESTS ?= qam commit mixed phase sp128
 UNIT_PAL_TESTS ?= drops inserts drop_insert far short pair_phase
+UNIT_CDC_TESTS ?= random impulse tone table swap saturate restart contention
 UNIT_RUNS ?= 8:1 4:2 64:3
 UNIT_RANDOM_SEED ?= 7
 UNIT_OUT := $(TDR_ROOT)/build/model/unit
@@ -103,7 +104,7 @@ define unit_runs
 	  for test in $(2); do \
 	    log=$(UNIT_OUT)/$(1)_$${test}_n$${size}_s$${seed}.log; \
 	    if $(SIM) -f $(UNIT_SIM_LIST) $(UNIT_DIR)/tb_$(1).sv $(UNIT_C_$(1)) \
-	         -I$(MODEL_DIR) -I$(UNIT_DIR) --top tb --seed $$seed \
+	         $(UNIT_INCLUDES) --top tb --seed $$seed \
 	         -GSYM_PER_CLK=$$size +test=$$test +seed=$$seed > $$log 2>&1; then \
 	      pass=$$((pass + 1)); echo "pass $(1) $$test N=$$size seed $$seed"; \
 	    else \
@@ -114,7 +115,7 @@ define unit_runs
 	done; \
 	log=$(UNIT_OUT)/$(1)_random_start.log; \
 	if $(SIM) -f $(UNIT_SIM_LIST) $(UNIT_DIR)/tb_$(1).sv $(UNIT_C_$(1)) \
-	     -I$(MODEL_DIR) -I$(UNIT_DIR) --top tb --seed $(UNIT_RANDOM_SEED) \
+	     $(UNIT_INCLUDES) --top tb --seed $(UNIT_RANDOM_SEED) \
 	     $(call sim_random_start,$(UNIT_RANDOM_SEED),tdr_$(1)) \
 	     -GSYM_PER_CLK=8 +test=$(firstword $(2)) +seed=$(UNIT_RANDOM_SEED) > $$log 2>&1; then \
 	  pass=$$((pass + 1)); echo "pass $(1) random start"; \
@@ -126,11 +127,13 @@ define unit_runs
 	test $$fail -eq 0
 endef
 
+UNIT_INCLUDES := -I$(MODEL_DIR) -I$(UNIT_DIR) -I$(TDR_ROOT)/sw
 UNIT_STIM_C := $(UNIT_DIR)/unit_stim.c
 UNIT_C_tr := $(MODEL_SOURCES) $(UNIT_STIM_C) $(UNIT_DIR)/unit_tr.c
 UNIT_C_eq := $(MODEL_SOURCES) $(UNIT_STIM_C) $(UNIT_DIR)/unit_eq.c
 UNIT_C_cpe := $(MODEL_SOURCES) $(UNIT_DIR)/phase_stim.c $(UNIT_DIR)/unit_cpe.c
 UNIT_C_pal := $(MODEL_SOURCES) $(UNIT_DIR)/unit_pal.c
+UNIT_C_cdc := $(MODEL_SOURCES) $(UNIT_DIR)/cdc_reference.c $(TDR_ROOT)/sw/tdr_cdc_table.c $(UNIT_DIR)/unit_cdc.c
 
 test-unit-tr:
 	$(call unit_runs,tr,$(UNIT_TR_TESTS))
@@ -144,7 +147,10 @@ test-unit-cpe:
 test-unit-pal:
 	$(call unit_runs,pal,$(UNIT_PAL_TESTS))
 
-test-unit: test-unit-tr test-unit-eq test-unit-cpe test-unit-pal
+test-unit-cdc:
+	$(call unit_runs,cdc,$(UNIT_CDC_TESTS))
+
+test-unit: test-unit-tr test-unit-eq test-unit-cpe test-unit-pal test-unit-cdc
 
 # The cpe model alone over the phase stimulus of the cpe unit testbench, in
 # both builds, for the phase accuracy figures

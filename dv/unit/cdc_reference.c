@@ -5,14 +5,27 @@
 #include <stdlib.h>
 #include <string.h>
 
+/* Roots of unity of the last size asked for, exp(-2 pi j m / n) */
+static double complex *roots;
+static int roots_size;
+
 void cdc_ref_dft(const double complex *in, double complex *out, int n, int sign)
 {
+  if (roots_size != n) {
+    free(roots);
+    roots = malloc((size_t)n * sizeof(*roots));
+    if (!roots) abort();
+    for (int m = 0; m < n; m++) {
+      roots[m] = cexp(-2.0 * M_PI * I * (double)m / n);
+    }
+    roots_size = n;
+  }
   for (int k = 0; k < n; k++) {
     double complex sum = 0.0;
     for (int m = 0; m < n; m++) {
-      /* Reduce the product first so that the angle stays exact for large n */
+      /* Reduce the product first so that the angle stays exact */
       long turn = ((long)k * m) % n;
-      sum += in[m] * cexp(sign * 2.0 * M_PI * I * (double)turn / n);
+      sum += in[m] * (sign < 0 ? roots[turn] : conj(roots[turn]));
     }
     out[k] = sum;
   }
