@@ -84,6 +84,23 @@ filter the stated Es/N0 and a receiver that takes only the symbol-centred
 sample 3 dB less. The ADC scales every lane to an RMS of 32 LSB and
 rounds and clips to 8 bits.
 
+Chromatic dispersion is off by default. The setting ``dispersion`` gives the
+accumulated dispersion D*L in ps/nm, which the line converts at 25.6 GBd and
+1550 nm into k = D*L*lambda^2*Rs^2/c, the group delay in symbols per symbol
+rate of bandwidth (5.25e-3 symbols per ps/nm, or -2*pi*beta2*L/T^2). The fiber
+multiplies the spectrum of the field by exp(j*pi*k*f^2) with f in cycles per
+symbol, so a component at f arrives k*f symbols early, as on standard fiber.
+The line applies it by linear convolution in continuous time: every
+transmitted pulse is replaced by the raised-cosine pulse through the fiber,
+tabulated at 64 points per symbol over its whole spread and read by cubic
+interpolation at the exact sampling instant. Rate changes and slips therefore
+see the same fiber, and nothing depends on the receiver's block structure.
+The fiber acts on the far-end field around the LO frequency of LO word 0, so
+a carrier offset c moves every pulse by -k*c and turns the carrier by
+pi*k*c^2, while the LO word only turns the received field. Noise and phase
+noise are added after the fiber. At zero dispersion the line takes its
+earlier path, so every run without dispersion is unchanged bit for bit.
+
 All rates are normalized to the symbol rate. The transmit symbol clock runs
 at ``1 + rate_ppm * 1e-6`` with an optional triangle ramp between two limits.
 The receiver samples at ``2 * (1 + (word - 2^23) * 2^-32)`` samples per
@@ -178,6 +195,21 @@ The link models have their own test (``make -f dv/dv.mk test-channel``).
      - the framer does not find that frame, a frame just after a drop is
        found on its exact symbol with its own number, and the bit checker
        counts no error across any of them
+   * - dispersion units: k against D*L times the band in nm, and beta2 of
+       17 ps/(nm km) fiber
+     - k * 1.2 equal to the spread of the band in symbols, beta2 within
+       0.02 of -21.68 ps^2/km
+   * - the tabulated pulse at zero dispersion
+     - the raised cosine within 1e-6
+   * - 2,000, -3,000 and 10,000 ps/nm at a carrier offset of 0.05 Rs, then
+       the exact inverse (taps of exp(-j*pi*k*f^2) at two samples per
+       symbol, flat to 0.7 and tapered to 0.95 cycles per symbol)
+     - the field without dispersion within -40 dB, and the same sign twice
+       more than -10 dB away
+   * - group delay of 2,000 ps/nm from the cross spectrum of the fields
+       with and without it
+     - spread over the band within 1% of D*L times the band in nm, offset
+       below 0.05 symbol
 
 Checks in every run
 -------------------
@@ -811,6 +843,109 @@ pair_phase drives slot pairs instead of random symbols, with one slot in six
 given the wrong power, and moves their phase by one symbol every 100 to 200
 beats without a mark. The pair phase correction is on only in this run, and
 the run fails unless the model corrects the phase at least twice.
+
+Dispersion equalizer
+~~~~~~~~~~~~~~~~~~~~
+
+tdr_cdc is not yet instantiated in tdr_top, so it is verified alone. The
+model self-test of the unit (``make -f dv/model/model.mk test-model-cdc``,
+part of ``ci-model``) runs at every N from 4 to 64 in both builds:
+
+* The double build matches the reference below within 1e-9 LSB for random
+  tables, the reach table, Gaussian samples and impulses, which checks the
+  transform's structure, bin order, conjugate swap and scaling.
+* In the fixed build the zero-dispersion table leaves a mean square per
+  component of at most 0.07 LSB^2 on Gaussian samples at RMS 128, and none at
+  N = 4, as the specification states.
+* The table of ``sw/tdr_cdc_table.c`` at zero dispersion is (-j)^k exactly,
+  and inside the band it is exp(-j*pi*k*f^2) with the delay of N samples
+  within half an LSB of Q1.14 in each part.
+* At the reach for a roll-off of 0.2 and a carrier offset of +/-0.098 Rs, the
+  link's dispersed field through the reference with that table must come
+  within 30 dB of the undispersed field N samples earlier in every lane,
+  which keeps the penalty at PM-16-QAM's crossing (17.3 dB) under 0.3 dB. It
+  reaches 14 to 16 dB in the first or last lane at N = 4, 8 and 64, and these
+  six runs are known failures (``link_reach``).
+
+The unit testbench (``dv/unit/tb_cdc.sv`` with ``dv/unit/unit_cdc.c``,
+``make -f dv/model/model.mk test-unit-cdc``, part of ``ci-unit``) runs every
+test at N = 8, 4 and 64 with seeds 1, 2 and 3, and the first test also from
+a random start state. In every clock it compares ``valid_o``, both output
+beats (zero when not valid), ``coef_o`` and the three status bits with the
+model. It also keeps both tables itself by the specification's rules and
+checks the model's reads and status against them, and the directed rows
+check their outcomes against values worked out by hand from the rules.
+
+Every valid output beat is also computed by a double-precision overlap-save
+with a plain DFT (``dv/unit/cdc_reference.c``), which shares no code with the
+model, using the table that the specification's timing makes active for that
+block (the one active F + 3 clocks before the beat leaves). Over a run the
+mean square per component must stay within 0.07 LSB^2 for beats of the
+zero-dispersion table. For other tables without gain it must stay within
+1/12 LSB^2 for the rounding to the output grid, plus for each internal
+rounding a quarter of its LSB squared times the gain of the stages after it
+(1/16 after a twiddle layer of the FFT, and 1/16 at even log2(4N) or 1/8 at
+odd after the table product and the inverse transform's layers). That is
+0.130, 0.208 and 0.193 LSB^2 at N = 4, 8 and 64. A beat that lies nearer the
+reference of the table before or after its own fails, so a block that used a
+neighbouring table is caught. Saturated beats and tables with gain are left
+out of this comparison.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - pass
+   * - random
+     - Gaussian samples at RMS 128 with one beat in 20 not valid, a few bins
+       of the standby table rewritten or a table of -1 to 1 times the reach
+       written, and swaps at random clocks
+     - model match, at least six swaps
+   * - impulse
+     - an impulse on every position of a beat in turn, one every other beat,
+       through the zero-dispersion table, the reach table and -0.5 times the
+       reach
+     - model match, reference within its bound for both kinds of table
+   * - tone
+     - four pairs of tones on and between bins at an amplitude of 250
+       through the zero-dispersion and the reach table
+     - as impulse
+   * - table
+     - every bin written with values over the whole 16-bit range, writes
+       beyond the table (N < 64), both tables read at all 256 indices before
+       and after a swap, then a walk in which each bin alone holds 1.0 for
+       one swap under Gaussian traffic
+     - model match, zero read beyond the table, each of the 4N single-bin
+       tables carries traffic that matches the reference
+   * - swap
+     - Gaussian traffic through the reach table and -0.7 times it, swapped at
+       random clocks, a third of them with a second swap in the pending
+       clock
+     - model match, every accepted swap done once, no block nearer the other
+       table, one output beat for every input beat
+   * - saturate
+     - full-scale samples through the zero-dispersion table, Gaussian
+       samples at RMS 200 through a table of gain two, and full-scale tones
+       through (32767, 32767) in every bin
+     - model match, saturation pulses as the model gives them, at least one
+   * - restart
+     - reset mid-traffic with a swap pending and again with none, each with
+       an access in the first clock after it, then one and five beats
+       without valid as fe gives after a soft restart, the first with a swap
+       pending across it, and an access in the first valid clock after each
+     - model match, the zero-dispersion table and no pending swap after
+       reset with the access served, tables and the pending swap kept across
+       the beats without valid
+   * - contention
+     - the rows of the specification's table: a write in the swap's clock
+       and while it is pending, reads of both tables while it is pending, a
+       swap while one is pending, an access in the first clock after reset,
+       and writes and reads beyond the table
+     - model match and the outcome of every row
+
+cdc has no soft-restart input, so the restart test stands in for a soft
+restart with what fe delivers after one.
 
 Slip cost
 ~~~~~~~~~
