@@ -37,7 +37,7 @@ typedef struct {
   int (*script)(void);
 } cdc_test_t;
 
-/* Reads and status that a directed step expects in a clock, from the spec's rules */
+/* Read data and status that a directed step expects in a clock */
 typedef struct {
   int64_t clock;
   int check_coef;
@@ -76,7 +76,7 @@ static struct {
   int op_head;
   int op_count;
 
-  /* The tables as the spec's rules leave them, and the active one of each clock */
+  /* Our own copy of both tables, and the active one of each clock */
   coef_t active[MAX_BINS];
   coef_t standby[MAX_BINS];
   int pending;
@@ -592,7 +592,7 @@ static int script_restart(void)
   return 1;
 }
 
-/* The rows of the spec's table of accesses that meet a swap, with their outcomes */
+/* Accesses that meet a swap, each with its outcome worked out by hand */
 static int script_contention(void)
 {
   tb.kind = DATA_GAUSS;
@@ -752,7 +752,7 @@ static void tables_reset(void)
   }
 }
 
-/* The spec's table rules for one clock's access, the read first */
+/* One clock's table access on our copy, the read first */
 static void tables_step(const tdr_cdc_req_t *req)
 {
   int index = (int)req->index;
@@ -913,7 +913,7 @@ int unit_cdc_drive(int *rst_n, int *valid, int *x_re, int *x_im, int *y_re, int 
   return 1;
 }
 
-/* The RTL's beat against the reference with the table the spec's timing gives, and with the tables either side */
+/* The RTL's beat against the reference with the table active F + 3 clocks earlier, and with the tables either side */
 static void reference_check(const int *x_re, const int *x_im, const int *y_re, const int *y_im)
 {
   int64_t c = tb.clock - tb.latency;
