@@ -321,7 +321,8 @@ ci-channel:
 
 ci-model:
 	@{ $(call leaf,whole,model selftest,$(TDR_ROOT)/dv/model/model.mk,test-model-selftest); \
-	   $(call leaf,runs,awgn ber,$(TDR_ROOT)/dv/model/model.mk,test-model-ber); } | $(call known_filter,model)
+	   $(call leaf,runs,awgn ber,$(TDR_ROOT)/dv/model/model.mk,test-model-ber); \
+	   $(call leaf,runs,cdc selftest,$(TDR_ROOT)/dv/model/model.mk,test-model-cdc); } | $(call known_filter,model)
 
 # The cpe and pal unit runs join as soon as their testbenches are in the tree
 UNIT_CPE_LEAF := $(if $(wildcard $(TDR_ROOT)/dv/unit/tb_cpe.sv),$(call \
@@ -332,7 +333,8 @@ UNIT_PAL_LEAF := $(if $(wildcard $(TDR_ROOT)/dv/unit/tb_pal.sv),$(call \
 ci-unit:
 	@{ $(call leaf,runs,unit tr,$(TDR_ROOT)/dv/model/model.mk,test-unit-tr); \
 	   $(call leaf,runs,unit eq,$(TDR_ROOT)/dv/model/model.mk,test-unit-eq); \
-	   $(UNIT_CPE_LEAF) $(UNIT_PAL_LEAF) } | $(call known_filter,unit)
+	   $(UNIT_CPE_LEAF) $(UNIT_PAL_LEAF) \
+	   $(call leaf,runs,unit cdc,$(TDR_ROOT)/dv/model/model.mk,test-unit-cdc); } | $(call known_filter,unit)
 
 # Line and branch coverage of the same testbench, built by Verilator. Its C++
 # compiler cannot take the C99 complex code, so the C side is built as a library.

@@ -1,4 +1,4 @@
-# Reference model and the unit testbenches of tr, eq, pal and cpe
+# Reference model and the unit testbenches of tr, eq, pal, cpe and cdc
 
 ifndef TDR_ROOT
 TDR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
@@ -14,7 +14,7 @@ MODEL_DIR := $(TDR_ROOT)/dv/model
 UNIT_DIR := $(TDR_ROOT)/dv/unit
 MODEL_BUILD := $(TDR_ROOT)/build/model
 
-MODEL_UNITS := common fe tr eq pal foe cpe det dif ctl chain
+MODEL_UNITS := common fe cdc tr eq pal foe cpe det dif ctl chain
 MODEL_SOURCES := $(foreach unit,$(MODEL_UNITS),$(MODEL_DIR)/tdr_$(unit).c)
 MODEL_HEADERS := $(MODEL_DIR)/tdr_model.h $(MODEL_DIR)/tdr_model_int.h
 MODEL_CC ?= gcc
@@ -32,12 +32,13 @@ UNIT_TR_TESTS ?= steady late early events beyond
 UNIT_EQ_TESTS ?= cma switch clear mixed singular
 UNIT_CPE_TESTS ?= qam commit mixed phase sp128
 UNIT_PAL_TESTS ?= drops inserts drop_insert far short pair_phase
+UNIT_CDC_TESTS ?= random impulse tone table swap saturate restart contention
 UNIT_RUNS ?= 8:1 4:2 64:3
 UNIT_RANDOM_SEED ?= 7
 UNIT_OUT := $(TDR_ROOT)/build/model/unit
 
 .PHONY: model-lib model-lib-double model-selftest test-model test-model-selftest test-model-ber \
-  test-unit-tr test-unit-eq test-unit-cpe test-unit-pal test-unit phase-model
+  test-model-cdc test-unit-tr test-unit-eq test-unit-cpe test-unit-pal test-unit-cdc test-unit phase-model
 
 model-lib: $(MODEL_LIB)
 model-lib-double: $(MODEL_LIB_DOUBLE)
@@ -63,13 +64,35 @@ $(MODEL_SELFTEST): $(MODEL_DIR)/model_selftest.c $(MODEL_LIB) $(MODEL_HEADERS) $
 
 model-selftest: $(MODEL_SELFTEST)
 
-test-model: test-model-selftest test-model-ber
+test-model: test-model-selftest test-model-ber test-model-cdc
 
 test-model-selftest: $(MODEL_SELFTEST)
 	$(MODEL_SELFTEST)
 
 test-model-ber: $(MODEL_LIB_DOUBLE)
 	TDR_MODEL_LIB=$(MODEL_LIB_DOUBLE) python3 $(TDR_ROOT)/dv/tests/test_awgn_ber.py
+
+# The cdc model in both builds against the double-precision overlap-save
+# reference, the coefficient formula of sw/ and, in the fixed build, the
+# link's dispersion at the reach
+CDC_SELFTEST_SOURCES := $(UNIT_DIR)/cdc_selftest.c $(UNIT_DIR)/cdc_reference.c $(TDR_ROOT)/sw/tdr_cdc_table.c \
+  $(TDR_ROOT)/dv/channel/tdr_channel.c $(TDR_ROOT)/dv/channel/tdr_tx.c
+CDC_SELFTEST_DEPS := $(CDC_SELFTEST_SOURCES) $(UNIT_DIR)/cdc_reference.h $(TDR_ROOT)/sw/tdr_cdc_table.h \
+  $(TDR_ROOT)/dv/channel/tdr_channel.h $(MODEL_HEADERS)
+CDC_SELFTEST_INCLUDES := -I$(MODEL_DIR) -I$(UNIT_DIR) -I$(TDR_ROOT)/dv/channel -I$(TDR_ROOT)/sw
+
+$(MODEL_BUILD)/cdc_selftest_fixed: $(CDC_SELFTEST_DEPS) $(MODEL_LIB)
+	$(MODEL_CC) $(MODEL_CFLAGS) $(CDC_SELFTEST_INCLUDES) $(CDC_SELFTEST_SOURCES) $(MODEL_LIB) $(MODEL_LIBS) -o $@
+
+$(MODEL_BUILD)/cdc_selftest_double: $(CDC_SELFTEST_DEPS) $(MODEL_LIB_DOUBLE)
+	$(MODEL_CC) $(MODEL_CFLAGS) -DTDR_MODEL_DOUBLE $(CDC_SELFTEST_INCLUDES) $(CDC_SELFTEST_SOURCES) \
+	  $(MODEL_LIB_DOUBLE) -Wl,-rpath,$(MODEL_BUILD) $(MODEL_LIBS) -o $@
+
+test-model-cdc: $(MODEL_BUILD)/cdc_selftest_fixed $(MODEL_BUILD)/cdc_selftest_double
+	@status=0; \
+	$(MODEL_BUILD)/cdc_selftest_double || status=1; \
+	$(MODEL_BUILD)/cdc_selftest_fixed || status=1; \
+	exit $$status
 
 # One simulation per line of the run list; a run that cannot start fails
 # $(1) unit, $(2) tests
@@ -81,7 +104,7 @@ define unit_runs
 	  for test in $(2); do \
 	    log=$(UNIT_OUT)/$(1)_$${test}_n$${size}_s$${seed}.log; \
 	    if $(SIM) -f $(UNIT_SIM_LIST) $(UNIT_DIR)/tb_$(1).sv $(UNIT_C_$(1)) \
-	         -I$(MODEL_DIR) -I$(UNIT_DIR) --top tb --seed $$seed \
+	         $(UNIT_INCLUDES) --top tb --seed $$seed \
 	         -GSYM_PER_CLK=$$size +test=$$test +seed=$$seed > $$log 2>&1; then \
 	      pass=$$((pass + 1)); echo "pass $(1) $$test N=$$size seed $$seed"; \
 	    else \
@@ -92,7 +115,7 @@ define unit_runs
 	done; \
 	log=$(UNIT_OUT)/$(1)_random_start.log; \
 	if $(SIM) -f $(UNIT_SIM_LIST) $(UNIT_DIR)/tb_$(1).sv $(UNIT_C_$(1)) \
-	     -I$(MODEL_DIR) -I$(UNIT_DIR) --top tb --seed $(UNIT_RANDOM_SEED) \
+	     $(UNIT_INCLUDES) --top tb --seed $(UNIT_RANDOM_SEED) \
 	     $(call sim_random_start,$(UNIT_RANDOM_SEED),tdr_$(1)) \
 	     -GSYM_PER_CLK=8 +test=$(firstword $(2)) +seed=$(UNIT_RANDOM_SEED) > $$log 2>&1; then \
 	  pass=$$((pass + 1)); echo "pass $(1) random start"; \
@@ -104,11 +127,13 @@ define unit_runs
 	test $$fail -eq 0
 endef
 
+UNIT_INCLUDES := -I$(MODEL_DIR) -I$(UNIT_DIR) -I$(TDR_ROOT)/sw
 UNIT_STIM_C := $(UNIT_DIR)/unit_stim.c
 UNIT_C_tr := $(MODEL_SOURCES) $(UNIT_STIM_C) $(UNIT_DIR)/unit_tr.c
 UNIT_C_eq := $(MODEL_SOURCES) $(UNIT_STIM_C) $(UNIT_DIR)/unit_eq.c
 UNIT_C_cpe := $(MODEL_SOURCES) $(UNIT_DIR)/phase_stim.c $(UNIT_DIR)/unit_cpe.c
 UNIT_C_pal := $(MODEL_SOURCES) $(UNIT_DIR)/unit_pal.c
+UNIT_C_cdc := $(MODEL_SOURCES) $(UNIT_DIR)/cdc_reference.c $(TDR_ROOT)/sw/tdr_cdc_table.c $(UNIT_DIR)/unit_cdc.c
 
 test-unit-tr:
 	$(call unit_runs,tr,$(UNIT_TR_TESTS))
@@ -122,7 +147,10 @@ test-unit-cpe:
 test-unit-pal:
 	$(call unit_runs,pal,$(UNIT_PAL_TESTS))
 
-test-unit: test-unit-tr test-unit-eq test-unit-cpe test-unit-pal
+test-unit-cdc:
+	$(call unit_runs,cdc,$(UNIT_CDC_TESTS))
+
+test-unit: test-unit-tr test-unit-eq test-unit-cpe test-unit-pal test-unit-cdc
 
 # The cpe model alone over the phase stimulus of the cpe unit testbench, in
 # both builds, for the phase accuracy figures
