@@ -22,12 +22,18 @@ HEADER = """\
 # "run_mutants.py locate --write" moves it after edits to the RTL.
 """
 
-UNITS = ("fe", "tr", "eq", "pal", "foe", "cpe", "det", "dif", "ctl", "mon", "csr")
+UNITS = ("fe", "cdc", "tr", "eq", "pal", "foe", "cpe", "det", "dif", "ctl", "mon", "csr")
 CONTROL_UNITS = ("ctl", "csr", "mon")
 CONTROL_WORDS = re.compile(
     r"state|valid|count|cfg|commit|frame|lock|slip|acq|erase|enable|load|clear|force"
     r"|mark|timeout|hold|flag|mode|select|swap|pointer|ptr|addr|we_|ce_|ready|pend|arm"
 )
+# Control words that hold for one unit alone (cdc's table access and
+# saturation flags). They stay out of CONTROL_WORDS, so that adding a unit
+# leaves the pools of the others as they were.
+UNIT_CONTROL_WORDS = {
+    "cdc": re.compile(r"in_range|index|standby|clipped|saturated"),
+}
 SKIPPED_STARTS = (
     "module", "endmodule", "input", "output", "logic", "localparam", "parameter",
     "typedef", "import", "function", "endfunction", "always_ff", "always_comb",
@@ -77,6 +83,26 @@ def operators_for(code):
             if re.search(pattern, code)]
 
 
+def generate_conditions(source):
+    """Numbers of the lines of generate conditions that run over several lines."""
+    numbers = set()
+    start = None
+    depth = 0
+    for number, text in enumerate(source.splitlines(), start=1):
+        code = code_of(text).strip()
+        if start is None and re.match(r"(end else )?if \(", code):
+            start = number
+            depth = 0
+        if start is None:
+            continue
+        depth += code.count("(") - code.count(")")
+        if depth <= 0:
+            if number > start and ": g_" in code:
+                numbers.update(range(start, number + 1))
+            start = None
+    return numbers
+
+
 def lines_of(path):
     """Yield (number, code) for the lines of logic that a fault can change.
 
@@ -86,6 +112,7 @@ def lines_of(path):
     assertions are left out too.
     """
     source = path.read_text()
+    conditions = generate_conditions(source)
     constant_functions = set(re.findall(r"localparam[^;=]*=\s*(\w+)\s*\(", source))
     skipping = None
     statement = ""
@@ -122,7 +149,7 @@ def lines_of(path):
         elaboration = statement.startswith(("localparam", "parameter", "typedef"))
         if ends:
             statement = ""
-        if elaboration or stripped.startswith(SKIPPED_STARTS):
+        if elaboration or number in conditions or stripped.startswith(SKIPPED_STARTS):
             continue
         if any(word in stripped for word in CHECK_WORDS + ELABORATION_WORDS):
             continue
@@ -132,16 +159,18 @@ def lines_of(path):
             yield number, code
 
 
-def candidates():
+def candidates(units=None):
     control = []
     datapath = []
     for path in sorted((ROOT / "rtl").glob("tdr_*.sv")):
         unit = unit_of(path)
-        if unit is None:
+        if unit is None or (units and unit not in units):
             continue
+        unit_words = UNIT_CONTROL_WORDS.get(unit)
         for number, code in lines_of(path):
             key = "%s:%d" % (path.relative_to(ROOT), number)
-            if unit in CONTROL_UNITS or CONTROL_WORDS.search(code):
+            if (unit in CONTROL_UNITS or CONTROL_WORDS.search(code)
+                    or (unit_words and unit_words.search(code))):
                 control.append(key)
             else:
                 datapath.append(key)
@@ -191,6 +220,8 @@ def main():
                         help="draw half from each pool, or every row from one")
     parser.add_argument("--seed", default="tdr-mutants", help="random source seed")
     parser.add_argument("--table", type=pathlib.Path, default=TABLE, help="table to extend")
+    parser.add_argument("--units", nargs="+", choices=UNITS,
+                        help="draw from these units' files only, such as a newly landed unit")
     arguments = parser.parse_args()
 
     # Rows already drawn stay, so a later draw only adds rows. Half of the
@@ -198,7 +229,7 @@ def main():
     # removed row left one pool short and the draw refills that pool alone.
     rows = read_table(arguments.table)
     taken = {"%s:%s" % (row["file"], row["line"]) for row in rows}
-    control, datapath = candidates()
+    control, datapath = candidates(arguments.units)
     wanted = {"control": arguments.count // 2, "datapath": arguments.count // 2}
     if arguments.pool != "both":
         wanted = {"control": 0, "datapath": 0}
