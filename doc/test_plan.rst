@@ -940,8 +940,10 @@ out of this comparison.
    * - saturate
      - full-scale samples through the zero-dispersion table, Gaussian
        samples at RMS 200 through a table of gain two, and full-scale tones
-       through (32767, 32767) in every bin
-     - model match, saturation pulses as the model gives them, at least one
+       through (32767, 32767) in every bin, then at N = 64 four edge blocks
+       whose bin 0 product sum is exactly the 17-bit limit (below)
+     - model match, saturation pulses as the model gives them, at least one,
+       and no saturation in any edge block
    * - restart
      - reset mid-traffic with a swap pending and again with none, each with
        an access in the first clock after it, then one and five beats
@@ -959,6 +961,16 @@ out of this comparison.
 
 cdc has no soft-restart input, so the restart test stands in for a soft
 restart with what fe delivers after one.
+
+The edge blocks check that a sum which lands exactly on its limit is not
+taken as saturated. Each block holds -512 - 512j on the N samples either
+side of block position 0 and zero elsewhere, and the table delays by N with
+a gain of 2.83, so the kept output is near zero. Bin 0 is then (-32768,
+-32768) exactly, and with the coefficient (-32768, 32767) its product sum is
+65535. Only at N = 64 can the table product reach its limit, because at the
+smaller sizes the same block gives at most half of it. The testbench works
+out this product sum itself and requires the model to flag none of the four
+blocks.
 
 Slip cost
 ~~~~~~~~~

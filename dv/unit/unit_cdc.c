@@ -24,13 +24,17 @@
 /* Rounding to the output grid, and the largest mean square of one rounding half up */
 #define OUTPUT_MS (1.0 / 12.0)
 #define STEP_MS 0.25
+/* Largest table product sum (17 bits), and the edge blocks that land on it */
+#define PRODUCT_MAX 65535
+#define EDGE_BLOCKS 4
+#define EDGE_SAMPLE (-512)
 
 typedef struct {
   int re;
   int im;
 } coef_t;
 
-typedef enum { DATA_ZERO, DATA_GAUSS, DATA_FULL, DATA_TONE, DATA_IMPULSE } data_kind_t;
+typedef enum { DATA_ZERO, DATA_GAUSS, DATA_FULL, DATA_TONE, DATA_IMPULSE, DATA_EDGE } data_kind_t;
 
 typedef struct {
   const char *name;
@@ -70,6 +74,7 @@ static struct {
   double amplitude;
   int valid_gaps;
   int impulse_at;
+  int edge_half;
 
   /* Table port operations, one a clock */
   tdr_cdc_req_t ops[OPS_MAX];
@@ -92,6 +97,7 @@ static struct {
   double complex in_x[HISTORY][BEAT_SAMPLES];
   double complex in_y[HISTORY][BEAT_SAMPLES];
   int in_valid[HISTORY];
+  int in_edge[HISTORY];
 
   tdr_cdc_out_t expected;
   int have_expected;
@@ -116,6 +122,9 @@ static struct {
   long directed;
   long directed_failed;
   int walk_bin;
+  int edge_product;
+  long edge_beats;
+  long edge_saturated;
   unsigned char walk_version[VERSIONS_MAX];
   double energy[VERSIONS_MAX];
   int reported;
@@ -455,7 +464,46 @@ static int script_swap(void)
   return 1;
 }
 
-/* No saturation at full scale through the zero-dispersion table, then tables with a gain near two */
+/*
+ * Table for the edge blocks: a delay of N samples with a gain of 2.83, and
+ * bin 0 turned so that its product sum lands on PRODUCT_MAX. The other bins
+ * keep -32767, because turning -32768 by -j would not fit a coefficient.
+ */
+static void table_edge(coef_t *table)
+{
+  static const coef_t turns[4] = {{-32767, 32767}, {32767, 32767}, {32767, -32767}, {-32767, -32767}};
+  memset(table, 0, MAX_BINS * sizeof(coef_t));
+  for (int k = 0; k < tb.bins; k++) {
+    table[k] = turns[k % 4];
+  }
+  table[0] = (coef_t){-32768, 32767};
+}
+
+/*
+ * Bin 0 of an edge block is the block's sum halved once per twiddle layer.
+ * At N = 64 every partial sum on its path is even, so the transform gives it
+ * exactly, and its product sum with the edge table follows here without the
+ * model.
+ */
+static int edge_product(const coef_t *table)
+{
+  int bits = 0;
+  while ((1 << bits) < tb.bins) {
+    bits++;
+  }
+  int64_t bin = (int64_t)4 * EDGE_SAMPLE * tb.samples >> ((bits - 1) / 2);
+  int64_t sum = bin * table[0].re - bin * table[0].im;
+  return (int)((sum + (1 << 14)) >> 15);
+}
+
+/*
+ * No saturation at full scale through the zero-dispersion table, then
+ * tables with a gain near two. Last, where the table product can reach its
+ * limit, blocks whose bin 0 lands exactly on it while nothing saturates and
+ * the kept output is near zero. The valid half of each block is N samples
+ * either side of block position 0, which the delay of N moves out of the
+ * kept positions N to 3N - 1.
+ */
 static int script_saturate(void)
 {
   static coef_t table[MAX_BINS];
@@ -491,6 +539,31 @@ static int script_saturate(void)
       op_swap();
       tb.step++;
       break;
+    case 5:
+      tb.kind = DATA_ZERO;
+      table_edge(table);
+      tb.edge_product = edge_product(table);
+      if (tb.edge_product < PRODUCT_MAX) {
+        tb.step = 8;
+        break;
+      }
+      op_table(table);
+      op_swap();
+      tb.step++;
+      break;
+    case 6:
+      if (ops_idle()) {
+        wait_for(swap_settle());
+      }
+      break;
+    case 7: {
+      /* Two valid beats and two empty ones per block */
+      int64_t since = tb.mark < 0 ? 0 : tb.clock - tb.mark;
+      tb.edge_half = (int)(since % 4);
+      tb.kind = tb.edge_half < 2 ? DATA_EDGE : DATA_ZERO;
+      wait_for(4 * EDGE_BLOCKS);
+      break;
+    }
     default:
       return 0;
   }
@@ -844,6 +917,12 @@ int unit_cdc_drive(int *rst_n, int *valid, int *x_re, int *x_im, int *y_re, int 
           x = clip(creal(x)) + I * clip(cimag(x));
           y = clip(creal(y)) + I * clip(cimag(y));
           break;
+        case DATA_EDGE:
+          if ((tb.edge_half == 0) == (j < tb.n)) {
+            x = EDGE_SAMPLE + I * EDGE_SAMPLE;
+            y = x;
+          }
+          break;
         case DATA_IMPULSE:
           /* One impulse every other beat, walking over the positions of a beat */
           if (tb.impulse_at % 2 == 1 && j == (tb.impulse_at / 2) % tb.samples) {
@@ -892,10 +971,12 @@ int unit_cdc_drive(int *rst_n, int *valid, int *x_re, int *x_im, int *y_re, int 
     tdr_cdc_reset(tb.model);
     tables_reset();
     memset(tb.in_valid, 0, sizeof(tb.in_valid));
+    memset(tb.in_edge, 0, sizeof(tb.in_edge));
     tb.have_expected = 0;
   } else {
     int slot = (int)(tb.clock % HISTORY);
     tb.in_valid[slot] = in.valid;
+    tb.in_edge[slot] = in.valid && tb.kind == DATA_EDGE && tb.edge_half == 1;
     for (int j = 0; j < tb.samples; j++) {
       tb.in_x[slot][j] = in.data.x[j].re + I * in.data.x[j].im;
       tb.in_y[slot][j] = in.data.y[j].re + I * in.data.y[j].im;
@@ -1055,6 +1136,11 @@ void unit_cdc_check(int valid, const int *x_re, const int *x_im, const int *y_re
   }
 
   if (valid) {
+    int64_t current = tb.clock - tb.latency;
+    if (current >= 1 && tb.in_edge[current % HISTORY]) {
+      tb.edge_beats++;
+      tb.edge_saturated += e->saturated;
+    }
     tb.valid_beats++;
     tb.saturated += stat[2];
     if (!e->saturated) {
@@ -1123,6 +1209,15 @@ int unit_cdc_finish(void)
   if (!strcmp(name, "saturate") && tb.saturated == 0) {
     printf("unit cdc: nothing saturated\n");
     failed = 1;
+  }
+  if (!strcmp(name, "saturate")) {
+    printf("unit cdc: table product of the edge blocks %d (limit %d), %ld edge blocks, %ld of them saturated\n",
+           tb.edge_product, PRODUCT_MAX, tb.edge_beats, tb.edge_saturated);
+    int reached = tb.edge_product == PRODUCT_MAX;
+    if (tb.edge_product > PRODUCT_MAX || (tb.n == TDR_MAX_SYM_PER_CLK && !reached) ||
+        (reached && (tb.edge_beats != EDGE_BLOCKS || tb.edge_saturated != 0))) {
+      failed = 1;
+    }
   }
   if ((!strcmp(name, "restart") && tb.resets != 2) || (!strcmp(name, "contention") && tb.directed < 10)) {
     printf("unit cdc: %s reached %ld resets and %ld directed outcomes\n", name, tb.resets, tb.directed);
