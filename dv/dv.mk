@@ -425,7 +425,7 @@ ci-coverage:
 # applied to a copy and run against that test, MUTANT_JOBS at a time. Any
 # survivor fails the target. The equivalence proofs take minutes each, so only
 # make mutants-all, which runs the whole table, proves them again.
-MUTANT_UNITS ?= fe tr eq pal foe cpe det dif ctl mon csr
+MUTANT_UNITS ?= fe cdc tr eq pal foe cpe det dif ctl mon csr
 MUTANT_JOBS ?= 2
 
 test-mutants:
