@@ -178,11 +178,18 @@ The coarse estimates slide with n, so the fine window sums its terms in the
 frame of the input rather than each in its own coarse frame. Each r is turned
 back by four times its own coarse estimate with tdr_rotate:
 
-    q[n] = rotate(r[n], (-4*e[n]) mod 2^16)
+    q[n] = rotate(r[n], (-4*ec[n]) mod 2^16)
+    ec[n] = 64*floor(e[n]/64)
 
-For an inner or outer ring symbol q is then the plain fourth power of x[n]
-in foe's arithmetic, and for a middle-ring symbol it is that fourth power
-turned by s*4*theta, with s decided in the coarse frame. Were the r summed as
+The rotator reads only the top 10 bits of its phase, so the coarse
+derotation turned x[n] by exactly ec[n], e with its low 6 bits cleared. The
+turn back uses the same angle, which four times over is a whole multiple of
+the rotator's step. Turning back by -4*e instead would truncate a second,
+different remainder and leave the fine estimate about 38 units (0.004 rad)
+off on average. For an inner or outer ring symbol q is then the fourth power
+of x[n] in foe's arithmetic up to the roundings of the two rotations, and
+for a middle-ring symbol it is that fourth power turned by s*4*theta, with s
+decided in the coarse frame. Were the r summed as
 they are, the angle of their sum would be a residual against the mean of e
 over the fine window rather than against e[n], and the difference between
 the two, as large as the coarse estimate's own noise, would stay in the
