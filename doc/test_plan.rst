@@ -922,7 +922,10 @@ power of a middle-ring symbol stays below 503 in each part and cannot reach
 the saturation of the turn. The model self-test checks the fine stage on its
 own as well: noiseless middle-ring symbols, which the coarse stage leaves
 out, must return their carrier phase within 24 units with the fine stage on
-and a phase of 0 with it off.
+and a phase of 0 with it off. Noiseless symbols on all rings at 0.6 rad must
+come within the same 24 units with the fine stage on or off. There the coarse
+derotation drops 39 units of e, and a turn back by -4*e instead of the
+applied angle would put the two-stage estimate about 48 units high.
 
 Dispersion equalizer
 ~~~~~~~~~~~~~~~~~~~~

@@ -1093,12 +1093,13 @@ static void check_cpe_fine_stage(void)
   check(returns > 0 && worst == expected, "cpe middle ring alone with the fine stage off returns phase 0", worst,
         expected);
   /*
-   * The rotators read only the top 10 bits of e and of -4*e, which leaves the
-   * two-stage estimate up to 63 units high.
+   * At 0.6 rad e has 39 in its low 6 bits, which the coarse derotation drops.
+   * A turn back by -4*e would leave the two-stage estimate about 48 units high,
+   * so we hold it to the fine stage's own 24.
    */
   for (unsigned window_fine = 0; window_fine <= 20; window_fine += 20) {
     cpe_fixed_phase(0, 0.6, window_fine, &worst, &returns, &cases);
-    check(returns > 0 && worst <= 80, "cpe all rings at 0.6 rad: phase error (units)", worst, 80);
+    check(returns > 0 && worst <= 24, "cpe all rings at 0.6 rad: phase error (units)", worst, 24);
   }
 }
 

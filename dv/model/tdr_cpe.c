@@ -17,6 +17,7 @@
 #define CPE_TURN_COS (-287)
 #define CPE_TURN_SIN 983
 #define CPE_TURN_SHIFT 10
+#define CPE_ROTATE_DROP 6
 
 typedef struct {
   tdr_cplx_t x[TDR_MAX_SYM_PER_CLK];
@@ -264,6 +265,20 @@ static tdr_cplx_t cpe_fourth_power(tdr_cplx_t z)
 #endif
 }
 
+/*
+ * Angle that the coarse derotation applied. The rotator drops the low 6 bits
+ * of its phase, and the turn back must use the same angle, or the two
+ * truncations leave a bias in the fine estimate.
+ */
+static tdr_acc_t cpe_applied(tdr_acc_t angle)
+{
+#ifdef TDR_MODEL_DOUBLE
+  return angle;
+#else
+  return TDR_SHR(angle, CPE_ROTATE_DROP) * (1 << CPE_ROTATE_DROP);
+#endif
+}
+
 static int cpe_at_rail(tdr_num_t value) { return value >= 2047 || value <= -2048; }
 
 /*
@@ -344,8 +359,9 @@ static void cpe_coarse(tdr_cpe_t *cpe, const cpe_entry_t *entry, int64_t source)
       /* Back in the input's frame, so that the fine window sums against e[n] */
       tdr_cplx_t q = {0, 0};
       if (!entry->stale && ((entry->fine >> k) & 1)) {
-        tdr_cplx_t r = cpe_fine_input(cpe, cpe_derotate(data[k], e));
-        q = cpe_derotate(r, -4 * e);
+        tdr_acc_t applied = cpe_applied(e);
+        tdr_cplx_t r = cpe_fine_input(cpe, cpe_derotate(data[k], applied));
+        q = cpe_derotate(r, -4 * applied);
       }
       cpe->q[pol][slot] = q;
     }
