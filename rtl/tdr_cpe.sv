@@ -281,10 +281,8 @@ module tdr_cpe
       .value_o (coarse_value_q)
   );
 
-  // Look-ahead delay of the coarse stage. Its last clock is a register here,
-  // because the beats go on to two modules.
+  // Look-ahead delay of the coarse stage
   lane_early_t [N-1:0] early_in;
-  lane_early_t [N-1:0] early_out;
   lane_early_t [N-1:0] early_late;
 
   for (genvar lane = 0; lane < N; lane++) begin : g_early_in
@@ -305,18 +303,14 @@ module tdr_cpe
 
   tdr_cpe_delay #(
       .WIDTH ($bits(early_in)),
-      .DELAY (AT_COARSE - AT_ENTRY - 1),
+      .DELAY (AT_COARSE - AT_ENTRY),
       .GROUPS(GROUPS)
   ) u_early_delay (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .data_i(early_in),
-      .data_o(early_out)
+      .data_o(early_late)
   );
-
-  always_ff @(posedge clk_i) begin
-    early_late <= early_out;
-  end
 
   // Coarse derotation for the fine stage, registered on the way in
   sym_t [LANES-1:0] early_symbols;
@@ -458,10 +452,8 @@ module tdr_cpe
       .slip_o          (slip_q)
   );
 
-  // Look-ahead delay of the fine stage, its last clock a register here as
-  // above
+  // Look-ahead delay of the fine stage
   lane_data_t [N-1:0] data_mid;
-  lane_data_t [N-1:0] data_out;
   lane_data_t [N-1:0] data_late;
 
   for (genvar lane = 0; lane < N; lane++) begin : g_data_mid
@@ -470,18 +462,14 @@ module tdr_cpe
 
   tdr_cpe_delay #(
       .WIDTH ($bits(data_mid)),
-      .DELAY (AT_PHASE - AT_COARSE - 1),
+      .DELAY (AT_PHASE - AT_COARSE),
       .GROUPS(GROUPS)
   ) u_data_delay (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .data_i(data_mid),
-      .data_o(data_out)
+      .data_o(data_late)
   );
-
-  always_ff @(posedge clk_i) begin
-    data_late <= data_out;
-  end
 
   // Final derotation, with the table registered so that the fold and the
   // table each sit between two registers

@@ -56,10 +56,9 @@ module tdr_cpe_fine
   // The coarse estimates come straight from the coarse stage, a rotator's
   // latency and its input register ahead of data_i, and the turned power is
   // ready 9 clocks after data_i. The table step of the back rotation waits
-  // for the difference, less the input register, the fold register and the
-  // table read.
+  // for the difference, less the input register and the table read.
   localparam int TURN_LATENCY = 9;
-  localparam int STEP_STAGES = ROTATE_LATENCY + 1 + TURN_LATENCY - 3;
+  localparam int STEP_STAGES = ROTATE_LATENCY + 1 + TURN_LATENCY - 2;
 
   // Copies of the stage-on flag, one per group of lanes
   localparam int GROUP = 8;
@@ -204,10 +203,7 @@ module tdr_cpe_fine
     end
   end
 
-  // Table read in the clock before the turned power reaches the rotator. The
-  // fold is registered a clock earlier, so that the table sits alone between
-  // two registers.
-  rotate_index_t [LANES-1:0] index_q;
+  // Table read in the clock before the turned power reaches the rotator
   rotate_value_t [LANES-1:0] back_d;
   rotate_value_t [LANES-1:0] back_q;
 
@@ -232,24 +228,20 @@ module tdr_cpe_fine
     assign index.sin_clip = !index.sin_negate &&
         index.sin_index >= ROTATE_INDEX_W'(FOLD_QUARTER - 1);
 
-    always_ff @(posedge clk_i) begin
-      index_q[lane] <= index;
-    end
-
     tdr_rotate_table u_cos (
-        .index_i(index_q[lane].cos_index),
+        .index_i(index.cos_index),
         .value_o(back_d[lane].cos_value)
     );
 
     tdr_rotate_table u_sin (
-        .index_i(index_q[lane].sin_index),
+        .index_i(index.sin_index),
         .value_o(back_d[lane].sin_value)
     );
 
-    assign back_d[lane].cos_negate = index_q[lane].cos_negate;
-    assign back_d[lane].sin_negate = index_q[lane].sin_negate;
-    assign back_d[lane].cos_clip   = index_q[lane].cos_clip;
-    assign back_d[lane].sin_clip   = index_q[lane].sin_clip;
+    assign back_d[lane].cos_negate = index.cos_negate;
+    assign back_d[lane].sin_negate = index.sin_negate;
+    assign back_d[lane].cos_clip   = index.cos_clip;
+    assign back_d[lane].sin_clip   = index.sin_clip;
   end
 
   always_ff @(posedge clk_i) begin

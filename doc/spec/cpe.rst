@@ -507,19 +507,18 @@ later, so that every clock one RAM of each parity is free and any two
 neighbouring beats can be read. A fixed delay needs one pair. Every history
 and delay registers its input before the RAMs, writes and addresses the RAMs
 from registers of the same store, and registers the read data of every RAM
-before it selects between them. The first and second delays end in a
-register outside their RAMs. The parity counts of the joint lock (two 6-bit
+before it selects between them. The parity counts of the joint lock (two 6-bit
 running counts per lane over at most ten beats) are kept in registers, and so
 is the table step of the fine stage's rotation by -4*e (the top 10 bits of -e
-per lane and polarization), which is held for ten clocks before its table
-addresses are formed.
+per lane and polarization), which waits eleven clocks from the coarse
+estimate to its r.
 
 =====  ============  ============  ============  ============  ============  ============  ============  ==========  ========
 N      coarse lead   coarse trail  fine lead     fine trail    first delay   second delay  estimates     lock        total
 =====  ============  ============  ============  ============  ============  ============  ============  ==========  ========
 4      4x17x336      4x34x336      4x17x336      4x34x336      2x31x340      2x38x336      2x36x120      2x2x196     193 kbit
-8      4x9x672       4x18x672      4x9x672       4x18x672      2x23x680      2x30x672      2x28x240      2x2x392     232 kbit
-16     4x5x1344      4x10x1344     4x5x1344      4x10x1344     2x19x1360     2x26x1344     2x24x480      2x2x784     309 kbit
+8      4x9x672       4x18x672      4x9x672       4x18x672      2x24x680      2x31x672      2x28x240      2x2x392     234 kbit
+16     4x5x1344      4x10x1344     4x5x1344      4x10x1344     2x20x1360     2x27x1344     2x24x480      2x2x784     314 kbit
 32     4x3x2688      4x6x2688      4x3x2688      4x6x2688      2x18x2720     2x25x2688     2x23x960      2x2x1568    476 kbit
 64     4x2x5376      4x4x5376      4x2x5376      4x4x5376      2x17x5440     2x24x5376     2x22x1920     2x2x3136    798 kbit
 =====  ============  ============  ============  ============  ============  ============  ============  ==========  ========
