@@ -629,9 +629,9 @@ module tdr_cpe
       slip_x_q <= leave_valid && unwrap_slip_q[0];
       slip_y_q <= leave_valid && (unwrap_slip_q[1] || turn_change_q);
       carrier_slip_q <= leave_valid && (|unwrap_slip_q);
-      // The joint lock clears its flag on a registered clear, three clocks
-      // after which the flag reaches here; a clear in those clocks, or D of
-      // 0, holds the output low meanwhile.
+      // The joint lock clears its flag a clock after a clear, and the cleared
+      // flag reaches this register two clocks later. A clear in those three
+      // clocks, or a D of 0, holds the output low.
       random_q <= pair_random_q && !clear_i && !(|clear_late_q) && delayed_q;
     end
   end
