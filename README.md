@@ -217,7 +217,7 @@ are timed from register to register:
 | eq | 3,905,639 | +1.2 | +44.8 | `make synth-full-eq`, `make synth-unit-eq` |
 | pal | 65,463 | +9.9 | | `make synth-full-pal` |
 | foe | 750,343 | +4.4 | +4.5 | `make synth-full-foe`, `make synth-unit-foe` |
-| cpe | 3,019,312 | -10.9 (missed, Known issues) | +6.3 | `make synth-full-cpe`, `make synth-unit-cpe` |
+| cpe | 4,321,985 | -17.5 (missed, Known issues) | | `make synth-full-cpe`, `make synth-unit-cpe` |
 | det | 251,318 | +3.0 | | `make synth-full-det` |
 | dif | 10,201 | +2.8 | | `make synth-full-dif` |
 | ctl | 9,226 | +1.7 | +50.0 | `make synth-full-ctl`, `make synth-unit-ctl` |
@@ -225,8 +225,10 @@ are timed from register to register:
 | csr | 1,889 | +560.7 | | `make synth-full-csr` |
 | top, units as black boxes | 10,386 | +349.0 | | `make synth-top` |
 
-The rows of tr, pal and csr were run on this release's RTL. The other rows
-come from runs on RTL that is the same in this release.
+The rows of tr, pal and csr were run on this release's RTL, and the cpe row
+on cpe with every module border registered. The other rows come from runs on
+RTL that is the same in this release. cpe has not been synthesized at N = 8
+or laid out since its borders were registered.
 
 `make pnr` lays out all eleven units one at a time from one configuration
 (`syn/config.mk`, with the few settings of a single unit in
@@ -292,26 +294,25 @@ an Es/N0 at or above that of the BER target. Each entry says why.
 ### Missed target
 
 - Timing at 400 MHz at N = 64 rests on the synthesis estimate, which moves
-  by several picoseconds from run to run. cpe misses it by 10.9 ps after
-  five attempts (`make synth-full-cpe`), on a window's lane-valid register
-  driving out through the window's port, where the estimate gives each side
-  of a kept border a share of the period. The next misses are the window
-  length passing through the coarse stage into its window (7.4 ps) and the
-  coarse table values into the rotator's sign stage (2.5 ps). A keep list
-  that flattened the stages around the windows, the table rotators and the
-  RAM histories into cpe ran out of memory at about 10 GB. One that kept the
-  stages, windows, CORDICs and delay lines, with the fine stage's flags sent
-  out from their registers, peaked at 10.4 GB and missed by 28.0 ps on those
-  flags. A register that drives a kept module's port gets only about 110 ps
-  of the period there, so cpe needs far fewer kept borders than these runs
-  could afford in memory. The full-size cpe is therefore not ready for
-  tape-out at 400 MHz. The layout at N = 4 meets the clock, and the logic
-  behaves the same at any clock. tr, eq and foe meet the clock by only
-  0.1, 1.2 and 4.4 ps, within the estimate's run-to-run spread. tr's
-  margin is on a Farrow tap register into its products, eq's on a lane's
-  regressor input into its products and foe's on its rounded pair sums into
-  the beat-sum register.
-- cpe's full-size run peaks at 9.9 GB with every module kept, more than the
+  by several picoseconds from run to run. cpe misses it by 17.5 ps
+  (`make synth-full-cpe`, best of two runs on the final RTL). Every module
+  of cpe now takes its inputs into registers and drives its outputs from
+  registers, which removed the earlier misses on a window's lane-valid
+  register, the window length through the coarse stage and the coarse table
+  values into the rotator's signs. The remaining miss is in the fine stage's
+  back rotation, where the fold of the table step and the table read share
+  a clock, and the estimate leaves the fold only 126 ps before the table's
+  border. A second run with the fold registered in its own clock missed by
+  20.4 ps on the register that drives the table's input, whose pins carry
+  the whole decode of the table. The table needs a register of its own at
+  its input. The full-size cpe is therefore not ready for tape-out at
+  400 MHz. The layout at N = 4 met the clock before the borders were
+  registered, and the logic behaves the same at any clock. tr, eq and foe
+  meet the clock by only 0.1, 1.2 and 4.4 ps, within the estimate's
+  run-to-run spread. tr's margin is on a Farrow tap register into its
+  products, eq's on a lane's regressor input into its products and foe's on
+  its rounded pair sums into the beat-sum register.
+- cpe's full-size run peaks at 12.2 GB with every module kept, more than the
   8 GB budget of a unit run. This limits the flow, not the design.
 
 ### Limits of the design
