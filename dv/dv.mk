@@ -75,13 +75,13 @@ FORMAT_RUNS := traffic:$(TOP_SIZE):1:+format=4,+pol_delay=9,+measure_symbols=500
   $(foreach delay,0 8 16 32,slips:$(TOP_SIZE):1:+format=4,+pol_delay=$(delay))
 
 # The pi/2 step in PS-QPSK, 128-SP-QAM and PM-2-PPM-QPSK, a PS-QPSK start at
-# the CMA singularity, the singularity guard with the link up after a 30 dB
+# the CMA singularity on three seeds, the singularity guard with the link up after a 30 dB
 # polarization-dependent loss step (10 s), a switch into PS-QPSK after an
 # offset step to 2 GHz, slips in PM-2-PPM-QPSK, a slip mark that moves no
 # symbol in PM-2-PPM-QPSK at 7.8 dB, and switches into and out of it on odd
 # lanes
 CASE_RUNS := rotation:$(TOP_SIZE):1:+format=2,+pol_delay=16 rotation:$(TOP_SIZE):1:+format=3,+esn0_db=24 \
-  rotation:$(TOP_SIZE):1:+format=4,+pol_delay=9 singularity:$(TOP_SIZE):1:+link_timeout=60000 \
+  rotation:$(TOP_SIZE):1:+format=4,+pol_delay=9 $(foreach seed,1 2 3,singularity:$(TOP_SIZE):$(seed):) \
   pdl_step:$(TOP_SIZE):1: \
   offset_switch:$(TOP_SIZE):1: offset_switch:$(TOP_SIZE):2:+settle_frames=0 ppm_slips:$(TOP_SIZE):1: \
   ppm_false_mark:$(TOP_SIZE):8: ppm_false_mark:$(TOP_SIZE):12: ppm_false_mark:$(TOP_SIZE):14: \
@@ -321,7 +321,8 @@ ci-channel:
 
 ci-model:
 	@{ $(call leaf,whole,model selftest,$(TDR_ROOT)/dv/model/model.mk,test-model-selftest); \
-	   $(call leaf,runs,awgn ber,$(TDR_ROOT)/dv/model/model.mk,test-model-ber); } | $(call known_filter,model)
+	   $(call leaf,runs,awgn ber,$(TDR_ROOT)/dv/model/model.mk,test-model-ber); \
+	   $(call leaf,runs,cdc selftest,$(TDR_ROOT)/dv/model/model.mk,test-model-cdc); } | $(call known_filter,model)
 
 # The cpe and pal unit runs join as soon as their testbenches are in the tree
 UNIT_CPE_LEAF := $(if $(wildcard $(TDR_ROOT)/dv/unit/tb_cpe.sv),$(call \
@@ -332,7 +333,8 @@ UNIT_PAL_LEAF := $(if $(wildcard $(TDR_ROOT)/dv/unit/tb_pal.sv),$(call \
 ci-unit:
 	@{ $(call leaf,runs,unit tr,$(TDR_ROOT)/dv/model/model.mk,test-unit-tr); \
 	   $(call leaf,runs,unit eq,$(TDR_ROOT)/dv/model/model.mk,test-unit-eq); \
-	   $(UNIT_CPE_LEAF) $(UNIT_PAL_LEAF) } | $(call known_filter,unit)
+	   $(UNIT_CPE_LEAF) $(UNIT_PAL_LEAF) \
+	   $(call leaf,runs,unit cdc,$(TDR_ROOT)/dv/model/model.mk,test-unit-cdc); } | $(call known_filter,unit)
 
 # Line and branch coverage of the same testbench, built by Verilator. Its C++
 # compiler cannot take the C99 complex code, so the C side is built as a library.
@@ -423,7 +425,7 @@ ci-coverage:
 # applied to a copy and run against that test, MUTANT_JOBS at a time. Any
 # survivor fails the target. The equivalence proofs take minutes each, so only
 # make mutants-all, which runs the whole table, proves them again.
-MUTANT_UNITS ?= fe tr eq pal foe cpe det dif ctl mon csr
+MUTANT_UNITS ?= fe cdc tr eq pal foe cpe det dif ctl mon csr
 MUTANT_JOBS ?= 2
 
 test-mutants:
