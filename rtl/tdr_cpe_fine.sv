@@ -190,13 +190,16 @@ module tdr_cpe_fine
     end
   end
 
-  // Table step of the back rotation by -4*e. Only the top ten bits of -4*e
-  // reach the table, and they are bits 13 to 4 of -e, so only those wait.
+  // Table step of the back rotation. The coarse derotation turned by e with
+  // its low six bits cleared, because the table reads only the top ten bits
+  // of a phase. We turn back by four times that same angle, a whole number of
+  // table steps, so that no second truncation biases the sum.
+  localparam int APPLIED_W = FOLD_STEP_W - 2;
   logic [STEP_STAGES-1:0][LANES-1:0][FOLD_STEP_W-1:0] step_q;
 
   always_ff @(posedge clk_i) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      step_q[0][lane] <= FOLD_STEP_W'(COARSE_W'(-early_coarse_q[lane]) >> (COARSE_W - FOLD_STEP_W));
+      step_q[0][lane] <= {APPLIED_W'(-early_coarse_q[lane][COARSE_W-1-:APPLIED_W]), 2'b00};
     end
     for (int stage = 1; stage < STEP_STAGES; stage++) begin
       step_q[stage] <= step_q[stage-1];
