@@ -406,7 +406,7 @@ fully mixed polarizations (16,384).
      - CPE_WINDOW_FINE
      - ``cpe.window_fine``
      - [8:0]
-     - 20
+     - 64
    * - 0x288
      - CPE_SLIP_THRESHOLD
      - ``cpe.slip_threshold``

@@ -115,7 +115,7 @@ module tdr_csr
       },
       pal: '{ppm_hold: 16'd256},
       foe: '{block_log2: 4'd8, lo_enable: 1'b0, lo_shift: 4'd8},
-      cpe: '{window: 9'd32, window_fine: 9'd20, slip_threshold: 16'd6144}
+      cpe: '{window: 9'd32, window_fine: 9'd64, slip_threshold: 16'd6144}
   };
 
   localparam link_cfg_t LINK_RESET = '{

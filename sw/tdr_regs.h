@@ -289,7 +289,7 @@
   X(FOE_LO_ENABLE, 0x244u, TDR_ACCESS_RW, 0u, 0x00000001u)                   \
   X(FOE_LO_SHIFT, 0x248u, TDR_ACCESS_RW, 8u, 0x0000000Fu)                    \
   X(CPE_WINDOW, 0x280u, TDR_ACCESS_RW, 32u, 0x000001FFu)                     \
-  X(CPE_WINDOW_FINE, 0x284u, TDR_ACCESS_RW, 20u, 0x000001FFu)                \
+  X(CPE_WINDOW_FINE, 0x284u, TDR_ACCESS_RW, 64u, 0x000001FFu)                \
   X(CPE_SLIP_THRESHOLD, 0x288u, TDR_ACCESS_RW, 6144u, 0x0000FFFFu)           \
   X(LINK_POL_DELAY, 0x2C0u, TDR_ACCESS_RW, 0u, 0x0000003Fu)                  \
   X(LINK_REPORT_DELAY, 0x2C4u, TDR_ACCESS_RW, 16u, 0x0000FFFFu)              \

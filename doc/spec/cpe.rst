@@ -54,6 +54,12 @@ Field                Bits  Meaning
 ``slip_threshold``   16    unwrap step, in phase units, above which a slip is counted
 ===================  ====  ==============================================================
 
+The reset values are W = 32 and Wf = 64 (*Register map*). The two-stage
+estimate takes every symbol of its window, so its window is longer than the
+coarse one. At the PM-16-QAM crossing with the use case's phase noise, a
+window of about 64 symbols gives the fewest symbol errors, and 20 gives about
+a fifth more.
+
 Latency
 -------
 

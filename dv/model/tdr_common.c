@@ -30,7 +30,7 @@ void tdr_gen_cfg_reset(tdr_gen_cfg_t *cfg, int sym_per_clk)
   cfg->foe.lo_enable = 0;
   cfg->foe.lo_shift = 8;
   cfg->cpe.window = 32;
-  cfg->cpe.window_fine = 20;
+  cfg->cpe.window_fine = 64;
   cfg->cpe.slip_threshold = 6144;
 }
 
