@@ -1,12 +1,13 @@
-# tdr 1.0: coherent receiver DSP
+# tdr: coherent receiver DSP
 
 tdr is a five-format coherent receiver for 100G-class optical inter-satellite
 terminals, written in synthesizable SystemVerilog. It takes four ADC lanes at
 two samples per symbol, recovers timing, polarization, frequency and phase,
 decides the symbols and hands N decided symbols per clock to the FEC framer
 over AXI4-Stream, on one 400 MHz clock. The format is chosen at run time and
-switched on an exact frame boundary. This is release 1.0. Its ID register
-reads 0x54445210, whose low byte holds the release number (`sw/tdr_regs.h`).
+switched on an exact frame boundary. This version follows release 1.0 and
+carries its number: the ID register reads 0x54445210, whose low byte holds
+the release number (`sw/tdr_regs.h`).
 
 ```
  ADC lanes                                                            AXI4-Stream
@@ -47,10 +48,13 @@ and most simulation runs at N = 8.
   pair phase carried in the sideband.
 - foe: fourth-power frequency estimate with exact per-lane integer phase
   ramps and the LO offset word. cpe: parallel feed-forward Viterbi-and-Viterbi
-  with windows across lanes and beats, a decision-directed fine stage
-  for PM-16-QAM and 128-SP-QAM, a parity-based joint x/y lock
-  for 128-SP-QAM and PS-QPSK, parallel unwrap, counted cycle slips, carrier
-  phase returned to the equalizer.
+  with windows across lanes and beats, and for PM-16-QAM and 128-SP-QAM the
+  two-stage QPSK partitioning of Rice, Rice and Cowley (A New Algorithm for
+  16QAM Carrier Phase Estimation Using QPSK Partitioning, section 2), whose
+  second stage turns the middle ring onto the QPSK points and sums every
+  symbol in the input's frame, a parity-based joint x/y lock for 128-SP-QAM
+  and PS-QPSK, parallel unwrap, counted cycle slips, carrier phase returned
+  to the equalizer.
 - det: Z4 rounding, D4 two-candidate even-parity decoding for 128-SP-QAM, the
   polarization-switched rule after a 45-degree 4D rotation for PS-QPSK, PPM
   slot decisions on the sideband pair phase, reliability from the candidate
@@ -65,6 +69,13 @@ and most simulation runs at N = 8.
   interrupt. mon: EVM sums, readouts, event counters, tap readback and a
   4,096-symbol capture of the equalizer or cpe output from an exact symbol
   index.
+- cdc, the frequency-domain chromatic-dispersion equalizer for fiber links
+  (`doc/spec/cdc.rst`): overlap-save with a 4N-point radix-2 squared FFT and
+  IFFT per polarization per clock, active and standby coefficient tables
+  with a swap between two blocks, a saturation flag and a beat-valid mark,
+  and `sw/tdr_cdc_table.c` to compute a table from the accumulated
+  dispersion. It is built and tested as a unit but not yet placed between
+  fe and tr (Known issues).
 
 The specification is in `doc/` (reStructuredText): `doc/spec/overview.rst`
 and one page per unit, the five formats' tables in `doc/spec/formats.rst`, the
@@ -79,13 +90,13 @@ the test plan in `doc/test_plan.rst`.
 | `rtl/` | the design, `tdr.f` (synthesis list) and `tdr_sim.f` (with the RAM macro models) |
 | `dv/model/` | C reference model, bit exact and double precision from one source |
 | `dv/channel/` | transmitters, channel, ADC, synthesizer, LO and framer models |
-| `dv/tb/`, `dv/unit/` | top-level testbench and the tr, eq, cpe and pal unit testbenches |
+| `dv/tb/`, `dv/unit/` | top-level testbench and the tr, eq, cpe, pal and cdc unit testbenches |
 | `dv/formal/` | D4 and PS-QPSK decision proofs and their assertions |
 | `dv/mutants/` | mutation table and runner |
 | `dv/coverage/` | coverage report and its exclusion list |
 | `doc/` | specification |
 | `syn/` | constraints and layout settings |
-| `sw/` | register header |
+| `sw/` | register header, and the coefficient table function of cdc |
 | `tools/` | everything specific to the synthesis, layout, simulation and equivalence tools, with their versions (`tools/README.rst`) |
 
 ## Use
@@ -282,14 +293,33 @@ on. Both ran on this release. The netlist stays in `build/`.
 
 ## Known issues
 
-Release 1.0 has every feature of the specification. The list below holds
-the one missed target, the limits of the design, the runs that fail and the
-checks that were not run. None of them hands wrong or lost data to the FEC
+The chain has every feature of the specification except the dispersion
+equalizer, which is built as a unit but not yet in the chain. The list below
+holds that feature, the one missed target, the limits of the design, the
+runs that fail and the checks that were not run. None of them hands wrong or
+lost data to the FEC
 without a flag, or stalls the link, while the input stays inside the
 operating range of the specification: a symbol-rate offset of at most
 50 ppm that moves like the use case's Doppler ramp (about 1e-4 ppm per
 symbol), a carrier offset within 2.5 GHz that drifts rather than steps, and
 an Es/N0 at or above that of the BER target. Each entry says why.
+
+### Features not yet built
+
+- cdc is built, specified, modelled and tested as a unit (`make test`, unit
+  and model), but it is not yet placed between fe and tr, so the chain runs
+  as on a free-space link. Its registers, tr's compensation of the longer
+  synthesizer path and foe's slew limit on the LO word, which the chain
+  needs with cdc in place, are not built yet.
+- At the reach that cdc's specification gives (Reach), the block edge wraps
+  part of the dispersed field into the first or last lanes of a beat. The
+  model's link checks at the reach (`link_reach` in `make test`, model) find
+  14 to 16 dB of signal over that residue against the 30 dB that a BER
+  crossing within 0.3 dB of PM-16-QAM's needs, with the specified table and
+  with an independent double-precision reference alike. About 0.6 of the
+  stated reach holds 30 dB at N = 8 and 0.9 holds 33 dB at N = 64. The six
+  runs are known failures. The reach, or the overlap, has to change before
+  cdc goes into the chain.
 
 ### Missed target
 
@@ -399,20 +429,10 @@ an Es/N0 at or above that of the BER target. Each entry says why.
 
 - `track_ramp` at N = 8 (known failure) loses one symbol without a report,
   as described under the limits of tr above.
-- `track_ramp` at N = 4 (known failure): at N = 4 the proportional step
-  alone holds about 3,900 ppm, so the loop follows the ramp of 12.8 ppm per
-  symbol to 1,500 ppm at the cost of one slip, which is a wrap of the Farrow
-  phase. tr's specification (Tracking limits) says that this ramp need not
-  lose the track at N = 4, while the test expects a track loss. Every symbol
-  is counted (one drop marked, settled distance +0.012), the link stays up
-  and RTL and model agree.
 - tr's drops cannot be placed from the ports, so `report_rows` sets the
   symbol rate for about one drop per frame and waits for a drop that falls
   where a row needs it (within 400 drops, 2 to 10 reports on seed 1). A
   different seed or a change of tr's loop may need more drops.
-- `singularity` relies on its seed to start at the CMA singularity. On
-  seed 1 the guard rebuilds y once, but on seed 2 the channel never reaches
-  the singularity and its rebuild check fails, so CI runs seed 1 only.
 - Three cover points cannot be reached: ARM_REFUSED, ARM_LATE and
   LOAD_DONE can never meet a clear from the bus, because ctl raises them in
   the clock after the CTRL write reaches it.
