@@ -92,7 +92,7 @@ stream has no ``tready``, and the framer must take every beat.
 after reset or a soft restart and stays high. The latency from an ADC beat to
 the output beat that carries its symbols is ``total_latency(N)`` clocks, the
 sum of the unit latencies in ``tdr_pkg``. It is the same in every format and
-across a switch, 144 clocks at N = 8, and readable in the ``LATENCY``
+across a switch, 175 clocks at N = 8, and readable in the ``LATENCY``
 register.
 
 A framer report refers to the output beat presented ``LINK_REPORT_DELAY`` clocks

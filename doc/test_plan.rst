@@ -267,7 +267,7 @@ The soft restart check counts from the CTRL write. csr hands the command to
 ctl in the second access clock t, ctl raises ``clear`` in t + 1, and every
 beat inside the datapath at that edge is dropped. fe and tr then refill, so
 the first valid output beat must appear in clock t + L + 2, where
-L = ``total_latency(N)`` (144 clocks at N = 8). That beat was tagged while the
+L = ``total_latency(N)`` (175 clocks at N = 8). That beat was tagged while the
 state was still ACQ_RESET, so its TUSER has the not-locked flag set and the
 search flag clear. Every test that brings up a link does a soft restart
 during bring-up, where the output has not been valid yet and the same clock

@@ -376,8 +376,8 @@ start in the latency window. Software must therefore program
 
     frame_len >= N * (R + total_latency(N) + 4)
 
-For example, with R = 16 and the total latency of 144 clocks at N = 8 that
-is 1,312 symbols, and with 114 clocks at N = 64 it is 8,576 symbols. A
+For example, with R = 16 and the total latency of 175 clocks at N = 8 that
+is 1,560 symbols, and with 145 clocks at N = 64 it is 10,560 symbols. A
 shorter frame is not refused, but marks and commits after it are unspecified
 until two reports in a row agree with each other.
 

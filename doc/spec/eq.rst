@@ -835,29 +835,29 @@ error stages.
      - RAM bits
    * - 4
      - 2
-     - 152
+     - 178
      - 1,866
-     - 279,900
+     - 328,416
    * - 8
      - 2
-     - 114
+     - 140
      - 1,866
-     - 208,992
+     - 257,508
    * - 16
      - 4
-     - 94
+     - 120
      - 3,732
-     - 343,344
+     - 440,376
    * - 32
      - 4
-     - 86
+     - 112
      - 3,732
-     - 313,488
+     - 410,520
    * - 64
      - 4
-     - 82
+     - 108
      - 3,732
-     - 298,560
+     - 395,592
 
 The values follow from the latencies of pal, foe and cpe in the package and
 change with them. Flops hold the two row registers, the master
