@@ -115,7 +115,15 @@ int main(int argc, char **argv) {
   if (argc > 4) sweep.symbols = atol(argv[4]);
   if (argc > 5) sweep.sym_per_clk = atoi(argv[5]);
   if (argc > 6) sweep.seed = (uint64_t)atoll(argv[6]);
-  sweep.frame_len = sweep.sym_per_clk <= 8 ? 2048 : 8192;
+  /* Above N = 8 the frame must span the report delay and the pipeline, as
+     in the top-level runs, so that every framer report can be placed */
+  {
+    tdr_link_cfg_t link;
+    tdr_link_cfg_default(&link);
+    long n = sweep.sym_per_clk;
+    long least = n * ((long)link.report_delay + tdr_total_latency(sweep.sym_per_clk) + 4);
+    sweep.frame_len = n <= 8 ? 2048 : (int)(1024 * ((least + 1023) / 1024));
+  }
   sweep.pol_delay = sweep.format == CHAN_PS_QPSK ? 16 : 0;
 
   tdr_gen_cfg_t loop;
