@@ -3,9 +3,9 @@
 // The fourth power of every coarse-derotated symbol is taken without a ring
 // selection, and a middle-ring symbol is turned by exp(+/-j*4*atan(1/2)),
 // with the sign from the imaginary part of its fourth power, onto the points
-// of the other rings. Each turned power is rotated back by four times its own
-// coarse estimate, so that the window sums every term in the frame of the
-// input. The quarter angle of a lane's window sum then replaces its coarse
+// of the other rings. Each turned power is rotated back by four times the
+// coarse angle that its derotation applied, so that the window sums every
+// term in the frame of the input. The quarter angle of a lane's window sum then replaces its coarse
 // estimate wherever the sum is not zero.
 module tdr_cpe_fine
   import tdr_pkg::*;
