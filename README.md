@@ -126,76 +126,75 @@ versions, is in `tools/` (`tools/README.rst`).
 
 ## Results
 
-Every figure below was measured on release 1.0 and names the make target
-that measured it. Simulation figures come from the fixed seeds of that
-target. The N = 64 synthesis figures of fe, eq, foe, cpe, det, dif, ctl, mon
-and the top come from runs on RTL that is the same in this release. tr, pal
-and csr were synthesized again on it.
+Every figure below was measured on this version and names the make target
+that measured it, unless its row or paragraph gives it as release 1.0's.
+Simulation figures come from the fixed seeds of that target. The coverage
+and mutation figures are still those of release 1.0.
 
 ### Traffic, switching and acquisition
 
 | figure | result | target | make target |
 |---|---|---|---|
 | double-precision model against closed-form AWGN BER at 3.8e-3, PM-QPSK | 9.33 against 9.23 dB | within 0.2 dB | `make test` (model, awgn ber) |
-| the same, PM-16-QAM | 15.84 against 15.75 dB | within 0.2 dB | `make test` (model, awgn ber) |
-| BER crossing of 3.8e-3 with every use-case impairment, fixed-point against double chain, N = 8: PM-QPSK, PM-16-QAM, PS-QPSK (D = 16), 128-SP-QAM, PM-2-PPM-QPSK | 10.13/10.13, 17.28/17.23, 8.05/8.05, 15.41/15.39 and 7.71/7.76 dB, every sweep point with the link up, and the RTL bit exact at each crossing rounded to 0.1 dB (BER 3.95e-3, 3.72e-3, 3.66e-3, 3.89e-3 and 3.87e-3) | within 0.3 dB | `make -f dv/dv.mk accept-ber` |
-| PM-QPSK at N = 8 with every use-case impairment, 12 dB | BER 3.3e-4, every output beat equal to the bit-exact model | bit exact | `make test` (top, traffic) |
-| the same at N = 64 | BER 3.3e-4, bit exact | bit exact | `make test` (smoke) |
-| PM-16-QAM at N = 8, use-case impairments, 18 dB | BER 2.2e-3, bit exact | bit exact, below 3.8e-3 | `make test` (qam16) |
+| the same, PM-16-QAM | 15.80 against 15.75 dB | within 0.2 dB | `make test` (model, awgn ber) |
+| BER crossing of 3.8e-3 with every use-case impairment, fixed-point against double chain, N = 8: PM-QPSK, PM-16-QAM, PS-QPSK (D = 16), 128-SP-QAM, PM-2-PPM-QPSK | 10.13/10.13, 17.16/17.12, 8.05/8.04, 15.23/15.23 and 7.72/7.73 dB, every sweep point with the link up, and the RTL bit exact at each crossing rounded to 0.1 dB (BER 3.96e-3, 3.67e-3, 3.66e-3, 4.05e-3 and 3.88e-3) | within 0.3 dB | `make -f dv/dv.mk accept-ber` |
+| PM-QPSK at N = 8 with every use-case impairment, 12 dB | BER 3.4e-4, every output beat equal to the bit-exact model | bit exact | `make test` (top, traffic) |
+| the same at N = 64 | BER 3.4e-4, bit exact | bit exact | `make test` (smoke) |
+| PM-16-QAM at N = 8, use-case impairments, 18 dB | BER 2.0e-3, bit exact | bit exact, below 3.8e-3 | `make test` (qam16) |
 | PS-QPSK at N = 8, use-case impairments, 12 dB, D = 16 and D = 9 | no bit error in 150,000 bits each, bit exact | bit exact | `make test` (formats) |
-| 128-SP-QAM at N = 8, use-case impairments, 18 dB, D = 0 and D = 16 | BER 1.7e-4 and 1.1e-4, bit exact | bit exact | `make test` (formats) |
+| 128-SP-QAM at N = 8, use-case impairments, 18 dB, D = 0 and D = 16 | BER 1.0e-4 and 6.3e-5, bit exact | bit exact | `make test` (formats) |
 | PM-2-PPM-QPSK at N = 8, use-case impairments, 12 dB, D = 0, 9 and 16 | no bit error in 150,000 bits each, bit exact | bit exact | `make test` (formats) |
-| N = 64 traffic, PM-16-QAM (18 dB), PS-QPSK (12 dB), 128-SP-QAM (18 dB), PPM (12 dB) | BER 1.8e-3, no error in 150,144 bits, 6.0e-5 and 6.7e-6, bit exact | bit exact | `make -f dv/dv.mk test-long` |
-| PM-16-QAM decision-directed tracking at 2 GHz on a D = 32 link, 18 dB | BER 2.0e-3 over 1.6 million bits, bit exact | below 3.8e-3 | `make -f dv/dv.mk test-long` |
-| phase error of the PM-16-QAM two-stage estimator, RTL against the double model, windows of 20 and 200 symbols, 6 to 20 dB | every one of 16 points within 1%, and the fine stage better than the coarse one at 16 dB (0.0554 against 0.0659 rad at W = 20) | within 10%, fine better | `make -f dv/dv.mk accept-phase` |
-| pi/2 rotation of one polarization: PM-QPSK, PM-16-QAM, PS-QPSK, 128-SP-QAM, PPM | 1, 1, 2, 2 and 1 symbol errors, counted as a y slip in PS-QPSK and 128-SP-QAM | at most 4, counted where visible | `make test` (top, qam16, cases) |
-| two forced drops and two inserts: PM-QPSK D = 16, PS-QPSK D = 8 and 32, 128-SP-QAM D = 0 and 8 (24 dB) | 3, 3, 4, 2 and 3 symbol errors over the run against a background of 0, at most 2 in any slip's window, every frame mark kept, bit exact; the other format and D combinations within the target too, PM-16-QAM on D = 0, 8, 16 and 32 with 5, 7, 5 and 10 | at most 8 per slip above the background, in each slip's window and over the run | `make test` (top, formats) |
+| N = 64 traffic, PM-16-QAM (18 dB), PS-QPSK (12 dB), 128-SP-QAM (18 dB), PPM (12 dB) | BER 1.6e-3, no error in 150,144 bits, 4.3e-5 and no error in 150,144 bits, bit exact | bit exact | `make -f dv/dv.mk test-long` |
+| PM-16-QAM decision-directed tracking at 2 GHz on a D = 32 link, 18 dB | BER 1.9e-3 over 1.6 million bits, bit exact | below 3.8e-3 | `make -f dv/dv.mk test-long` |
+| phase error of the PM-16-QAM two-stage estimator, RTL against the double model, windows of 20 and 200 symbols, 6 to 20 dB | every one of 16 points within 0.5% (0.48% at most), and the two-stage estimate better than the coarse stage alone at 16 dB (0.04529 against 0.06592 rad at W = 20, 0.03485 against 0.03637 rad at W = 200) | within 10%, fine better | `make -f dv/dv.mk accept-phase` |
+| pi/2 rotation of one polarization: PM-QPSK, PM-16-QAM, PS-QPSK, 128-SP-QAM, PPM | 1, 1, 2, 0 and 1 symbol errors, counted as a y slip in PS-QPSK and 128-SP-QAM | at most 4, counted where visible | `make test` (top, qam16, cases) |
+| two forced drops and two inserts: PM-QPSK D = 16, PS-QPSK D = 8 and 32, 128-SP-QAM D = 0 and 8 (24 dB) | 3, 3, 1, 2 and 4 symbol errors over the run against a background of 0, at most 2 in any slip's window, every frame mark kept, bit exact; the other format and D combinations within the target too, PM-16-QAM on D = 0, 8, 16 and 32 with 6, 5, 7 and 9 | at most 8 per slip above the background, in each slip's window and over the run | `make test` (top, formats) |
 | PM-16-QAM slip links without the forcing, D = 0, 8, 16 and 32 (24 dB) | no symbol error in 205,760 symbols each | background | `make -f dv/dv.mk test-long` |
 | four forced slips in PPM on a D = 9 link | pair phase right without a correction, no bit error after | bounded, counted | `make test` (cases, ppm_slips) |
-| PS-QPSK start at the CMA singularity | one rebuild of y, link up, no bit error in 600,000 bits after | link up | `make test` (cases, singularity) |
-| polarization-dependent loss of 30 dB stepped in on a live PM-QPSK link, 16 dB | one rebuild of y, ACQ_UP left for ACQ_CARRIER 12,508 clocks after the step, link up again 920 clocks after the loss ends, no bit error in 800,000 bits after, bit exact | link back | `make test` (cases, pdl_step) |
+| PS-QPSK start at the CMA singularity, seeds 1 to 3 | one rebuild of y in each, link up 288, 368 and 248 clocks after the loss ends, no bit error in 600,000 bits after | link up | `make test` (cases, singularity) |
+| polarization-dependent loss of 30 dB stepped in on a live PM-QPSK link, 16 dB | one rebuild of y, ACQ_UP left 12,508 clocks after the step through one clock of ACQ_CARRIER to ACQ_SEARCH, link up again 632 clocks after the loss ends, no bit error in 800,000 bits after, bit exact | link back | `make test` (cases, pdl_step) |
 | acquisition near a polarization swap, every format on D = 0 and D = 16, and PPM from a 45 degree mix | link up in every case, bit exact | link up | `make test` (swap) |
-| a drop mark with no symbol dropped, forced in ACQ_SEARCH, PM-2-PPM-QPSK at 7.8 dB on a D = 0 link, seeds 8, 12 and 14 | one pair phase correction in each, link up 588, 588 and 2,380 clocks after the mark with 0, 0 and 1 assignment flips, bit exact | correction counted, link up by the second assignment flip | `make test` (cases, ppm_false_mark) |
+| a drop mark with no symbol dropped, forced in ACQ_SEARCH, PM-2-PPM-QPSK at 7.8 dB on a D = 0 link, seeds 8, 12 and 14 | one pair phase correction in each, link up 620, 620 and 2,412 clocks after the mark with 0, 0 and 1 assignment flips, bit exact | correction counted, link up by the second assignment flip | `make test` (cases, ppm_false_mark) |
 | switch into PS-QPSK after a carrier step to 2 GHz | no bit error in the frame after the switch | within target | `make test` (cases, offset_switch) |
-| carrier offset drifting at 1e-6 Rs per symbol through the Rs/8 edge, N = 8 and N = 64 | every FREQ read within 642 and 851 units of the true offset (half the alias spacing is 8,192), BER 2.0e-5 at N = 64 | no alias | `make test` (top, offset_edge; readouts, offset_drift) |
-| configuration commit at N = 8 on every start lane | first symbol of the armed frame, latency 144 clocks within a few thousandths | exact, latency unchanged | `make test` (control, commit) |
-| switches among all five formats at N = 8 on a D = 9 link, into and out of PPM on odd lanes, and the ten pairs that complete the 20 | each on the first symbol of its frame, latency 143.998 to 144.002 clocks, no bit error in the frame after | exact | `make test` (qam16, cases) |
-| format switches at N = 64, all 20 ordered pairs, D = 8 and 32, four lane offsets together reaching 53 of the 64 lanes, and with a forced slip between every arm and commit | 20 of 20 exact in each of seeds 1 to 5, latency 114.000 clocks, and 113.994 to 114.006 with a slip between arm and commit, no bit error in the frame after | all 20 exact | `make -f dv/dv.mk accept-switch` |
+| carrier offset drifting at 1e-6 Rs per symbol through the Rs/8 edge, N = 8 and N = 64 | every FREQ read within 644 and 816 units of the true offset (half the alias spacing is 8,192), BER 2.5e-5 at N = 64 | no alias | `make test` (top, offset_edge; readouts, offset_drift) |
+| configuration commit at N = 8 on every start lane | first symbol of the armed frame, latency 174.996 to 175.003 clocks | exact, latency unchanged | `make test` (control, commit) |
+| switches among all five formats at N = 8 on a D = 9 link, into and out of PPM on odd lanes, and the ten pairs that complete the 20 | each on the first symbol of its frame, latency 174.999 to 175.002 clocks, no bit error in the frame after | exact | `make test` (qam16, cases) |
+| format switches at N = 64, all 20 ordered pairs, D = 8 and 32, four lane offsets together reaching 53 of the 64 lanes, and with a forced slip between every arm and commit | 20 of 20 exact in each of seeds 1 to 5, latency 114.000 clocks, and 113.994 to 114.006 with a slip between arm and commit, no bit error in the frame after (release 1.0's run, not run on this version, whose latency at N = 64 is 145 clocks) | all 20 exact | `make -f dv/dv.mk accept-switch` |
 | a second arm whose command reaches ctl in the clock of the token's insertion, two switches (to PM-16-QAM and back) on a D = 16 link, 18 dB | ARM_REFUSED and COMMITTED without ARM_LATE in both switches, two commit marks, bit exact | refused, armed frame committed | `make test` (control, arm_insertion) |
-| exit from ACQ_UP while the token is on det's output or one or two clocks later, by a soft restart and by a loss of signal, three switches between PM-QPSK and PM-16-QAM on a D = 16 link, 18 dB | the flight ended with no token left and no COMMIT_DONE, link up again after 1,788 to 5,371 clocks (soft restart) and 1,734 to 4,295 clocks (loss of signal) in the new format, bit exact | COMMITTED without COMMIT_DONE, link back in the new format | `make test` (control, exit_in_dif) |
+| exit from ACQ_UP while the token is on det's output or one or two clocks later, by a soft restart and by a loss of signal, three switches between PM-QPSK and PM-16-QAM on a D = 16 link, 18 dB | the flight ended with no token left and no COMMIT_DONE, link up again after 1,788 to 3,581 clocks (soft restart) and 1,765 to 3,558 clocks (loss of signal) in the new format, bit exact | COMMITTED without COMMIT_DONE, link back in the new format | `make test` (control, exit_in_dif) |
 | switches armed across slips (drop and insert, before, in and after the boundary beat, inside D) | every commit exact | exact | `make test` (control, slip_switch) |
 | outage of 1,000 clocks, and restart or loss of signal with the token in flight | link back, BER target met after reacquisition | below 3.8e-3 | `make test` (control, top) |
-| two losses of signal of 1,500 clocks, the second ending with its last ACQ_TIMING beat in a foe block dropped for its zero average, PM-QPSK 14 dB and PM-16-QAM 20 dB | foe's lock falls and the link is back 1,545 and 3,849 clocks after the second loss, BER target met, bit exact | link back | `make test` (control, los_repeat) |
+| two losses of signal of 1,500 clocks, the second ending with its last ACQ_TIMING beat in a foe block dropped for its zero average, PM-QPSK 14 dB and PM-16-QAM 20 dB | foe's lock falls and the link is back 1,800 and 3,593 clocks after the second loss, BER target met, bit exact | link back | `make test` (control, los_repeat) |
 
 ### Timing recovery, frame tracking and readouts
 
 | figure | result | target | make target |
 |---|---|---|---|
-| timing at N = 64, random sampling phase, rate ramping across +/-50 ppm, 9.3 dB, 3 seeds | within 0.15 symbol from the first readout (symbol 7,040) on, RMS error 0.0158, 0.0135 and 0.0118 symbol, no slip in 10^6 symbols | 16,384 symbols, 0.02 symbol, no slip | `make -f dv/dv.mk accept-timing` |
-| PM-2-PPM-QPSK held up for 10^6 symbols near the threshold (7.8 dB, D = 0, use-case impairments), N = 8, seeds 1 and 7 | no slip counted or marked in 125,012 clocks with the link up, TR_TRACK_LOST clear and STATUS in ACQ_UP in all 15,625 reads, distance 0 to +1 symbol (settled -0.037 and +0.001), BER 3.45e-3 and 3.59e-3 over 3,000,288 bits, bit exact | no slip and no track loss | `make test` (link, threshold_track) |
-| rate ramp of 0.05 ppm per symbol to 1,500 ppm at N = 64, ten times steeper than tr's loop follows, 18 dB | 23 drops marked, every sent symbol accounted for by the marks (distance 0 to +2 symbols, settled distance -0.001 symbol from its start), TR_TRACK_LOST and its interrupt, state back to ACQ_TIMING only, link back 1,163 clocks after, no bit error, bit exact | every symbol counted, link back | `make test` (link, track_ramp) |
-| the same ramp scaled by (64/N)^2 at N = 16, 8 and 4 (0.8, 3.2 and 12.8 ppm per symbol), 18 dB | 5, 2 and 1 drops marked, distance 0 to +2, 0 to +3 and 0 to +2 symbols, settled distance -0.007, +1.017 and +0.012 symbols from its start, no bit error after, bit exact; TR_TRACK_LOST at N = 16 and 8, none at N = 4, where the one drop is a wrap (known failure). At N = 8 one of three slides at the onset goes unreported (known failure) | every symbol counted, link back | `make test` (link, track_ramp) |
-| forcing at 4,500 ppm at N = 64, 18 dB | 1,659 drops and 41 inserts marked, distance -1 to +2 symbols (settled +0.004), lock and track lost, link back after the forcing with BER 1.25e-5, bit exact | every symbol counted, link back | `make -f dv/dv.mk test-long` (track_force) |
-| forcing at 4,500 ppm at N = 16, 8 and 4 (0.05 ppm per symbol), 18 dB | 213 drops and 2 inserts, 170 drops and 150 drops marked, distance 0 to +2 symbols in each (settled +0.010, +0.005 and +0.012), lock and track lost, no bit error after, bit exact | every symbol counted, link back | `make test` (link, track_force) |
-| slip accounting of the chain model beyond tr's follow range, N = 64, 18 dB, 12 dB and 9.3 dB, and the track tests' ramps and forcing at N = 4, 8 and 16, 18 dB | every symbol counted at 18 dB at every N and on the N = 64 ramp at 12 dB; at N = 64 up to 3 symbols missed on the ramp at 9.3 dB and up to 3 and 14 at 4,500 ppm at 12 and 9.3 dB | every symbol counted (missed below 18 dB) | `make -f dv/model/model.mk track-study` |
-| the +/-50 ppm use case at 9.3 dB, N = 64 (3 seeds), 16, 8 and 4 | no slip and no track loss in 10^6 symbols | no slip | `make -f dv/model/model.mk track-study` |
+| timing at N = 64, random sampling phase, rate ramping across +/-50 ppm, 9.3 dB, 3 seeds | within 0.15 symbol from the first readout (symbol 7,040) on, RMS error 0.0158, 0.0135 and 0.0118 symbol, no slip in 10^6 symbols (release 1.0's run, not run on this version, whose tr and units before it are unchanged) | 16,384 symbols, 0.02 symbol, no slip | `make -f dv/dv.mk accept-timing` |
+| PM-2-PPM-QPSK held up for 10^6 symbols near the threshold (7.8 dB, D = 0, use-case impairments), N = 8, seeds 1 and 7 | no slip counted or marked in 125,012 clocks with the link up, TR_TRACK_LOST clear and STATUS in ACQ_UP in all 15,625 reads, distance 0 to +1 symbol (settled -0.045 and +0.006), BER 3.46e-3 and 3.58e-3 over 3,000,288 bits, bit exact | no slip and no track loss | `make test` (link, threshold_track) |
+| rate ramp of 0.05 ppm per symbol to 1,500 ppm at N = 64, ten times steeper than tr's loop follows, 18 dB | 23 drops marked, every sent symbol accounted for by the marks (distance -1 to +1 symbol, settled distance +0.005 symbol from its start), TR_TRACK_LOST and its interrupt, state back to ACQ_TIMING only, link back 1,227 clocks after, no bit error, bit exact | every symbol counted, link back | `make test` (link, track_ramp) |
+| the same ramp scaled by (64/N)^2 at N = 16, 8 and 4 (0.8, 3.2 and 12.8 ppm per symbol), 18 dB | 5, 2 and 1 drops marked, distance -1 to +1, 0 to +3 and 0 to +1 symbols, settled distance +0.006, +1.014 and +0.031 symbols from its start, no bit error after, bit exact; TR_TRACK_LOST at every N. At N = 8 one of three slides at the onset goes unreported (known failure) | every symbol counted, link back | `make test` (link, track_ramp) |
+| forcing at 4,500 ppm at N = 64, 18 dB | 1,658 drops and 42 inserts marked, distance -2 to +1 symbols (settled -0.004), lock and track lost, link back after the forcing with BER 3.6e-4, bit exact | every symbol counted, link back | `make -f dv/dv.mk test-long` (track_force) |
+| forcing at 4,500 ppm at N = 16, 8 and 4 (0.05 ppm per symbol), 18 dB | 213 drops and 2 inserts, 170 drops and 150 drops marked, distance -1 to +1, 0 to +2 and 0 to +2 symbols (settled +0.007, +0.009 and +0.014), lock and track lost, no bit error after, bit exact | every symbol counted, link back | `make test` (link, track_force) |
+| slip accounting of the chain model beyond tr's follow range, N = 64, 18 dB, 12 dB and 9.3 dB, and the track tests' ramps and forcing at N = 4, 8 and 16, 18 dB | every symbol counted at 18 dB at every N and on the N = 64 ramp at 12 dB; at N = 64 up to 3 symbols missed on the ramp at 9.3 dB and up to 3 and 14 at 4,500 ppm at 12 and 9.3 dB (release 1.0's run, not run on this version) | every symbol counted (missed below 18 dB) | `make -f dv/model/model.mk track-study` |
+| the +/-50 ppm use case at 9.3 dB, N = 64 (3 seeds), 16, 8 and 4 | no slip and no track loss in 10^6 symbols (release 1.0's run, not run on this version) | no slip | `make -f dv/model/model.mk track-study` |
 | wrong framer reports (single, paired, lasting) and re-anchoring on a link dropping at 3,000 ppm | one mismatch and no move for a single wrong report, two for a lasting shift, frames and beats equal to the model | as specified | `make test` (control, wrong_report; link, report_anchor) |
 | first framer report made ambiguous by a drop on the frame's first symbol | no link-up on it, link up on the next report, the next frame marked on its exact symbol | exact | `make test` (link, report_ambiguous) |
 | the rows of ctl's candidate table with an ambiguous report or candidate, on drops of a link at about 2,440 ppm: anchor on the candidate one symbol before the report's implied start, anchor on the implied start, two ambiguous reports, an ambiguous candidate met exactly, and an ambiguous report on the x prediction | the next frame marked on the start the table gives and on neither neighbour (no move for two ambiguous reports), one mismatch per report and none for the report that agrees with the prediction one symbol earlier, equal to the model, bit exact | as specified | `make test` (link, report_rows) |
-| tap snapshot read over APB against the model, every equalizer rule (PM-16-QAM, PS-QPSK D = 16, PPM D = 9), N = 8 and 64 | every one of the 36 words equal in 13 to 39 snapshots a run | equal | `make test` (readouts, tap_snapshot) |
+| tap snapshot read over APB against the model, every equalizer rule (PM-16-QAM, PS-QPSK D = 16, PPM D = 9), N = 8 and 64 | every one of the 36 words equal in 13 to 36 snapshots a run | equal | `make test` (readouts, tap_snapshot) |
 | capture of the equalizer and cpe outputs from a random lane with a random shift | 3 x 4,096 words equal to the model at N = 8, and two captures at N = 64 | equal | `make test` (readouts, capture_eq), `make -f dv/dv.mk test-long` |
-| interrupts: every cause set and cleared, and raised again in the clock of its clear where the bus can reach it | every cause set and cleared, ten of the 13 met by a clear in their event clock (the other three cannot be, see Known issues), irq_o equal to the register mirror in every one of 131,150 clocks, bit exact | equal | `make test` (readouts, interrupts) |
-| each of the ten causes that the link raises set, then raised again by an event in the first access clock of the W1C that clears it | the bit read back set and irq_o high after all ten meetings, irq_o equal to the register mirror in all 114,695 clocks, bit exact | bit stays set | `make test` (readouts, irq_again) |
+| interrupts: every cause set and cleared, and raised again in the clock of its clear where the bus can reach it | every cause set and cleared, ten of the 13 met by a clear in their event clock (the other three cannot be, see Known issues), irq_o equal to the register mirror in every one of 75,149 clocks, bit exact | equal | `make test` (readouts, interrupts) |
+| each of the ten causes that the link raises set, then raised again by an event in the first access clock of the W1C that clears it | the bit read back set and irq_o high after all ten meetings, irq_o equal to the register mirror in all 114,368 clocks, bit exact | bit stays set | `make test` (readouts, irq_again) |
 | EVM windows, across a soft restart and under hold | equal to the model's sums | equal | `make test` (readouts, evm) |
 
 ### Verification
 
 | figure | result | target | make target |
 |---|---|---|---|
-| tr, eq, cpe and pal unit testbenches at N = 4, 8 and 64 | 67 runs bit exact with the model | bit exact | `make test` (unit) |
+| tr, eq, cpe, pal and cdc unit testbenches at N = 4, 8 and 64 | 104 runs bit exact with the model | bit exact | `make test` (unit) |
 | pal's pair phase on PM-2-PPM-QPSK slot pairs whose phase moves by one symbol without a mark, with slips 8 symbols apart, D = 8, N = 8, 4 and 64 | every beat equal to the model (1,658, 3,003 and 496 beats), 11, 18 and 4 pair phase corrections, no pair lost | bit exact, phase corrected | `make test` (unit, pal pair_phase) |
-| D4 decision: even parity and nearest point | proved at 3-bit components over all 256 points, parity and tie rule at 6 bits, bounded depth 3 (covers the two-stage pipeline) | proved | `make formal` |
-| PS-QPSK decision against the rotated polarization rule | checked for every one of the 1,048,576 inputs at 5-bit components by exhaustive simulation, no error | no error | `make formal` |
+| D4 decision: even parity and nearest point | proved at 3-bit components over all 256 points, parity and tie rule at 6 bits, bounded depth 3, which covers the two-stage pipeline (release 1.0's run) | proved | `make formal` |
+| PS-QPSK decision against the rotated polarization rule | checked for every one of the 1,048,576 inputs at 5-bit components by exhaustive simulation, no error (release 1.0's run) | no error | `make formal` |
 | line and branch coverage of the CI runs at N = 8 | 93.4% of lines (1,453 of 1,555) and 94.9% of branches (816 of 860), no exclusion | 90% | `make coverage` |
 | cover points of the test plan | 256 of 259 reached in 97 runs. Not reached, with their reason in the known-failures list: the three causes that the bus cannot meet with a clear in their event clock (ARM_REFUSED, ARM_LATE, LOAD_DONE) | every point | `make coverage` |
 | mutation table, 31 deliberate one-line test bugs, every one on a live line, 15 in control logic | 25 killed by their named tests, 4 equivalent (M08 and M16 proved on this release, M04 and M11 by their earlier proofs on RTL that is the same), 2 waived | all caught | `make mutants`, and the proofs by `python3 dv/mutants/run_mutants.py run M08 M16` (part of `make mutants-all`) |
@@ -225,21 +224,21 @@ are timed from register to register:
 |---|---|---|---|---|
 | fe | 1,495,928 | +9.0 | +24.0 | `make synth-full-fe`, `make synth-unit-fe` |
 | tr | 1,096,753 | +0.1 | +13.0 | `make synth-full-tr`, `make synth-unit-tr` |
-| eq | 3,905,639 | +1.2 | +44.8 | `make synth-full-eq`, `make synth-unit-eq` |
+| eq | 3,905,498 | -0.4 (missed, Known issues) | +44.8 | `make synth-full-eq`, `make synth-unit-eq` |
 | pal | 65,463 | +9.9 | | `make synth-full-pal` |
-| foe | 750,343 | +4.4 | +4.5 | `make synth-full-foe`, `make synth-unit-foe` |
-| cpe | 4,321,985 | -17.5 (missed, Known issues) | | `make synth-full-cpe`, `make synth-unit-cpe` |
+| foe | 750,896 | +4.4 | +4.5 | `make synth-full-foe`, `make synth-unit-foe` |
+| cpe | 4,324,835 | -8.2 (missed, Known issues) | not run on this version | `make synth-full-cpe`, `make synth-unit-cpe` |
 | det | 251,318 | +3.0 | | `make synth-full-det` |
 | dif | 10,201 | +2.8 | | `make synth-full-dif` |
-| ctl | 9,226 | +1.7 | +50.0 | `make synth-full-ctl`, `make synth-unit-ctl` |
-| mon | 59,824 | +7.3 | | `make synth-full-mon` |
+| ctl | 9,211 | +1.7 | +50.0 | `make synth-full-ctl`, `make synth-unit-ctl` |
+| mon | 59,844 | +12.0 | | `make synth-full-mon` |
 | csr | 1,889 | +560.7 | | `make synth-full-csr` |
 | top, units as black boxes | 10,386 | +349.0 | | `make synth-top` |
 
-The rows of tr, pal and csr were run on this release's RTL, and the cpe row
-on cpe with every module border registered. The other rows come from runs on
-RTL that is the same in this release. cpe has not been synthesized at N = 8
-or laid out since its borders were registered.
+Every N = 64 figure comes from a run on this version. The N = 8 column was
+not run again, so its figures are release 1.0's. Those units have the same
+RTL in this version, apart from eq's deeper history. cpe's RTL has changed
+since, and it has not been synthesized at N = 8 on this version.
 
 `make pnr` lays out all eleven units one at a time from one configuration
 (`syn/config.mk`, with the few settings of a single unit in
@@ -253,9 +252,11 @@ a minimum and a maximum delay. The run ends with `syn/pnr_summary.py`, which
 fails on a missing report or a line it cannot read, an unrouted net, a
 router DRC violation, negative slack at either corner or an equivalence
 verdict other than proved. Every row below has every net routed and no
-router DRC violation. tr, pal and csr were laid out on this release's RTL,
-and the other eight units were laid out on RTL that is the same in this
-release.
+router DRC violation. cpe and csr were laid out on this version. The other
+nine rows are release 1.0's layouts and were not run again. fe, tr, foe, pal,
+det, dif, mon and ctl have the same RTL in this version (the rotator modules
+that tr and foe share gained options whose defaults keep the old structure).
+eq's RTL differs from its layout by the deeper history.
 
 | unit | N | placed cells | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) | equivalence | make target |
 |---|---|---|---|---|---|---|---|---|
@@ -264,12 +265,12 @@ release.
 | pal | 8 | 26,063 | +677.0 | +43.8 | +1,464.2 | +13.1 | proved | `make pnr-pal` |
 | mon | 8 | 24,812 | +287.8 | +49.0 | +1,379.9 | +27.3 | proved | `make pnr-mon` |
 | ctl | 8 | 10,853 | +314.8 | +28.6 | +1,229.4 | +22.6 | proved | `make pnr-ctl` |
-| csr | | 2,813 | +1,023.7 | +48.0 | +1,259.7 | +23.4 | proved | `make pnr-csr` |
+| csr | | 2,807 | +1,027.7 | +48.1 | +1,259.6 | +24.3 | proved | `make pnr-csr` |
 | foe | 4 | 59,653 | +336.8 | +39.5 | +1,396.3 | +9.4 | proved | `make pnr-foe` |
 | tr | 4 | 103,578 | +419.8 | +53.2 | +1,463.3 | +17.2 | proved | `make pnr-tr` |
 | eq | 4 | 612,756 | +304.2 | +14.8 | +1,222.0 | +4.1 | proved | `make pnr-eq` |
 | fe | 4 | 107,569 | +371.1 | +52.5 | +1,223.2 | +16.5 | proved | `make pnr-fe` |
-| cpe | 4 | 234,782 | +492.1 | +40.3 | +1,237.0 | +12.4 | proved | `make pnr-cpe` |
+| cpe | 4 | 272,303 | +627.9 | +37.7 | +1,369.4 | +14.4 | proved | `make pnr-cpe` |
 
 Placed cells count the taps but not the fill. The layout at N = 4 has
 shorter paths than N = 64 (narrower prefix trees and sums), so it does not
@@ -278,16 +279,16 @@ settle the N = 64 estimate above. cpe repairs hold with a margin of 20 ps
 macro directly missed hold at the fast corner by 4.8 ps (the macro needs
 50 ps of hold there).
 
-`make gls` synthesizes the whole design at N = 8 in one run (1,535,493
+`make gls` synthesizes the whole design at N = 8 in one run (1,674,538
 cells) and runs the top-level PM-QPSK traffic test on the netlist with the
-PDK's cell models, cut short to 7,401 clocks but past link-up, with every
+PDK's cell models, cut short to 7,463 clocks but past link-up, with every
 output beat checked against the model. `make gls-xstart` starts the same
 netlist with every flop unknown and checks the control outputs from reset
-on. Both ran on this release. The netlist stays in `build/`.
+on. Both ran on this version. The netlist stays in `build/`.
 
 | figure | result | target | make target |
 |---|---|---|---|
-| gate-level netlist of the whole design at N = 8, PM-QPSK traffic with every use-case impairment | link up after 3,694 cycles as in RTL simulation, BER 4.75e-4 over 80,000 bits, each of 7,231 output beats equal to the bit-exact model | bit exact | `make gls` |
+| gate-level netlist of the whole design at N = 8, PM-QPSK traffic with every use-case impairment | link up after 3,725 cycles as in RTL simulation, BER 4.5e-4 over 80,000 bits, each of 7,262 output beats equal to the bit-exact model | bit exact | `make gls` |
 | the same netlist started with every flop unknown, reset, then an ID read in the first cycle after reset | every control output (TVALID, TUSER, PREADY, PSLVERR, the interrupt, the synthesizer and LO words) known from the first clock after reset for 400 clocks, ID read right | known | `make gls-xstart` |
 
 
@@ -324,24 +325,26 @@ an Es/N0 at or above that of the BER target. Each entry says why.
 ### Missed target
 
 - Timing at 400 MHz at N = 64 rests on the synthesis estimate, which moves
-  by several picoseconds from run to run. cpe misses it by 17.5 ps
-  (`make synth-full-cpe`, best of two runs on the final RTL). Every module
-  of cpe now takes its inputs into registers and drives its outputs from
+  by several picoseconds from run to run. cpe misses it by 8.2 ps
+  (`make synth-full-cpe`) and eq by 0.4 ps (`make synth-full-eq`). Every
+  module of cpe takes its inputs into registers and drives its outputs from
   registers, which removed the earlier misses on a window's lane-valid
   register, the window length through the coarse stage and the coarse table
   values into the rotator's signs. The remaining miss is in the fine stage's
-  back rotation, where the fold of the table step and the table read share
-  a clock, and the estimate leaves the fold only 126 ps before the table's
-  border. A second run with the fold registered in its own clock missed by
-  20.4 ps on the register that drives the table's input, whose pins carry
-  the whole decode of the table. The table needs a register of its own at
-  its input. The full-size cpe is therefore not ready for tape-out at
-  400 MHz. The layout at N = 4 met the clock before the borders were
-  registered, and the logic behaves the same at any clock. tr, eq and foe
-  meet the clock by only 0.1, 1.2 and 4.4 ps, within the estimate's
-  run-to-run spread. tr's margin is on a Farrow tap register into its
-  products, eq's on a lane's regressor input into its products and foe's on
-  its rounded pair sums into the beat-sum register.
+  back rotation, from the registered table step through its fold into a
+  table's index input (`g_back[...].u_sin/index_i`), where the estimate
+  leaves the fold only about 123 ps before the kept table's border. Two
+  earlier runs on the RTL before its last change missed by 17.5 and
+  20.4 ps. The second registered the fold and then missed on that register
+  driving the table, whose inputs carry the table's whole decode. The fix
+  that remains is a register inside the table at its input. The full-size
+  cpe is therefore not ready for tape-out at 400 MHz. The layout at N = 4
+  meets the clock on this version, and the logic behaves the same at any
+  clock. eq's miss is on a register of the last beat (`last_y_q`) into a
+  butterfly lane's regressor input port, within the estimate's run-to-run
+  spread. tr and foe meet the clock by only 0.1 and 4.4 ps, also within
+  that spread. tr's margin is on a Farrow weight register into its
+  products and foe's on its rounded pair sums into the beat-sum register.
 - cpe's full-size run peaks at 12.2 GB with every module kept, more than the
   8 GB budget of a unit run. This limits the flow, not the design.
 
@@ -384,7 +387,7 @@ an Es/N0 at or above that of the BER target. Each entry says why.
   so ACQ_EQUALIZE also ends on a fresh foe lock. foe restarts its lock count
   at every block with an ACQ_TIMING beat, so a fresh lock always comes. All
   of this happens before link-up, with every beat flagged not locked.
-- After a carrier step to 2 GHz PM-QPSK runs at BER 5.8e-2 to 1.2e-1 for about
+- After a carrier step to 2 GHz PM-QPSK runs at BER 4.1e-2 to 1.3e-1 for about
   three frame lengths before foe follows, with the link up and the beats
   flagged locked (`make test`, cases, offset_switch). No symbol is lost and
   the frame after the switch that the test arms has no error. The
@@ -408,7 +411,7 @@ an Es/N0 at or above that of the BER target. Each entry says why.
   examples in the model's self-test.
 - Below the Es/N0 of the BER target, acquisition can take long. In probes
   of the chain model in PM-2-PPM-QPSK at N = 4, one seed at 7.1 dB (below
-  the 7.71 dB crossing) came up only after 310,982 clocks with six slips,
+  the 7.72 dB crossing) came up only after 310,982 clocks with six slips,
   with and without the pal correction of this release. This was not looked
   into further.
 - The capture word has no spare bit, so erased lanes are not marked in the
@@ -431,7 +434,7 @@ an Es/N0 at or above that of the BER target. Each entry says why.
   as described under the limits of tr above.
 - tr's drops cannot be placed from the ports, so `report_rows` sets the
   symbol rate for about one drop per frame and waits for a drop that falls
-  where a row needs it (within 400 drops, 2 to 10 reports on seed 1). A
+  where a row needs it (within 400 drops, 2 to 17 reports on seed 1). A
   different seed or a change of tr's loop may need more drops.
 - Three cover points cannot be reached: ARM_REFUSED, ARM_LATE and
   LOAD_DONE can never meet a clear from the bus, because ctl raises them in
@@ -451,7 +454,9 @@ an Es/N0 at or above that of the BER target. Each entry says why.
   `dv/mutants/mutants.tsv`, but their proofs did not finish within 40
   minutes.
 - The acceptance runs (`accept-ber`, `accept-phase`, `accept-timing`,
-  `accept-switch`) and `test-long` run outside CI. Each ran once on this
-  release, on one seed per format or link. The RTL run of `accept-ber` draws
-  its own channel, so it shows bit exactness at the crossing, and the
-  crossing itself comes from the fixed-point sweep.
+  `accept-switch`) and `test-long` run outside CI, on one seed per format
+  or link. `accept-ber`, `accept-phase` and `test-long` ran once on this
+  version, and `accept-timing` and `accept-switch` last ran on release 1.0.
+  The RTL run of `accept-ber` draws its own channel, so it shows bit
+  exactness at the crossing, and the crossing itself comes from the
+  fixed-point sweep.
