@@ -1063,8 +1063,8 @@ must hold at least 40,000 symbols (about 51,000 at N = 8). Then:
 The second rule charges to the slips any error that the forcing causes away
 from a mark, so a window that misses part of a slip's cost cannot hide it.
 Compared symbols are the indices of a range less its erased ones. For
-example, a PM-16-QAM run at 24 dB on D = 0 has a background of 0 in 51,016
-quiet symbols, one error in each of its four windows and one elsewhere, 5
+example, a PM-16-QAM run at 24 dB on D = 0 has a background of 0 in 50,768
+quiet symbols, 2, 1, 1 and 0 errors in its four windows and 2 elsewhere, 6
 over the run. Without the hold of tr's recentring term beyond the
 synthesizer range (design review R-10), the same run failed the second rule
 with 176 errors over the run, a burst away from the marks while the loop
@@ -1204,22 +1204,22 @@ results table.
        0.0659 rad at W = 20, 0.0349 against 0.0364 rad at W = 200)
    * - pi/2 slip costs at most four symbol errors and is counted
      - rotation
-     - passes in every format. PS-QPSK (D = 16) and 128-SP-QAM (D = 0,
-       24 dB) cost two symbol errors and count one slip of y. PM-QPSK,
-       PM-16-QAM and PPM (D = 9) cost one symbol error each and count
-       nothing, as the step is invisible there
+     - passes in every format. PS-QPSK (D = 16) costs two symbol errors
+       and 128-SP-QAM (D = 0, 24 dB) none, and both count one slip of y.
+       PM-QPSK, PM-16-QAM and PPM (D = 9) cost one symbol error each and
+       count nothing, as the step is invisible there
    * - start at the CMA singularity
      - singularity (PS-QPSK, D = 16, y weakened by 6 dB and turned onto both
        axes)
      - passes on seeds 1, 2 and 3: one rebuild each, counted in ACQ_SEARCH
-       4,360, 4,256 and 3,856 clocks after the start, link up 248, 368 and
+       4,344, 4,240 and 3,856 clocks after the start, link up 288, 368 and
        248 clocks after the loss ends, and no bit error in 600,000 bits
        after it. Seed 2 with ``+pdl_db=0``, the equal mixture that this test
        used before, comes up without a rebuild and fails the rebuild check
    * - offset near the Rs/8 edge
      - offset_edge, offset_drift
-     - passes at N = 8, where FREQ stays within 642 units of the offset
-       through the drift. At N = 64 it stays within 818 units with a block
+     - passes at N = 8, where FREQ stays within 644 units of the offset
+       through the drift. At N = 64 it stays within 816 units with a block
        of 32 beats, the reset value there. With a block of 256 beats
        (16,384 symbols) the drift outran foe's lock step and the estimate
        took the Rs/4 alias at the edge
@@ -1238,7 +1238,7 @@ results table.
        end a loss with its last ACQ_TIMING beat in the last six beats of a
        foe block, which holds only the outage residue and is dropped for its
        zero average. foe still restarts its lock count at such a block, so
-       the lock falls and the link comes back (1,545 clocks after the second
+       the lock falls and the link comes back (1,800 clocks after the second
        loss in the first run). Single losses outside CI are listed below
    * - switch armed during a slip
      - slip_switch
