@@ -798,6 +798,32 @@
     check_model();
   endtask
 
+  // First state of the model's ctl after ACQ_UP, how many clocks it stayed
+  // in ACQ_CARRIER, and the state after that
+  int model_first;
+  int model_next;
+  int model_carrier;
+
+  task automatic watch_model_acq(input longint start, input longint limit);
+    model_first = ACQ_UP_CODE;
+    model_next = ACQ_UP_CODE;
+    model_carrier = 0;
+    fork
+      begin : watch_model
+        int state;
+        while (model_next == ACQ_UP_CODE && cycle - start < limit) begin
+          @(clock_done);
+          state = int'(tb_link_stat("model_ctl_acq"));
+          if (model_first == ACQ_UP_CODE) model_first = state;
+          if (model_first != ACQ_UP_CODE) begin
+            if (state == ACQ_CARRIER_CODE && model_first == ACQ_CARRIER_CODE) model_carrier++;
+            else model_next = state;
+          end
+        end
+      end
+    join_none
+  endtask
+
   // A step of polarization-dependent loss on the y axis of a live PM-QPSK
   // link (+pdl_db, with +sop_rate radians per symbol of rotation after it),
   // until eq's singularity guard fires or +event_clocks pass. The weak
@@ -822,10 +848,7 @@
     longint start;
     longint left_up;
     longint last_read;
-    int read_gap;
-    int model_first;
-    int model_next;
-    int model_carrier;
+    longint read_gap;
     if (!$value$plusargs("pdl_db=%f", pdl)) pdl = 30.0;
     if (!$value$plusargs("sop_rate=%f", rate)) rate = 0.0;
     if (!$value$plusargs("event_clocks=%d", hold)) hold = 40000;
@@ -841,44 +864,23 @@
     set("pdl_db", pdl);
     set("sop_rate", rate);
     start = cycle;
-    model_first = ACQ_UP_CODE;
-    model_next = ACQ_UP_CODE;
-    model_carrier = 0;
     read_gap = 0;
 
     // The model's state in every clock. ACQ_CARRIER can last a single clock
     // when cpe is still locked and foe's lock counts as fresh, which no
     // STATUS poll is sure to see, so the model tells how long it lasted.
-    fork
-      begin : watch_model
-        int state;
-        while (model_next == ACQ_UP_CODE && cycle - start < longint'(hold) + 64) begin
-          @(clock_done);
-          state = int'(tb_link_stat("model_ctl_acq"));
-          if (model_first == ACQ_UP_CODE) begin
-            model_first = state;
-          end
-          if (model_first != ACQ_UP_CODE) begin
-            if (state == ACQ_CARRIER_CODE && model_first == ACQ_CARRIER_CODE) begin
-              model_carrier++;
-            end else begin
-              model_next = state;
-            end
-          end
-        end
-      end
-    join_none
+    watch_model_acq(start, longint'(hold) + 64);
 
     acq = ACQ_UP_CODE;
     last_read = cycle;
     while (acq == ACQ_UP_CODE && cycle - start < longint'(hold)) begin
       reg_read("STATUS", status);
       acq = status & 7;
-      if (cycle - last_read > read_gap) read_gap = int'(cycle - last_read);
+      if (cycle - last_read > read_gap) read_gap = cycle - last_read;
       last_read = cycle;
     end
     left_up = acq == ACQ_UP_CODE ? -1 : cycle;
-    wait (model_next != ACQ_UP_CODE || cycle - start >= longint'(hold) + 64);
+    while (model_next == ACQ_UP_CODE && cycle - start < longint'(hold) + 64) @(clock_done);
     reg_read("CNT_EQ_SINGULAR", singular);
     $display("%s: %0.1f dB loss, %0.1e rad per symbol: %0d singularity rebuilds, state %0d after %0d clocks",
              test_name, pdl, rate, singular - singular_before, acq, left_up < 0 ? -1 : left_up - start);
@@ -887,7 +889,7 @@
              test_name, model_first, model_carrier, model_next, read_gap);
     check(model_first == ACQ_CARRIER_CODE, $sformatf("the model leaves ACQ_UP for ACQ_CARRIER, state %0d",
                                                      model_first));
-    check(acq == ACQ_CARRIER_CODE || (model_carrier < read_gap && acq == model_next),
+    check(acq == ACQ_CARRIER_CODE || (longint'(model_carrier) < read_gap && acq == model_next),
           $sformatf("ACQ_UP is left for ACQ_CARRIER, STATUS.ACQ %0d (ACQ_CARRIER %0d clocks in the model)",
                     acq, model_carrier));
     check(singular - singular_before >= 1, "the singularity guard fired");
