@@ -1125,7 +1125,8 @@ coverage must each stay at 90% or above.
        inside D
      - ``slip_before_boundary``, ``slip_in_boundary``,
        ``slip_after_boundary``, ``slip_inside_delay``
-     - slip_switch, both directions
+     - slip_switch, both directions, and seed 3, whose scatter puts a slip
+       in the beat just before a boundary beat
    * - commit in each of the 20 ordered format pairs, at every start lane
      - ``commit_cg.pair``, ``commit_cg.lane``
      - switch, seeds 3 and 4 between them (all pairs), and every lane from

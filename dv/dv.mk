@@ -41,11 +41,13 @@ SMOKE_ARGS := +measure_symbols=100000 +link_timeout=8000 +max_cycles=60000
 # one seed each. The second capture run triggers on every lane. The repeated
 # losses end at two phases of foe's block, one clear of the window where the
 # block with the last ACQ_TIMING beat is dropped and one inside it, in
-# PM-QPSK and PM-16-QAM.
+# PM-QPSK and PM-16-QAM. slip_switch aims a slip two beats before a boundary
+# beat, and where the slip lands scatters by tens of symbols, so a slip in the
+# beat just before the boundary comes only on some seeds (seed 3 is one).
 CONTROL_RUNS := commit:$(TOP_SIZE):1: arm_rules:$(TOP_SIZE):1: arm_insertion:$(TOP_SIZE):1: \
   exit_in_dif:$(TOP_SIZE):1: exit_in_dif:$(TOP_SIZE):1:+cause=los outage:$(TOP_SIZE):1: \
   outage:$(TOP_SIZE):1:+new_format=1 los_repeat:$(TOP_SIZE):1: los_repeat:$(TOP_SIZE):1:+los_gap=21839 \
-  los_repeat:$(TOP_SIZE):1:+format=1,+los_gap=22095 slip_switch:$(TOP_SIZE):1: \
+  los_repeat:$(TOP_SIZE):1:+format=1,+los_gap=22095 slip_switch:$(TOP_SIZE):1: slip_switch:$(TOP_SIZE):3: \
   slip_switch:$(TOP_SIZE):2:+slip_direction=-1,+max_slips=48,+max_cycles=800000 capture:$(TOP_SIZE):1: \
   capture:$(TOP_SIZE):3:+captures=10 wrong_report:$(TOP_SIZE):1: \
   search_restart:$(TOP_SIZE):1:+measure_symbols=50000

@@ -159,7 +159,7 @@ and mutation figures are still those of release 1.0.
 | carrier offset drifting at 1e-6 Rs per symbol through the Rs/8 edge, N = 8 and N = 64 | every FREQ read within 644 and 816 units of the true offset (half the alias spacing is 8,192), BER 2.5e-5 at N = 64 | no alias | `make test` (top, offset_edge; readouts, offset_drift) |
 | configuration commit at N = 8 on every start lane | first symbol of the armed frame, latency 174.996 to 175.003 clocks | exact, latency unchanged | `make test` (control, commit) |
 | switches among all five formats at N = 8 on a D = 9 link, into and out of PPM on odd lanes, and the ten pairs that complete the 20 | each on the first symbol of its frame, latency 174.999 to 175.002 clocks, no bit error in the frame after | exact | `make test` (qam16, cases) |
-| format switches at N = 64, all 20 ordered pairs, D = 8 and 32, four lane offsets together reaching 53 of the 64 lanes, and with a forced slip between every arm and commit | 20 of 20 exact in each of seeds 1 to 5, latency 114.000 clocks, and 113.994 to 114.006 with a slip between arm and commit, no bit error in the frame after (release 1.0's run, not run on this version, whose latency at N = 64 is 145 clocks) | all 20 exact | `make -f dv/dv.mk accept-switch` |
+| format switches at N = 64, all 20 ordered pairs, D = 8 and 32, four lane offsets together reaching 53 of the 64 lanes, and with a forced slip between every arm and commit | 20 of 20 exact in each of seeds 1 to 5, latency 145.000 clocks, and 144.994 to 145.006 with a slip between arm and commit, no bit error in the frame after | all 20 exact | `make -f dv/dv.mk accept-switch` |
 | a second arm whose command reaches ctl in the clock of the token's insertion, two switches (to PM-16-QAM and back) on a D = 16 link, 18 dB | ARM_REFUSED and COMMITTED without ARM_LATE in both switches, two commit marks, bit exact | refused, armed frame committed | `make test` (control, arm_insertion) |
 | exit from ACQ_UP while the token is on det's output or one or two clocks later, by a soft restart and by a loss of signal, three switches between PM-QPSK and PM-16-QAM on a D = 16 link, 18 dB | the flight ended with no token left and no COMMIT_DONE, link up again after 1,788 to 3,581 clocks (soft restart) and 1,765 to 3,558 clocks (loss of signal) in the new format, bit exact | COMMITTED without COMMIT_DONE, link back in the new format | `make test` (control, exit_in_dif) |
 | switches armed across slips (drop and insert, before, in and after the boundary beat, inside D) | every commit exact | exact | `make test` (control, slip_switch) |
@@ -193,11 +193,11 @@ and mutation figures are still those of release 1.0.
 |---|---|---|---|
 | tr, eq, cpe, pal and cdc unit testbenches at N = 4, 8 and 64 | 104 runs bit exact with the model | bit exact | `make test` (unit) |
 | pal's pair phase on PM-2-PPM-QPSK slot pairs whose phase moves by one symbol without a mark, with slips 8 symbols apart, D = 8, N = 8, 4 and 64 | every beat equal to the model (1,658, 3,003 and 496 beats), 11, 18 and 4 pair phase corrections, no pair lost | bit exact, phase corrected | `make test` (unit, pal pair_phase) |
-| D4 decision: even parity and nearest point | proved at 3-bit components over all 256 points, parity and tie rule at 6 bits, bounded depth 3, which covers the two-stage pipeline (release 1.0's run) | proved | `make formal` |
-| PS-QPSK decision against the rotated polarization rule | checked for every one of the 1,048,576 inputs at 5-bit components by exhaustive simulation, no error (release 1.0's run) | no error | `make formal` |
+| D4 decision: even parity and nearest point | proved at 3-bit components over all 256 points, parity and tie rule at 6 bits, bounded depth 3, which covers the two-stage pipeline | proved | `make formal` |
+| PS-QPSK decision against the rotated polarization rule | checked for every one of the 1,048,576 inputs at 5-bit components by exhaustive simulation, no error | no error | `make formal` |
 | line and branch coverage of the CI runs at N = 8 | 93.4% of lines (1,453 of 1,555) and 94.9% of branches (816 of 860), no exclusion | 90% | `make coverage` |
 | cover points of the test plan | 256 of 259 reached in 97 runs. Not reached, with their reason in the known-failures list: the three causes that the bus cannot meet with a clear in their event clock (ARM_REFUSED, ARM_LATE, LOAD_DONE) | every point | `make coverage` |
-| mutation table, 31 deliberate one-line test bugs, every one on a live line, 15 in control logic | 25 killed by their named tests, 4 equivalent (M08 and M16 proved on this release, M04 and M11 by their earlier proofs on RTL that is the same), 2 waived | all caught | `make mutants`, and the proofs by `python3 dv/mutants/run_mutants.py run M08 M16` (part of `make mutants-all`) |
+| mutation table, 37 deliberate one-line test bugs, every one on a live line, 18 in control logic, six of them on cdc | 30 killed by their named tests, 5 equivalent (M39 on cdc proved on this version, M04, M08, M11 and M16 by earlier proofs on RTL that is the same or differs only in csr's reset value of the fine window), 2 waived | all caught | `make mutants`, and the proofs by `python3 dv/mutants/run_mutants.py run M39` (part of `make mutants-all`) |
 
 ### Synthesis and layout
 
@@ -444,19 +444,19 @@ an Es/N0 at or above that of the BER target. Each entry says why.
 
 ### Checks outside CI
 
-- `make mutants-all` (the 25 killing tests and the four equivalence proofs)
-  takes over half an hour, so CI runs only the 25 rows that have a catching
-  test (`make mutants`). The proofs of M08 (csr) and M16 (tr), whose units
-  changed in this release, were run again with `python3
-  dv/mutants/run_mutants.py run M08 M16`. M04 and M11 are on mon and ctl,
-  whose RTL is the same, and hold from their earlier run. M17 and M23 are
-  waived: each is equivalent by the argument written in
-  `dv/mutants/mutants.tsv`, but their proofs did not finish within 40
-  minutes.
+- `make mutants-all` (the 30 killing tests and the five equivalence proofs)
+  takes over half an hour, so CI runs only the 30 rows that have a catching
+  test (`make mutants`). The proof of M39 (cdc) was run on this version
+  (7 minutes 22 seconds). M04, M08, M11 and M16 hold from their earlier
+  runs on RTL that is the same, apart from csr's reset value of the fine
+  window, which the argument of M08 does not touch. M17 and M23 are waived:
+  each is equivalent by the argument written in `dv/mutants/mutants.tsv`,
+  but their proofs did not finish within 40 minutes.
 - The acceptance runs (`accept-ber`, `accept-phase`, `accept-timing`,
   `accept-switch`) and `test-long` run outside CI, on one seed per format
-  or link. `accept-ber`, `accept-phase` and `test-long` ran once on this
-  version, and `accept-timing` and `accept-switch` last ran on release 1.0.
+  or link. `accept-ber`, `accept-phase`, `accept-switch` and `test-long`
+  ran once on this version. `accept-timing` last ran on release 1.0,
+  because tr and every unit before it are unchanged since.
   The RTL run of `accept-ber` draws its own channel, so it shows bit
   exactness at the crossing, and the crossing itself comes from the
   fixed-point sweep.
