@@ -194,7 +194,7 @@ Simulation figures come from the fixed seeds of that target.
 | pal's pair phase on PM-2-PPM-QPSK slot pairs whose phase moves by one symbol without a mark, with slips 8 symbols apart, D = 8, N = 8, 4 and 64 | every beat equal to the model (1,658, 3,003 and 496 beats), 11, 18 and 4 pair phase corrections, no pair lost | bit exact, phase corrected | `make test` (unit, pal pair_phase) |
 | D4 decision: even parity and nearest point | proved at 3-bit components over all 256 points, parity and tie rule at 6 bits, bounded depth 3, which covers the two-stage pipeline | proved | `make formal` |
 | PS-QPSK decision against the rotated polarization rule | checked for every one of the 1,048,576 inputs at 5-bit components by exhaustive simulation, no error | no error | `make formal` |
-| line and branch coverage of the CI runs at N = 8 | 93.5% of lines (1,485 of 1,588) and 94.8% of branches (861 of 908), no exclusion | 90% | `make coverage` |
+| line and branch coverage of the CI runs at N = 8 | 93.5% of lines (1,485 of 1,588) and 94.8% of branches (861 of 908), no exclusion. cdc is not in the chain yet, so its lines are not in these counts | 90% | `make coverage` |
 | cover points of the test plan | 256 of 259 reached in 100 runs. Not reached, with their reason in the known-failures list: the three causes that the bus cannot meet with a clear in their event clock (ARM_REFUSED, ARM_LATE, LOAD_DONE) | every point | `make coverage` |
 | mutation table, 37 deliberate one-line test bugs, every one on a live line, 18 in control logic, six of them on cdc | 30 killed by their named tests, 5 equivalent (M39 on cdc proved on this version, M04, M08, M11 and M16 by earlier proofs on RTL that is the same or differs only in csr's reset value of the fine window), 2 waived | all caught | `make mutants`, and the proofs by `python3 dv/mutants/run_mutants.py run M39` (part of `make mutants-all`) |
 
