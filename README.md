@@ -237,7 +237,7 @@ are timed from register to register:
 Every N = 64 figure comes from a run on this version. The N = 8 column was
 not run again, so its figures are release 1.0's. Those units have the same
 RTL in this version, apart from eq's deeper history and the latency
-constants that ctl and mon take from the package. cpe's RTL has changed
+constants that ctl takes from the package. cpe's RTL has changed
 since, and it has not been synthesized at N = 8 on this version.
 
 `make pnr` lays out all eleven units one at a time from one configuration
@@ -254,10 +254,10 @@ router DRC violation, negative slack at either corner or an equivalence
 verdict other than proved. Every row below has every net routed and no
 router DRC violation. cpe and csr were laid out on this version. The other
 nine rows are release 1.0's layouts and were not run again. fe, tr, foe, pal,
-det and dif have the same RTL in this version (the rotator modules that tr
-and foe share gained options whose defaults keep the old structure). eq's
-RTL differs from its layout by the deeper history, and ctl's and mon's by
-the latency constants they take from the package.
+det, dif and mon have the same RTL in this version (the rotator modules that
+tr and foe share gained options whose defaults keep the old structure). eq's
+RTL differs from its layout by the deeper history, and ctl's by the latency
+constants it takes from the package.
 
 | unit | N | placed cells | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) | equivalence | make target |
 |---|---|---|---|---|---|---|---|---|
