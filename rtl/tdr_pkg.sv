@@ -129,6 +129,7 @@ package tdr_pkg;
     logic [3:0] block_log2;
     logic lo_enable;
     logic [3:0] lo_shift;
+    logic [15:0] lo_slew;
   } foe_cfg_t;
 
   typedef struct packed {
@@ -232,6 +233,44 @@ package tdr_pkg;
     return (sym_per_clk >= 16) ? 4 : 2;
   endfunction
 
+  // Chromatic-dispersion equalizer: table entries in Q1.14, one per bin of
+  // up to 256 bins
+  localparam int CDC_COEF_W = 16;
+  localparam int CDC_COEF_FRAC = 14;
+  localparam int CDC_INDEX_W = 8;
+
+  typedef struct packed {
+    logic signed [CDC_COEF_W-1:0] re;
+    logic signed [CDC_COEF_W-1:0] im;
+  } cdc_coef_t;
+
+  // Table access, acting at the end of the cycle
+  typedef struct packed {
+    logic write;
+    logic swap;
+    logic read_standby;
+    logic [CDC_INDEX_W-1:0] index;
+    cdc_coef_t data;
+  } cdc_req_t;
+
+  typedef struct packed {
+    logic swap_pending;
+    logic swap_done;
+    logic saturated;
+  } cdc_stat_t;
+
+  // Butterfly and twiddle stages of one transform of 4N points
+  function automatic int cdc_transform_stages(int sym_per_clk);
+    int points_log2;
+    points_log2 = $clog2(sym_per_clk) + 2;
+    return (points_log2 % 2 == 0) ? 2 * points_log2 - 2 : 2 * points_log2 - 1;
+  endfunction
+
+  // Input register, FFT, table product, inverse FFT and output register
+  function automatic int cdc_latency(int sym_per_clk);
+    return 2 * cdc_transform_stages(sym_per_clk) + 4;
+  endfunction
+
   // Per-unit latencies in clocks
   // Several units take the same number of clocks at every N, and their
   // argument only keeps the common signature
@@ -242,6 +281,15 @@ package tdr_pkg;
 
   // Timing loop delay in clocks, from a Farrow phase to its correction
   localparam int TR_LOOP_DELAY = 12;
+
+  // Clocks from a synthesizer word's edge to the ADC block it first times
+  localparam int SYNTH_RESPONSE = 4;
+
+  // Clocks from a synthesizer word's edge to the first beat it affects at
+  // tr's input, the delay that tr's predictor compensates
+  function automatic int tr_synth_delay(int sym_per_clk);
+    return SYNTH_RESPONSE + fe_latency(sym_per_clk) + cdc_latency(sym_per_clk);
+  endfunction
 
   function automatic int tr_latency(int sym_per_clk);
     return 6;
@@ -288,9 +336,10 @@ package tdr_pkg;
   /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic int total_latency(int sym_per_clk);
-    return fe_latency(sym_per_clk) + tr_latency(sym_per_clk) + ctl_latency(sym_per_clk) +
-        eq_latency(sym_per_clk) + pal_latency(sym_per_clk) + foe_latency(sym_per_clk) +
-        cpe_latency(sym_per_clk) + det_latency(sym_per_clk) + dif_latency(sym_per_clk);
+    return fe_latency(sym_per_clk) + cdc_latency(sym_per_clk) + tr_latency(sym_per_clk) +
+        ctl_latency(sym_per_clk) + eq_latency(sym_per_clk) + pal_latency(sym_per_clk) +
+        foe_latency(sym_per_clk) + cpe_latency(sym_per_clk) + det_latency(sym_per_clk) +
+        dif_latency(sym_per_clk);
   endfunction
 
   // Clocks from a beat leaving eq to the return of its carrier phase from
@@ -303,44 +352,6 @@ package tdr_pkg;
         2 * (($clog2(sym_per_clk) + 1) / 2) + 256 / sym_per_clk +
         (MAX_POL_DELAY + sym_per_clk - 1) / sym_per_clk + ROTATE_LATENCY + 2;
     return beats + (beats % 2);
-  endfunction
-
-  // Chromatic-dispersion equalizer: table entries in Q1.14, one per bin of
-  // up to 256 bins
-  localparam int CDC_COEF_W = 16;
-  localparam int CDC_COEF_FRAC = 14;
-  localparam int CDC_INDEX_W = 8;
-
-  typedef struct packed {
-    logic signed [CDC_COEF_W-1:0] re;
-    logic signed [CDC_COEF_W-1:0] im;
-  } cdc_coef_t;
-
-  // Table access, acting at the end of the cycle
-  typedef struct packed {
-    logic write;
-    logic swap;
-    logic read_standby;
-    logic [CDC_INDEX_W-1:0] index;
-    cdc_coef_t data;
-  } cdc_req_t;
-
-  typedef struct packed {
-    logic swap_pending;
-    logic swap_done;
-    logic saturated;
-  } cdc_stat_t;
-
-  // Butterfly and twiddle stages of one transform of 4N points
-  function automatic int cdc_transform_stages(int sym_per_clk);
-    int points_log2;
-    points_log2 = $clog2(sym_per_clk) + 2;
-    return (points_log2 % 2 == 0) ? 2 * points_log2 - 2 : 2 * points_log2 - 1;
-  endfunction
-
-  // Input register, FFT, table product, inverse FFT and output register
-  function automatic int cdc_latency(int sym_per_clk);
-    return 2 * cdc_transform_stages(sym_per_clk) + 4;
   endfunction
 
 endpackage

@@ -1,7 +1,7 @@
 // Coherent receiver top: four ADC lanes in, decided symbols to the FEC out
 //
-// The datapath runs fe, tr, eq, pal, foe, cpe, det and dif in a fixed-latency
-// pipeline with no stall. ctl tags each beat leaving tr with the sideband
+// The datapath runs fe, cdc, tr, eq, pal, foe, cpe, det and dif in a
+// fixed-latency pipeline with no stall. ctl tags each beat leaving tr with the sideband
 // (commit token, frame marks, slip mark, acquisition state), and the sideband
 // travels with the data from there to the AXI4-Stream output.
 module tdr_top
@@ -92,6 +92,13 @@ module tdr_top
   // Sample domain
   smp_t [SAMPLES-1:0] fe_x;
   smp_t [SAMPLES-1:0] fe_y;
+  logic fe_valid;
+  smp_t [SAMPLES-1:0] cdc_x;
+  smp_t [SAMPLES-1:0] cdc_y;
+  logic cdc_valid;
+  cdc_req_t cdc_req;
+  cdc_coef_t cdc_coef;
+  cdc_stat_t cdc_stat;
   smp_t [SAMPLES-1:0] tr_x;
   smp_t [SAMPLES-1:0] tr_y;
   logic [N-1:0] tr_erase;
@@ -146,9 +153,26 @@ module tdr_top
       .yq_i      (adc_yq_i),
       .cfg_pend_i(pend_cfg.fe),
       .cfg_load_i(cfg_load || cfg_force),
+      .valid_o   (fe_valid),
       .x_o       (fe_x),
       .y_o       (fe_y),
       .stat_o    (fe_stat)
+  );
+
+  tdr_cdc #(
+      .SYM_PER_CLK(N)
+  ) u_cdc (
+      .clk_i  (clk_i),
+      .rst_ni (rst_n),
+      .valid_i(fe_valid),
+      .x_i    (fe_x),
+      .y_i    (fe_y),
+      .req_i  (cdc_req),
+      .coef_o (cdc_coef),
+      .valid_o(cdc_valid),
+      .x_o    (cdc_x),
+      .y_o    (cdc_y),
+      .stat_o (cdc_stat)
   );
 
   tdr_tr #(
@@ -159,8 +183,9 @@ module tdr_top
       .clear_i     (clear),
       .acquire_i   (acquire),
       .los_i       (fe_stat.los),
-      .x_i         (fe_x),
-      .y_i         (fe_y),
+      .valid_i     (cdc_valid),
+      .x_i         (cdc_x),
+      .y_i         (cdc_y),
       .cfg_pend_i  (pend_cfg.tr),
       .cfg_load_i  (cfg_load || cfg_force),
       .valid_o     (tr_valid),
@@ -364,6 +389,7 @@ module tdr_top
       .det_side_i  (det_side),
       .evm_i       (evm),
       .fe_stat_i   (fe_stat),
+      .cdc_stat_i  (cdc_stat),
       .tr_stat_i   (tr_stat),
       .eq_stat_i   (eq_stat),
       .pal_stat_i  (pal_stat),
@@ -399,6 +425,9 @@ module tdr_top
       .ctl_status_i   (ctl_status),
       .mon_req_o      (mon_req),
       .mon_rsp_i      (mon_rsp),
+      .cdc_req_o      (cdc_req),
+      .cdc_coef_i     (cdc_coef),
+      .cdc_stat_i     (cdc_stat),
       .irq_o          (irq_o)
   );
 
