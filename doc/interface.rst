@@ -92,7 +92,7 @@ stream has no ``tready``, and the framer must take every beat.
 after reset or a soft restart and stays high. The latency from an ADC beat to
 the output beat that carries its symbols is ``total_latency(N)`` clocks, the
 sum of the unit latencies in ``tdr_pkg``. It is the same in every format and
-across a switch, 175 clocks at N = 8, and readable in the ``LATENCY``
+across a switch, 197 clocks at N = 8, and readable in the ``LATENCY``
 register.
 
 A framer report refers to the output beat presented ``LINK_REPORT_DELAY`` clocks
@@ -125,6 +125,13 @@ polarization assignment. It acts like a reset of the datapath alone. The
 output stream stops being valid for the pipeline latency and acquisition
 starts again. A soft restart does not hold off the register port, and an
 access in the clock after it is served normally.
+
+A soft restart does not reach the dispersion equalizer. Both coefficient
+tables, CDC_INDEX, the swap status and the samples in the equalizer's
+pipeline are kept, and a table loaded before the restart stays active. fe
+marks the beats of its cleared pipeline as not valid (the front end
+specification, Valid mark), and the equalizer passes that mark on to tr, so
+tr takes only beats that came from ADC input after the restart.
 
 Where requests meet
 -------------------
@@ -259,3 +266,42 @@ register or resource, and where the block refuses a request.
    * - capture data read while the capture waits or fills
      - PSLVERR. The capture owns the RAM port until DONE, so a read never
        delays a write, and no data is returned.
+   * - CDC_COEF write, then CDC_CTRL.SWAP in the next transfer
+     - The write lands at the edge that ends its second access clock, and
+       the swap command reaches cdc at the earliest two clocks later, so the
+       written entry is part of the new active table. APB transfers never
+       overlap, so no table write can act while a swap is pending.
+   * - CDC_COEF write after CDC_CTRL.SWAP
+     - The tables are exchanged at the edge that ends the second access
+       clock of the CDC_CTRL write, before the next transfer starts. The
+       write lands in the new standby table, which is the old active one.
+   * - CDC_COEF read of either table right after CDC_CTRL.SWAP
+     - Returns the exchanged tables. With STANDBY clear the read gives the
+       new active entry, and with STANDBY set the old active entry. A read
+       can never see a pending swap, because SWAP_PENDING is high only
+       within the CDC_CTRL write.
+   * - CDC_CTRL.SWAP while a swap is pending
+     - Cannot happen through the register port, because a swap is pending
+       for one clock, inside the second access clock of its own CDC_CTRL
+       write. Every SWAP written is accepted, swaps the tables once and
+       adds one to CDC_SWAP_COUNT. Writing SWAP twice swaps the tables back.
+   * - CDC_COEF access and a CDC_INDEX write
+     - APB transfers follow each other, so INDEX changes either at the edge
+       that ends the first access clock of the CDC_INDEX write or at the
+       edge that ends the second access clock of the CDC_COEF access, never
+       at the same edge. Each access uses INDEX as the transfer before it
+       left it. For example, after a CDC_INDEX write of 5 and two CDC_COEF
+       reads, the reads return entries 5 and 6 and INDEX reads 7.
+   * - CDC_COEF access with INDEX at 255
+     - INDEX wraps to 0. An entry at or above 4N reads 0 and is not
+       written.
+   * - W1C of SWAP_DONE in the clock in which cdc reports a swap
+     - The new swap wins and SWAP_DONE stays set. CDC_SWAP_COUNT counts it.
+   * - CDC register access in the first clock after reset ends
+     - Served normally. Both tables hold the zero-dispersion table, a
+       CDC_COEF read returns entry 0 of it (0x00004000), and a write or a
+       swap acts as in any other clock.
+   * - soft restart with a table loaded or swapped
+     - No effect on the tables, INDEX, STATUS or CDC_SWAP_COUNT. The
+       equalizer keeps its data and filters with the active table
+       throughout.

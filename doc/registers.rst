@@ -71,6 +71,9 @@ Regions
    * - 0x0100 to 0x02FF
      - shadow configuration and link settings
      - csr
+   * - 0x0300 to 0x03FF
+     - dispersion equalizer tables
+     - csr
    * - 0x0400 to 0x04FF
      - event counters
      - mon
@@ -397,6 +400,11 @@ fully mixed polarizations (16,384).
      - ``foe.lo_shift``
      - [3:0]
      - 8
+   * - 0x24C
+     - FOE_LO_SLEW
+     - ``foe.lo_slew``, 0 for no limit
+     - [15:0]
+     - 0
    * - 0x280
      - CPE_WINDOW
      - ``cpe.window``
@@ -453,6 +461,101 @@ is always legal, and it is accepted when the strobed upper bytes are zero.
      - ``link.flip_timeout``, clocks in ACQ_SEARCH before a flip (0 never)
      - [23:0]
      - 65536
+
+Dispersion equalizer tables
+---------------------------
+
+These registers reach the two coefficient tables of cdc, the dispersion
+equalizer between fe and tr. The equalizer always filters with the active
+table. Software loads a new table into the standby table and then swaps the
+two, which takes effect between two blocks, so the link carries on with no
+lost or repeated sample. The equalizer specification gives the table
+contents for a link and the beat at which a swap reaches the data. Reset
+loads the zero-dispersion table into both tables, so a free-space link
+needs no table at all.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - bits and meaning
+   * - 0x300
+     - CDC_CTRL
+     - W1P
+     - 0
+     - [0] SWAP exchanges the active and standby tables
+   * - 0x304
+     - CDC_STATUS
+     - W1C
+     - 0
+     - [0] SWAP_PENDING (RO), a swap was accepted and the tables are
+       exchanged at the end of this clock, [1] SWAP_DONE, sticky, set when
+       a swapped table becomes active. A write to bit 0 has no effect.
+   * - 0x308
+     - CDC_INDEX
+     - RW
+     - 0
+     - [7:0] INDEX, the table entry of the next CDC_COEF access, [8]
+       STANDBY, CDC_COEF reads the standby table when set and the active
+       table when clear
+   * - 0x30C
+     - CDC_COEF
+     - RW
+     - 0x00004000
+     - [15:0] RE, [31:16] IM of the entry at INDEX, each signed Q1.14.
+       A write goes to the standby table, a read comes from the table that
+       STANDBY selects. Every access advances INDEX.
+   * - 0x310
+     - CDC_SWAP_COUNT
+     - RO
+     - 0
+     - [31:0] swaps done since reset, wraps to 0 after 0xFFFFFFFF
+
+A table has 4N entries, one per frequency bin (16 at N = 4, 256 at N = 64).
+INDEX advances by one, modulo 256, at the edge that ends the second access
+clock of every CDC_COEF access, read or write. Software therefore writes
+INDEX once and then loads or reads a whole table with 4N consecutive
+CDC_COEF accesses. An access with INDEX at or above 4N reads 0, writes
+nothing and still advances INDEX.
+
+A CDC_COEF read takes the one wait state of every transfer. csr hands INDEX
+and STANDBY to cdc in the first access clock, cdc registers the entry at the
+edge that ends it, and PRDATA carries it in the second clock. The read
+returns the entry as the table stood in the first access clock. Its reset
+value is entry 0 of the zero-dispersion table, (16384, 0).
+
+A CDC_COEF write stores its word in the standby table at the edge that ends
+the second access clock. It honours PSTRB like any other register. csr
+reads the standby entry at INDEX in the first access clock, whatever
+STANDBY says, and a byte lane whose strobe is low keeps that entry's byte.
+A write with every strobe low stores the entry unchanged and still
+advances INDEX.
+
+A write of 1 to CDC_CTRL.SWAP reaches cdc in the first access clock. The
+tables are exchanged at the edge that ends the second access clock, and
+the new table is active from the next clock on. cdc reports the swap in
+that clock, and SWAP_DONE and CDC_SWAP_COUNT change at the edge that ends
+it. That clock is at the earliest the setup clock of the next transfer, so
+a CDC_STATUS read right after the CDC_CTRL write already shows SWAP_DONE.
+SWAP_PENDING is high only in the second access clock of the CDC_CTRL
+write, so software never reads it as 1.
+The interface specification (Where requests meet) gives every case in which
+a table access meets a swap.
+
+Loading a table and swapping it in:
+
+1. Write CDC_INDEX with 0 (INDEX 0, STANDBY 0).
+2. Write CDC_COEF 4N times with the entries of bins 0 to 4N-1.
+3. Optionally write CDC_INDEX with 0x100 and read CDC_COEF 4N times to check
+   the standby table.
+4. Write CDC_CTRL.SWAP and read CDC_STATUS until SWAP_DONE is set, then
+   write 0x2 to CDC_STATUS to clear it.
+
+``sw/tdr_cdc_table.c`` computes the entries from the link's accumulated
+dispersion.
 
 Event counters
 --------------
@@ -514,6 +617,9 @@ for every clock in which its event is high.
    * - 0x43C
      - CNT_COMMIT
      - commit token inserted
+   * - 0x440
+     - CNT_CDC_SATURATED
+     - output beat of cdc in which a value saturated (``cdc_stat.saturated``)
    * - 0x4FC
      - CNT_CLEAR
      - W1P, [0] CLEAR sets every counter to 0 (an event in the same clock is

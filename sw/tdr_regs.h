@@ -110,6 +110,7 @@
 #define TDR_FOE_BLOCK_LOG2 0x240u
 #define TDR_FOE_LO_ENABLE 0x244u
 #define TDR_FOE_LO_SHIFT 0x248u
+#define TDR_FOE_LO_SLEW 0x24Cu
 #define TDR_CPE_WINDOW 0x280u
 #define TDR_CPE_WINDOW_FINE 0x284u
 #define TDR_CPE_SLIP_THRESHOLD 0x288u
@@ -144,6 +145,27 @@
 #define TDR_LINK_REPORT_DELAY 0x2C4u
 #define TDR_LINK_FLIP_TIMEOUT 0x2C8u
 
+/*
+ * Dispersion equalizer tables: 4N entries of {IM, RE}, each Q1.14. Every
+ * CDC_COEF access advances CDC_INDEX.INDEX by one, modulo 256.
+ */
+#define TDR_CDC_CTRL 0x300u
+#define TDR_CDC_CTRL_SWAP (1u << 0)
+#define TDR_CDC_STATUS 0x304u
+#define TDR_CDC_STATUS_SWAP_PENDING (1u << 0)
+#define TDR_CDC_STATUS_SWAP_DONE (1u << 1)
+#define TDR_CDC_INDEX 0x308u
+#define TDR_CDC_INDEX_INDEX_MASK 0x000000FFu
+#define TDR_CDC_INDEX_STANDBY (1u << 8)
+#define TDR_CDC_COEF 0x30Cu
+#define TDR_CDC_COEF_RE_MASK 0x0000FFFFu
+#define TDR_CDC_COEF_IM_SHIFT 16
+#define TDR_CDC_COEF_FRAC_BITS 14
+#define TDR_CDC_COEF_WORD(re, im) \
+  (((unsigned)(im) & 0xFFFFu) << TDR_CDC_COEF_IM_SHIFT | ((unsigned)(re) & 0xFFFFu))
+#define TDR_CDC_SWAP_COUNT 0x310u
+#define TDR_CDC_ENTRIES(n) (4u * (unsigned)(n))
+
 /* Event counters */
 #define TDR_CNT_SLIP_DROP 0x400u
 #define TDR_CNT_SLIP_INSERT 0x404u
@@ -161,6 +183,7 @@
 #define TDR_CNT_ARM_LATE 0x434u
 #define TDR_CNT_ARM_CANCELLED 0x438u
 #define TDR_CNT_COMMIT 0x43Cu
+#define TDR_CNT_CDC_SATURATED 0x440u
 #define TDR_CNT_CLEAR 0x4FCu
 #define TDR_CNT_CLEAR_ALL (1u << 0)
 
@@ -250,7 +273,9 @@
  * Every fixed register as X(name, offset, access, reset, mask). mask has a 1
  * for every implemented bit. PARAM and LATENCY depend on the build and have
  * reset 0 here. Live status and readouts hold their reset value only until
- * the datapath runs.
+ * the datapath runs. CDC_COEF is a window on the tables, not a register: its
+ * reset is entry 0 of the zero-dispersion table, and every access moves
+ * CDC_INDEX on.
  */
 #define TDR_REG_LIST(X)                                                      \
   X(ID, 0x000u, TDR_ACCESS_RO, 0x54445210u, 0xFFFFFFFFu)                     \
@@ -288,12 +313,18 @@
   X(FOE_BLOCK_LOG2, 0x240u, TDR_ACCESS_RW, TDR_FOE_BLOCK_LOG2_RESET, 0x0000000Fu) \
   X(FOE_LO_ENABLE, 0x244u, TDR_ACCESS_RW, 0u, 0x00000001u)                   \
   X(FOE_LO_SHIFT, 0x248u, TDR_ACCESS_RW, 8u, 0x0000000Fu)                    \
+  X(FOE_LO_SLEW, 0x24Cu, TDR_ACCESS_RW, 0u, 0x0000FFFFu)                     \
   X(CPE_WINDOW, 0x280u, TDR_ACCESS_RW, 32u, 0x000001FFu)                     \
   X(CPE_WINDOW_FINE, 0x284u, TDR_ACCESS_RW, 64u, 0x000001FFu)                \
   X(CPE_SLIP_THRESHOLD, 0x288u, TDR_ACCESS_RW, 6144u, 0x0000FFFFu)           \
   X(LINK_POL_DELAY, 0x2C0u, TDR_ACCESS_RW, 0u, 0x0000003Fu)                  \
   X(LINK_REPORT_DELAY, 0x2C4u, TDR_ACCESS_RW, 16u, 0x0000FFFFu)              \
   X(LINK_FLIP_TIMEOUT, 0x2C8u, TDR_ACCESS_RW, 65536u, 0x00FFFFFFu)           \
+  X(CDC_CTRL, 0x300u, TDR_ACCESS_W1P, 0u, 0x00000001u)                       \
+  X(CDC_STATUS, 0x304u, TDR_ACCESS_W1C, 0u, 0x00000003u)                     \
+  X(CDC_INDEX, 0x308u, TDR_ACCESS_RW, 0u, 0x000001FFu)                       \
+  X(CDC_COEF, 0x30Cu, TDR_ACCESS_RW, 0x00004000u, 0xFFFFFFFFu)               \
+  X(CDC_SWAP_COUNT, 0x310u, TDR_ACCESS_RO, 0u, 0xFFFFFFFFu)                  \
   X(CNT_SLIP_DROP, 0x400u, TDR_ACCESS_RO, 0u, 0xFFFFFFFFu)                   \
   X(CNT_SLIP_INSERT, 0x404u, TDR_ACCESS_RO, 0u, 0xFFFFFFFFu)                 \
   X(CNT_CPE_SLIP_X, 0x408u, TDR_ACCESS_RO, 0u, 0xFFFFFFFFu)                  \
@@ -310,6 +341,7 @@
   X(CNT_ARM_LATE, 0x434u, TDR_ACCESS_RO, 0u, 0xFFFFFFFFu)                    \
   X(CNT_ARM_CANCELLED, 0x438u, TDR_ACCESS_RO, 0u, 0xFFFFFFFFu)               \
   X(CNT_COMMIT, 0x43Cu, TDR_ACCESS_RO, 0u, 0xFFFFFFFFu)                      \
+  X(CNT_CDC_SATURATED, 0x440u, TDR_ACCESS_RO, 0u, 0xFFFFFFFFu)               \
   X(CNT_CLEAR, 0x4FCu, TDR_ACCESS_W1P, 0u, 0x00000001u)                      \
   X(EVM_CTRL, 0x500u, TDR_ACCESS_RW, 0u, 0x00000001u)                        \
   X(EVM_BEATS, 0x504u, TDR_ACCESS_RW, 1024u, 0x0000FFFFu)                    \

@@ -34,6 +34,10 @@ Ports
      - in
      - soft restart, the unit continues as after reset but keeps the active
        settings
+   * - ``valid_o``
+     - out
+     - the beat on ``x_o``, ``y_o`` came from ADC input taken after the last
+       reset or clear
    * - ``x_o``, ``y_o``
      - out
      - 2N complex samples (``smp_t``), re from the I lane and im from Q
@@ -53,6 +57,25 @@ output of beat -1 (in cycle 10) already carries samples of beat 0 through
 the skew interpolator, and its power and correlation count in the loops.
 Beat b sits in pipeline stage k during cycle b + k, and it leaves on
 ``x_o``/``y_o`` in cycle b + 11, so ``fe_latency(N)`` is 11 at any N.
+
+Valid mark
+~~~~~~~~~~
+
+``valid_o`` tells the units after fe which beats carry samples of the
+ADC input rather than the zeros of a pipeline that was just reset or
+cleared. It is low in cycles 0 to 10 and high from cycle 11 on, the cycle
+in which beat 0 leaves, and it stays high until the next reset or clear.
+Cycle 0 is counted as above, so a clear in cycle c drops ``valid_o`` from
+cycle c + 1 to c + 11 and raises it again in cycle c + 12. The output in the
+clear cycle itself is still marked valid. For example, with ``clear_i``
+high in cycle 100 the beats in cycles 101 to 111 are marked not valid, and
+the beat in cycle 112 carries beat 0 of the restarted unit.
+
+The mark says nothing about the loops. The DC estimate and the gains start
+from their reset values, and the first valid beat still sees the zero tail
+of beat -1 through the skew interpolator. The samples in a beat marked not
+valid are whatever the cleared pipeline holds, and the mark does not change
+them.
 
 A load (``cfg_load_i`` high in cycle c) changes the active settings from
 cycle c + 1 on. Each setting is read in one stage, given below, so the first
@@ -314,4 +337,4 @@ Status
    * - ``gain_xi``, ``gain_xq``, ``gain_yi``, ``gain_yq``
      - the gain ``g`` of each real lane, Q12, as used in stage 10
 
-All status fields are register outputs.
+All status fields are register outputs, and so is ``valid_o``.

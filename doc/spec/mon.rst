@@ -65,6 +65,11 @@ write of 1 to CNT_CLEAR sets all counters to zero at the end of the clock
 after the request, and an event that would have counted at that edge is
 lost.
 
+CNT_CDC_SATURATED counts the output beats of the dispersion equalizer in
+which a twiddle sum, a table sum or an output sample saturated, one per
+beat however many values clipped. It stays at 0 on a normal link, so a
+count that grows usually points to a table with too much gain.
+
 .. list-table::
    :header-rows: 1
 
@@ -85,6 +90,8 @@ lost.
    * - CNT_ARM_REFUSED, CNT_ARM_LATE, CNT_ARM_CANCELLED, CNT_COMMIT
      - ``ctl_status.arm_refused``, ``arm_late``, ``arm_cancelled``,
        ``committed``
+   * - CNT_CDC_SATURATED
+     - ``cdc_stat.saturated``
 
 EVM windows
 -----------

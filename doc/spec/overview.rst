@@ -12,19 +12,21 @@ fixed number of clocks for a given N.
 
 .. code-block:: text
 
-    ADC lanes                                                          AXI4-Stream
-    XI XQ YI YQ -> fe -> tr -> [ctl tag] -> eq -> pal -> foe -> cpe -> det -> dif -> FEC
-                         |                    ^                 |
-             synth word <+                    +--- cpe phase ---+
-                                                  foe -> LO offset word
+    ADC lanes                                                                 AXI4-Stream
+    XI XQ YI YQ -> fe -> cdc -> tr -> [ctl tag] -> eq -> pal -> foe -> cpe -> det -> dif -> FEC
+                          ^      |                    ^                 |
+               csr tables +      |                    +--- cpe phase ---+
+                    synth word <-+                       foe -> LO offset word
     ctl: generations, commit token, frame tracker, assignment, acquisition
-    mon: EVM, readouts, counters, tap readback     csr: APB4, interrupt
+    mon: EVM, readouts, counters, tap readback     csr: APB4, cdc tables, interrupt
 
 Pipeline
 --------
 
 Data moves as one beat per clock. A sample beat holds 2N samples per ADC
-lane. From the tr output to the eq input a beat holds, per polarization, 2N
+lane. From the fe output to the tr input a beat holds 2N complex samples per
+polarization at two samples per symbol, with a valid mark beside it. From
+the tr output to the eq input a beat holds, per polarization, 2N
 complex samples at half the symbol period. Samples 2k and 2k+1 belong to
 symbol lane k, and sample 2k is the one centred on the symbol. From the eq
 output on a beat holds N complex symbols per polarization. Lane 0 is always
@@ -36,6 +38,105 @@ sideband leave a unit that many clocks after they enter it, in all formats
 and across a format switch. The total latency is the sum and is readable in
 the ``LATENCY`` register.
 
+.. list-table:: Latency in clocks
+   :header-rows: 1
+
+   * - N
+     - fe
+     - cdc
+     - tr
+     - ctl
+     - eq
+     - pal
+     - foe
+     - cpe
+     - det
+     - dif
+     - total
+   * - 4
+     - 11
+     - 16
+     - 6
+     - 1
+     - 7
+     - 11
+     - 4
+     - 164
+     - 3
+     - 3
+     - 226
+   * - 8
+     - 11
+     - 22
+     - 6
+     - 1
+     - 7
+     - 7
+     - 4
+     - 133
+     - 3
+     - 3
+     - 197
+   * - 16
+     - 11
+     - 24
+     - 6
+     - 1
+     - 7
+     - 5
+     - 4
+     - 116
+     - 3
+     - 3
+     - 180
+   * - 32
+     - 11
+     - 30
+     - 6
+     - 1
+     - 7
+     - 4
+     - 4
+     - 111
+     - 3
+     - 3
+     - 180
+   * - 64
+     - 11
+     - 32
+     - 6
+     - 1
+     - 7
+     - 3
+     - 4
+     - 107
+     - 3
+     - 3
+     - 177
+
+The dispersion equalizer adds 16 to 32 clocks to the total. It also lies
+inside the timing loop. A synthesizer word written at the end of cycle t
+sets the rate of the ADC block presented in cycle t + 4, and that block
+passes fe and cdc before tr sees it. The delay from a word to the first
+beat it affects at the tr input is ``tr_synth_delay(N)``, 4 + 11 +
+``cdc_latency(N)``, which is 31, 37, 39, 45 and 47 clocks for N = 4 to 64.
+tr compensates it (tr.rst).
+
+Valid marks
+~~~~~~~~~~~
+
+The ADC input is valid in every clock, but the first beats after a reset or
+a soft restart come from a pipeline of zeros. fe marks each beat with
+``valid_o`` (fe.rst), cdc passes the mark on and marks an output beat valid
+only when both input beats of its block were valid (cdc.rst), and tr starts
+its preset, its loop and its lock timer only on valid beats. From the tr
+output on the sideband's ``valid`` bit takes over.
+
+A soft restart clears fe and tr but not cdc, which holds no adaptive state.
+tr therefore first sees the last ``cdc_latency(N)`` beats taken before the
+restart, still marked valid, then the 12 beats whose block holds a beat that
+fe marked not valid, and then valid beats of the restarted fe.
+
 .. list-table:: Units
    :header-rows: 1
 
@@ -45,6 +146,9 @@ the ``LATENCY`` register.
    * - tdr_fe
      - DC removal, skew, IQ orthogonalization, AGC, loss of signal
      - fe.rst
+   * - tdr_cdc
+     - chromatic-dispersion equalizer, active and standby tables
+     - cdc.rst
    * - tdr_tr
      - timing recovery, Farrow interpolation, slips, synthesizer word
      - tr.rst
