@@ -7,7 +7,7 @@ fourth-power differential s[k]^4 * conj(s[k-1]^4) over a block of beats, take
 its angle, and divide by four. Each beat is then derotated by a ramp that
 advances by the estimate per symbol in integer phase arithmetic, and nothing
 is rounded or accumulated per lane. A slow integrator of the estimate gives
-the LO offset word.
+the LO offset word, which moves at a programmable slew limit.
 
 The latency is ``foe_latency(N)`` = 4 clocks at any N and in any format, made
 up of one input register and the rotator (rotate.rst). Data, erase mask and
@@ -49,6 +49,8 @@ Field             Bits  Meaning
                         reset 11 - log2 N (2,048 symbols)
 ``lo_enable``     1     the LO integrator runs when set, and holds otherwise
 ``lo_shift``      4     LO integrator gain is 2^-lo_shift
+``lo_slew``       16    slew limit of the LO word in 2^-14 word LSB per clock,
+                        reset 0 (no limit)
 ================  ====  ========================================================
 
 Units
@@ -265,21 +267,138 @@ dropped symbol therefore leaves a phase step of one F, which cpe follows.
 LO offset word
 --------------
 
-The integrator L is a signed 32-bit register, zero after reset or clear. After
-each block that updates e, if ``lo_enable`` of the beat that ended the block is
-set, L = sat32(L + ((e' * 2^16) >>> lo_shift)). ``lo_offset_o`` is L[31:16].
+The word is built from two signed 32-bit registers with 16 fraction bits,
+so one word LSB is 2^16 in them: the integrator L and the slewed word S.
+``lo_offset_o`` is S[31:16]. L integrates the estimate, and S follows L at
+no more than the slew limit. Both are zero after reset.
 
-Its LSB is one frequency unit (see Units). A positive value asks the LO
-controller to raise the LO frequency by that amount, because the signal sits
-above the LO. With the LO following the word, e falls to the residual offset
-and the word holds the total correction.
+The word's LSB is one frequency unit (see Units). A positive value asks the
+LO controller to raise the LO frequency by that amount, because the signal
+sits above the LO. With the LO following the word, e falls to the residual
+offset and the word holds the total correction.
+
+Integrator
+~~~~~~~~~~
+
+L takes each new estimate in the clock after ``stat_o.freq`` first shows it
+(see Lock). In that clock, if ``lo_enable`` of the beat that ended the block
+is set and the word has settled,
+
+* L = sat32(L + ((e' * 2^16) >>> lo_shift))
+
+and otherwise L holds and the update is lost. The word has settled when the
+limit r (below) is zero or S = L in that clock.
+
+We hold the integrator while the word is still slewing. Otherwise L keeps
+adding an offset that the LO has not yet removed, runs ahead of the word,
+and the LO overshoots. With a fast integrator (small ``lo_shift``) and a slow
+limit it then swings around the offset for a long time. With the hold, the
+word approaches a step of the offset from one side, and the limit only slows
+the integrator down.
+
+Slew limit
+~~~~~~~~~~
+
+r is ``lo_slew`` of the active generation in clock t, the one that the last
+lane of the beat entering foe in clock t - 1 belongs to. A commit or a force
+at foe's input in clock t - 1 therefore changes r in clock t. In every clock,
+with S and L the values held in that clock:
+
+.. code-block:: text
+
+    d  = L - S                      (exact, 33 bits)
+    S' = L          if r = 0 or -4r <= d <= 4r
+    S' = S + 4r     if d > 4r
+    S' = S - 4r     if d < -4r
+
+S' is the value of S in the next clock. With r at zero S is L one clock
+later, and the word is L[31:16] delayed by one clock. Otherwise S moves
+towards L by at most r * 2^-14 word LSB per clock and stops exactly on it.
+The limit runs from 2^-14 to just under 4 word LSB per clock. S never
+leaves the range of L, because it only moves towards L.
+
+The limit acts on the word alone. A step of the carrier at the far end
+moves e, F and the ramps at once, as described above, so cpe sees no
+difference. Only the word, and with it the LO, moves at the limit.
+
+The other controls act as follows:
+
+* ``lo_enable`` low holds L, and S still completes its approach to L.
+* A new value of ``lo_slew`` acts from the clock given above. S continues
+  from where it is, so a new non-zero limit never makes the word jump, and a
+  change to zero brings S to L in one clock.
+* A clear returns L to zero and leaves S alone, so S slews to zero at the
+  limit. Updates of L are held until it arrives. The link delay follows the
+  LO (see below), and a jump of the word at a restart would step the delay
+  by up to several symbols.
+* Reset returns L and S to zero at once.
+
+For example, with r = 8192 (half a word LSB per clock), L = 0, S = 0 and an
+update that raises L to 100 * 2^16, S rises by 2^15 per clock and reaches L
+after 200 clocks. From the first clock in which L holds the new value the
+word reads 0, 0, 1, 1, 2 and so on, and any update of L that falls in those
+200 clocks is lost.
+
+Choosing the limit
+~~~~~~~~~~~~~~~~~~
+
+On a fiber link cdc removes the dispersion around the LO frequency. What is
+left is a delay from the far-end transmitter to tr's input that depends on
+the LO frequency alone, moving by ``lambda^2 * D_acc * df / c`` when the LO
+moves by df. A carrier step at the far end changes the field but not this
+delay. In symbols per frequency unit the delay moves by B / 65536, with
+
+.. code-block:: text
+
+    B = lambda^2 * D_acc * Rs^2 / c
+
+which is b / (4*pi) for cdc's table parameter b. At cdc's reach B is
+N / (1.196 + rho), and at N = 64 and 25.6 GBd (10,200 ps/nm) the delay
+moves by 2.1 symbols per GHz of LO.
+
+While the word moves by sigma LSB per clock, the delay moves by
+``s = B * sigma / (65536 * N)`` symbols per symbol, which tr sees as an
+offset of s in the symbol rate. Every slew therefore starts and ends with a
+step of s in the rate. At the limits below tr's integrator takes up such a
+step within a few hundred symbols, short against the loop's settling time
+(tr, Tracking limits), but while it does the Farrow phase moves by ``(g_p / k_i) * 2^32 *
+s`` samples (tr, Loop design). At tr's reset gains that is 256 * N * s
+samples, and the recentring term then pulls the phase back. The travel per
+step is
+
+.. code-block:: text
+
+    travel = 256 * N * s = B * sigma / 256   samples
+
+whatever N is. We keep it at 1/32 sample, well inside the Farrow window and
+below the 0.02 symbol of RMS sampling error allowed to the timing, so sigma
+= 8 / abs(B) and
+
+.. code-block:: text
+
+    lo_slew = min(65535, floor(2^17 / abs(B)))
+
+On a link without dispersion the limit is not needed and ``lo_slew`` can
+stay at 0. The table gives the limit at the reach (rho = 0). On the 400 MHz
+clock Rs is N * 400 MHz, and at the reach the limit is then the same rate in
+Hz per second for every N.
+
+===  =====  =======  ==============  ========  ==========  ============
+N    B      lo_slew  LSB per clock   s (ppm)   travel      LO rate
+===  =====  =======  ==============  ========  ==========  ============
+64   53.5   2449     0.149           1.9       0.031       23.4 GHz/ms
+8    6.69   19595    1.196           15        0.031       23.4 GHz/ms
+===  =====  =======  ==============  ========  ==========  ============
+
+At N = 64 an LO step of 1 GHz (2560 word LSB) then takes 17,126 clocks
+(43 us), and the delay moves by 2.1 symbols over that time.
 
 Clear
 -----
 
 ``clear_i`` in clock c0 drops every beat inside foe and returns e, F, B, the
-block count, the accumulator, the lock count and the LO integrator to zero at
-the end of c0. The beats that entered in clocks c0 - 3 to c0 leave in clocks
+block count, the accumulator, the lock count and the LO integrator L to zero
+at the end of c0. The slewed word S is kept (see Slew limit). The beats that entered in clocks c0 - 3 to c0 leave in clocks
 c0 + 1 to c0 + 4 with ``side_o.valid`` low and ``erase_o`` zero, and their data
 and ramps are don't-care. Their other sideband fields (marks, ``acq`` and
 slip) pass unchanged, because the generation trackers have already acted on
@@ -311,3 +430,8 @@ The module asserts that:
 * the outputs of valid beats are known,
 * ``stat_o.locked`` is low in the clock after a block that holds a beat tagged
   ACQ_RESET or ACQ_TIMING sets the lock count to zero.
+* with r non-zero, S moves by at most 4r per clock, and the word by at most
+  floor(4r / 2^16) + 1 LSB,
+* with r zero, S equals the L of the clock before, so the word settles on
+  L[31:16],
+* L holds, apart from a clear, while r is non-zero and S differs from L.
