@@ -280,9 +280,10 @@ offset and the word holds the total correction.
 Integrator
 ~~~~~~~~~~
 
-L takes each new estimate in the clock after ``stat_o.freq`` first shows it
-(see Lock). In that clock, if ``lo_enable`` of the beat that ended the block
-is set and the word has settled,
+L takes each new estimate at the end of the first clock in which
+``stat_o.freq`` shows it, so the new L is held one clock later (see Lock).
+In that clock, if ``lo_enable`` of the beat that ended the block is set and
+the word has settled,
 
 * L = sat32(L + ((e' * 2^16) >>> lo_shift))
 
