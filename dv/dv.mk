@@ -23,7 +23,7 @@ TB_DIR := $(TDR_ROOT)/dv/tb
 # The cover points are bound into the design from the testbench
 TB_TOP := $(TB_DIR)/tdr_cover.sv $(TB_DIR)/tb_top.sv
 TB_C := $(TB_DIR)/tb_link.c $(TB_DIR)/tb_regs.c $(TB_DIR)/tb_regs_header.c $(TB_DIR)/tb_readouts.c \
-  $(CHANNEL_SOURCES) $(MODEL_SOURCES)
+  $(TDR_ROOT)/sw/tdr_cdc_table.c $(CHANNEL_SOURCES) $(MODEL_SOURCES)
 TB_INCLUDES := -I$(TDR_ROOT)/rtl -I$(CHANNEL_DIR) -I$(MODEL_DIR) -I$(TDR_ROOT)/sw
 TB_LIST := $(TDR_ROOT)/rtl/tdr_sim.f
 
@@ -138,6 +138,32 @@ LONG_RUNS += $(MONITOR_LONG_RUNS)
 SLIP_BACKGROUND_RUNS := $(foreach delay,0 8 16 32,slips:$(TOP_SIZE):1:+format=1,+pol_delay=$(delay),+esn0_db=24,+no_slips)
 LONG_RUNS += $(SLIP_BACKGROUND_RUNS)
 
+# The dispersion equalizer at N = 8: a table swap in traffic and back, the
+# table accesses that meet a swap, reset and soft restart at the reach,
+# saturation, every format at the reach and the carrier offset edge (one
+# sign each, the other in test-long), and a carrier step with the LO pulled
+# in at its slew limit while a switch is armed
+CDC_REACH_LIMITS := +measure_symbols=50000
+CDC_RUNS := cdc_swap:$(TOP_SIZE):1:+measure_symbols=40000 cdc_contention:$(TOP_SIZE):1: \
+  cdc_restart:$(TOP_SIZE):1: cdc_saturate:$(TOP_SIZE):1: \
+  cdc_reach:$(TOP_SIZE):1:+format=0,+offset_sign=1,$(CDC_REACH_LIMITS) \
+  cdc_reach:$(TOP_SIZE):1:+format=1,+offset_sign=-1,$(CDC_REACH_LIMITS) \
+  cdc_reach:$(TOP_SIZE):1:+format=2,+offset_sign=1,$(CDC_REACH_LIMITS) \
+  cdc_reach:$(TOP_SIZE):1:+format=3,+offset_sign=-1,$(CDC_REACH_LIMITS) \
+  cdc_reach:$(TOP_SIZE):1:+format=4,+offset_sign=1,$(CDC_REACH_LIMITS) \
+  cdc_carrier_step:$(TOP_SIZE):1:+measure_symbols=50000
+
+# The other carrier sign of each format at N = 8, and at N = 64 PM-QPSK at
+# the reach and the reset and soft restart, outside CI
+CDC_LONG_RUNS := cdc_reach:$(TOP_SIZE):1:+format=0,+offset_sign=-1,$(CDC_REACH_LIMITS) \
+  cdc_reach:$(TOP_SIZE):1:+format=1,+offset_sign=1,$(CDC_REACH_LIMITS) \
+  cdc_reach:$(TOP_SIZE):1:+format=2,+offset_sign=-1,$(CDC_REACH_LIMITS) \
+  cdc_reach:$(TOP_SIZE):1:+format=3,+offset_sign=1,$(CDC_REACH_LIMITS) \
+  cdc_reach:$(TOP_SIZE):1:+format=4,+offset_sign=-1,$(CDC_REACH_LIMITS) \
+  cdc_reach:$(SMOKE_SIZE):1:+format=0,+offset_sign=1,$(SMOKE_LIMITS) \
+  cdc_restart:$(SMOKE_SIZE):1:+link_timeout=8000,+max_cycles=80000
+LONG_RUNS += $(CDC_LONG_RUNS)
+
 # A run that fails and is listed in the known-failures file is reported with
 # its reason and does not fail the target. A listed run that passes fails
 # it, so that its line gets removed.
@@ -251,13 +277,13 @@ RANDOM_START_RUN := $(RANDOM_START_TEST):$(TOP_SIZE):$(RANDOM_START_SEED):$(subs
 SMOKE_RUN := traffic:$(SMOKE_SIZE):1:$(subst $(space),$(comma),$(SMOKE_ARGS))
 
 .PHONY: test test-channel test-top test-control test-qam16 test-formats test-cases test-swap test-random-start \
-  test-smoke test-long test-readouts \
+  test-smoke test-long test-readouts test-cdc \
   ci-channel ci-model ci-unit coverage ci-coverage test-mutants accept accept-ber accept-timing accept-switch
 
 # Every CI check of dv/, each run even when another one fails, DV_JOBS at a
 # time. Each target's output is shown in one piece when it ends. The longest
 # start first, so that the last to start are short.
-DV_CI_TARGETS := test-cases test-formats ci-unit test-control test-top test-swap \
+DV_CI_TARGETS := test-cases test-formats ci-unit test-control test-cdc test-top test-swap \
   test-readouts test-smoke test-qam16 ci-model ci-channel test-random-start
 DV_JOBS ?= 4
 DV_CI_DIR := $(DV_BUILD)/ci
@@ -316,6 +342,9 @@ test-readouts:
 test-long:
 	$(call run_list,long,$(LONG_RUNS))
 
+test-cdc:
+	$(call run_list,cdc,$(CDC_RUNS))
+
 # The link model test, the model tests and the unit runs, each through the
 # known-failures list
 ci-channel:
@@ -345,7 +374,7 @@ COVERAGE_BIN := $(COVERAGE_DIR)/obj/Vtb
 COVERAGE_LIB := $(COVERAGE_DIR)/libtb.a
 # The CI runs at the size of the coverage build
 COVERAGE_RUNS ?= $(foreach entry,$(TOP_RUNS) $(CONTROL_RUNS) $(QAM16_RUNS) $(FORMAT_RUNS) $(CASE_RUNS) $(SWAP_RUNS) \
-  $(SWITCH_CI_RUN) $(READOUT_RUNS) $(MONITOR_RUNS),$(if \
+  $(SWITCH_CI_RUN) $(READOUT_RUNS) $(MONITOR_RUNS) $(CDC_RUNS),$(if \
   $(filter $(TOP_SIZE),$(word 2,$(subst :, ,$(entry)))),$(entry)))
 VERILATOR_INCLUDE = $(shell verilator --getenv VERILATOR_ROOT)/include/vltstd
 COVERAGE_RUN_ARGS := +no_fatal +verilator+error+limit+1000000

@@ -6,6 +6,7 @@
 #include <string.h>
 
 #include "svdpi.h"
+#include "tdr_cdc_table.h"
 #include "tdr_channel.h"
 #include "tdr_model.h"
 
@@ -65,6 +66,15 @@ typedef struct {
   long long mark_cycle;
   int mark_drop;
   int mark_now;
+
+  /* cdc in the model: swaps done since reset, the sticky SWAP_DONE bit, the
+     swap_pending level after the last step, and saturated beats since reset
+     or CNT_CLEAR */
+  uint64_t cdc_swaps;
+  int cdc_done;
+  int cdc_pending;
+  uint64_t cdc_saturated;
+  uint64_t cdc_saturated_total;
 
   /* tr's track-lost flag in the model: rises, clocks high and the first rise */
   uint64_t track_rises;
@@ -255,6 +265,7 @@ int tb_model_shadow(const char *name, long long value) {
   else if (!strcmp(name, "foe.block_log2")) gen->foe.block_log2 = field;
   else if (!strcmp(name, "foe.lo_enable")) gen->foe.lo_enable = field;
   else if (!strcmp(name, "foe.lo_shift")) gen->foe.lo_shift = field;
+  else if (!strcmp(name, "foe.lo_slew")) gen->foe.lo_slew = field;
   else if (!strcmp(name, "cpe.window")) gen->cpe.window = field;
   else if (!strcmp(name, "cpe.window_fine")) gen->cpe.window_fine = field;
   else if (!strcmp(name, "cpe.slip_threshold")) gen->cpe.slip_threshold = field;
@@ -293,8 +304,79 @@ void tb_model_reset(int active) {
     tb_readouts_reset();
     tb.expect_valid = 0;
     tb.steps_since_reset = 0;
+    tb.cdc_swaps = 0;
+    tb.cdc_done = 0;
+    tb.cdc_pending = 0;
+    tb.cdc_saturated = 0;
   }
   tb.in_reset = active;
+}
+
+/*
+ * cdc's table port as csr drives it in the clock that the model steps next.
+ * A write and a swap can meet in one clock, a read comes alone.
+ */
+void tb_model_cdc_request(int write, int swap, int read_standby, int index, int re, int im) {
+  tdr_cdc_req_t *req = &tb.ctl.cdc;
+  if (write) {
+    req->write = 1;
+    req->index = (unsigned)index;
+    req->re = re;
+    req->im = im;
+  } else if (!swap) {
+    req->read_standby = read_standby;
+    req->index = (unsigned)index;
+  }
+  if (swap) req->swap = 1;
+}
+
+/* Entry of the active (0) or standby (1) table of the model's cdc as {IM, RE} */
+uint32_t tb_model_cdc_entry(int standby, int bin) {
+  int re = 0;
+  int im = 0;
+  if (!tb.model || bin >= 4 * tb.sym_per_clk) return 0;
+  tdr_cdc_table_entry(tdr_model_cdc(tb.model), standby, bin, &re, &im);
+  return ((uint32_t)(uint16_t)im << 16) | (uint16_t)re;
+}
+
+void tb_model_cdc_clear_done(void) { tb.cdc_done = 0; }
+
+void tb_model_cdc_clear_saturated(void) { tb.cdc_saturated = 0; }
+
+/*
+ * Bin of a table from the coefficient function of sw/, for the line's
+ * symbol rate, wavelength and roll-off, scaled by gain and held to 16 bits,
+ * as the word software writes to CDC_COEF
+ */
+int tb_cdc_table_word(double dispersion_ps_nm, double gain, int bin) {
+  tdr_cdc_coef_t table[TDR_CDC_TABLE_MAX_BINS];
+  int bins = tdr_cdc_table(dispersion_ps_nm, CHAN_SYMBOL_RATE, CHAN_WAVELENGTH, tb.line.rolloff, tb.sym_per_clk,
+                           table);
+  if (bin < 0 || bin >= bins) return 0;
+  double re = floor(table[bin].re * gain + 0.5);
+  double im = floor(table[bin].im * gain + 0.5);
+  re = re > 32767.0 ? 32767.0 : (re < -32768.0 ? -32768.0 : re);
+  im = im > 32767.0 ? 32767.0 : (im < -32768.0 ? -32768.0 : im);
+  return (int)(((uint32_t)(uint16_t)(int16_t)im << 16) | (uint16_t)(int16_t)re);
+}
+
+/* The reach of the coefficient function for the line's symbol rate, wavelength and roll-off */
+double tb_cdc_reach_ps_nm(void) {
+  return tdr_cdc_reach_ps_nm(tb.sym_per_clk, CHAN_SYMBOL_RATE, CHAN_WAVELENGTH, tb.line.rolloff);
+}
+
+/* cdc's events of the step just taken, as csr and mon count them */
+static void count_cdc(void) {
+  const tdr_cdc_out_t *cdc = tdr_model_cdc_out(tb.model);
+  tb.cdc_pending = cdc->swap_pending;
+  if (cdc->swap_done) {
+    tb.cdc_swaps++;
+    tb.cdc_done = 1;
+  }
+  if (cdc->saturated) {
+    tb.cdc_saturated++;
+    tb.cdc_saturated_total++;
+  }
 }
 
 static void pack_lane(const int8_t *lane, svBitVecVal *packed, int samples) {
@@ -367,6 +449,8 @@ void tb_link_adc(long long cycle, int synth_word, int lo_word, int frame_valid, 
   tb.steps_since_reset++;
   tb.expect_valid = 1;
   memset(&tb.ctl.cmd, 0, sizeof(tb.ctl.cmd));
+  memset(&tb.ctl.cdc, 0, sizeof(tb.ctl.cdc));
+  count_cdc();
 
   int track = tdr_model_tr_out(tb.model)->track_lost;
   if (track && !tb.track_now) {
@@ -640,6 +724,13 @@ double tb_link_stat(const char *name) {
   if (!strcmp(name, "model_track_first")) return tb.track_rises ? (double)tb.track_first : -1.0;
   if (!strcmp(name, "model_track_lost")) return (double)tb.track_now;
   if (!strncmp(name, "model_ctl_", 10)) return model_ctl_stat(name + 10);
+  if (!strcmp(name, "model_cdc_swaps")) return (double)tb.cdc_swaps;
+  if (!strcmp(name, "model_cdc_done")) return (double)tb.cdc_done;
+  if (!strcmp(name, "model_cdc_pending")) return (double)tb.cdc_pending;
+  if (!strcmp(name, "model_cdc_saturated")) return (double)tb.cdc_saturated;
+  if (!strcmp(name, "model_cdc_saturated_total")) return (double)tb.cdc_saturated_total;
+  if (!strcmp(name, "dispersion")) return tb.line.dispersion_ps_nm;
+  if (!strcmp(name, "dispersion_symbols")) return chan_dispersion_symbols(tb.line.dispersion_ps_nm);
   if (!strcmp(name, "tx_frame")) return (double)tb.tx.frame_number;
   if (!strcmp(name, "tx_index")) return (double)tb.tx.index;
   if (!strcmp(name, "frame_len")) return (double)tb.frame_len;

@@ -9,7 +9,16 @@
 enum { ACCESS_RO, ACCESS_RW, ACCESS_W1C, ACCESS_W1P };
 
 /* How a reset value is found */
-enum { RESET_FIXED, RESET_SYM_PER_CLK, RESET_LATENCY, RESET_PLUS_LOG2_N, RESET_MINUS_LOG2_N, RESET_VOLATILE };
+enum {
+  RESET_FIXED,
+  RESET_SYM_PER_CLK,
+  RESET_LATENCY,
+  RESET_PLUS_LOG2_N,
+  RESET_MINUS_LOG2_N,
+  RESET_VOLATILE,
+  /* Reads a coefficient table of cdc, whose reset is the zero-dispersion table */
+  RESET_TABLE
+};
 
 typedef struct {
   const char *name;
@@ -56,12 +65,18 @@ static const tb_reg_t regs[] = {
     {"FOE_BLOCK_LOG2", 0x240, ACCESS_RW, RESET_MINUS_LOG2_N, 11, 0xfu},
     {"FOE_LO_ENABLE", 0x244, ACCESS_RW, RESET_FIXED, 0, 0x1u},
     {"FOE_LO_SHIFT", 0x248, ACCESS_RW, RESET_FIXED, 8, 0xfu},
+    {"FOE_LO_SLEW", 0x24c, ACCESS_RW, RESET_FIXED, 0, 0xffffu},
     {"CPE_WINDOW", 0x280, ACCESS_RW, RESET_FIXED, 32, 0x1ffu},
     {"CPE_WINDOW_FINE", 0x284, ACCESS_RW, RESET_FIXED, 64, 0x1ffu},
     {"CPE_SLIP_THRESHOLD", 0x288, ACCESS_RW, RESET_FIXED, 6144, 0xffffu},
     {"LINK_POL_DELAY", 0x2c0, ACCESS_RW, RESET_FIXED, 0, 0x3fu},
     {"LINK_REPORT_DELAY", 0x2c4, ACCESS_RW, RESET_FIXED, 16, 0xffffu},
     {"LINK_FLIP_TIMEOUT", 0x2c8, ACCESS_RW, RESET_FIXED, 65536, 0xffffffu},
+    {"CDC_CTRL", 0x300, ACCESS_W1P, RESET_FIXED, 0, 0x1u},
+    {"CDC_STATUS", 0x304, ACCESS_W1C, RESET_FIXED, 0, 0x3u},
+    {"CDC_INDEX", 0x308, ACCESS_RW, RESET_FIXED, 0, 0x1ffu},
+    {"CDC_COEF", 0x30c, ACCESS_RW, RESET_TABLE, 0, 0xffffffffu},
+    {"CDC_SWAP_COUNT", 0x310, ACCESS_RO, RESET_FIXED, 0, 0xffffffffu},
     {"CNT_SLIP_DROP", 0x400, ACCESS_RO, RESET_FIXED, 0, 0xffffffffu},
     {"CNT_SLIP_INSERT", 0x404, ACCESS_RO, RESET_FIXED, 0, 0xffffffffu},
     {"CNT_CPE_SLIP_X", 0x408, ACCESS_RO, RESET_FIXED, 0, 0xffffffffu},
@@ -78,6 +93,7 @@ static const tb_reg_t regs[] = {
     {"CNT_ARM_LATE", 0x434, ACCESS_RO, RESET_FIXED, 0, 0xffffffffu},
     {"CNT_ARM_CANCELLED", 0x438, ACCESS_RO, RESET_FIXED, 0, 0xffffffffu},
     {"CNT_COMMIT", 0x43c, ACCESS_RO, RESET_FIXED, 0, 0xffffffffu},
+    {"CNT_CDC_SATURATED", 0x440, ACCESS_RO, RESET_FIXED, 0, 0xffffffffu},
     {"CNT_CLEAR", 0x4fc, ACCESS_W1P, RESET_FIXED, 0, 0x1u},
     {"EVM_CTRL", 0x500, ACCESS_RW, RESET_FIXED, 0, 0x1u},
     {"EVM_BEATS", 0x504, ACCESS_RW, RESET_FIXED, 1024, 0xffffu},
@@ -121,6 +137,11 @@ static const tb_reg_t regs[] = {
 #define CAPTURE_BASE 0x8000u
 #define CAPTURE_WORDS 4096u
 
+/* Entry 0 of the zero-dispersion table, {IM, RE} = {0, 1.0} */
+#define TDR_CDC_COEF_ONE_WORD 0x00004000u
+#define CDC_INDEX_MASK 0xffu
+#define CDC_STANDBY_BIT 0x100u
+
 /* Values the testbench last wrote, by table row */
 static uint32_t value[REG_COUNT];
 static int sym_per_clk = 8;
@@ -128,6 +149,15 @@ static int sym_per_clk = 8;
 /* Reaches the model's shadow, link and command inputs (tb_link.c) */
 int tb_model_shadow(const char *name, long long field);
 void tb_model_command(int arm, int arm_frame, int disarm, int load_now, int soft_restart);
+
+/* cdc's table port and events in the model (tb_link.c) */
+void tb_model_cdc_request(int write, int swap, int read_standby, int index, int re, int im);
+uint32_t tb_model_cdc_entry(int standby, int bin);
+void tb_model_cdc_clear_done(void);
+void tb_model_cdc_clear_saturated(void);
+
+/* Read data of the last CDC_COEF read, as the model's table held it */
+static uint32_t coef_read;
 
 /* Tap snapshot request (tb_readouts.c) and the interrupt mirror below */
 void tb_tap_snapshot_write(void);
@@ -141,6 +171,7 @@ static int find_addr(unsigned addr) {
 
 static uint32_t reset_of(int row) {
   switch (regs[row].reset_kind) {
+    case RESET_TABLE: return TDR_CDC_COEF_ONE_WORD;
     case RESET_SYM_PER_CLK: return (uint32_t)sym_per_clk;
     case RESET_LATENCY: return (uint32_t)tdr_total_latency(sym_per_clk);
     case RESET_PLUS_LOG2_N: return regs[row].reset + (uint32_t)__builtin_ctz((unsigned)sym_per_clk);
@@ -154,6 +185,7 @@ void tb_irq_reset(void);
 void tb_regs_reset(int symbols_per_clock) {
   sym_per_clk = symbols_per_clock;
   for (int i = 0; i < REG_COUNT; i++) value[i] = reset_of(i);
+  coef_read = TDR_CDC_COEF_ONE_WORD;
   tb_irq_reset();
 }
 
@@ -185,6 +217,47 @@ void tb_reg_row(int row, const char **name, int *addr, int *access, int *reset, 
 }
 
 /*
+ * 0 for a register whose access does more than store or return its value
+ * (CDC_COEF moves CDC_INDEX and reads a table), which the loops over the
+ * whole map leave to the tests of its own
+ */
+int tb_reg_plain(int row) { return regs[row].reset_kind != RESET_TABLE; }
+
+/* CDC_INDEX after a CDC_COEF access: INDEX steps modulo 256, STANDBY stays */
+static void coef_step(void) {
+  int row = find_addr(0x308);
+  value[row] = (value[row] & CDC_STANDBY_BIT) | ((value[row] + 1u) & CDC_INDEX_MASK);
+}
+
+/*
+ * Start of a transfer, called before the model steps its first access
+ * clock, in which csr hands a CDC_COEF read and a CDC_CTRL.SWAP to cdc. A
+ * CDC_COEF read returns the entry at INDEX of the table that STANDBY
+ * selects, as the table stands in that clock. Returns the predicted read
+ * data of a CDC_COEF read, or -1.
+ */
+long long tb_reg_first(int write, int addr, int data, int strobe) {
+  int row = find_addr((unsigned)addr);
+  if (row < 0) return -1;
+  if (write) {
+    if (!strcmp(regs[row].name, "CDC_CTRL") && (strobe & 1) && (data & 1)) tb_model_cdc_request(0, 1, 0, 0, 0, 0);
+    return -1;
+  }
+  if (regs[row].reset_kind != RESET_TABLE) return -1;
+  uint32_t index = value[find_addr(0x308)];
+  int standby = (index & CDC_STANDBY_BIT) != 0;
+  tb_model_cdc_request(0, 0, standby, (int)(index & CDC_INDEX_MASK), 0, 0);
+  coef_read = tb_model_cdc_entry(standby, (int)(index & CDC_INDEX_MASK));
+  return coef_read;
+}
+
+/* INDEX moves on at the edge that ends the second access clock of a CDC_COEF read */
+void tb_reg_read_done(int addr) {
+  int row = find_addr((unsigned)addr);
+  if (row >= 0 && regs[row].reset_kind == RESET_TABLE) coef_step();
+}
+
+/*
  * PSLVERR that the map predicts for an access. A read of the capture data
  * window depends on the capture state, which only the test knows, so it is
  * predicted as an error here and the capture test checks it itself.
@@ -205,6 +278,7 @@ int tb_reg_error(int write, int addr) {
 long long tb_reg_expect(int addr) {
   int row = find_addr((unsigned)addr);
   if (row < 0) return -1;
+  if (regs[row].reset_kind == RESET_TABLE) return coef_read;
   switch (regs[row].access) {
     case ACCESS_RW: return value[row];
     case ACCESS_W1P: return 0;
@@ -251,6 +325,7 @@ static void mirror_field(const char *name, uint32_t field) {
       {"FOE_BLOCK_LOG2", "foe.block_log2"},
       {"FOE_LO_ENABLE", "foe.lo_enable"},
       {"FOE_LO_SHIFT", "foe.lo_shift"},
+      {"FOE_LO_SLEW", "foe.lo_slew"},
       {"CPE_WINDOW", "cpe.window"},
       {"CPE_WINDOW_FINE", "cpe.window_fine"},
       {"CPE_SLIP_THRESHOLD", "cpe.slip_threshold"},
@@ -291,11 +366,22 @@ int tb_reg_write(int addr, int data, int strobe) {
   switch (regs[row].access) {
     case ACCESS_RW:
       if (!legal_word(row, word)) return 1;
+      if (regs[row].reset_kind == RESET_TABLE) {
+        /* Unstrobed bytes keep the standby entry, and every write moves INDEX on */
+        uint32_t index = value[find_addr(0x308)] & CDC_INDEX_MASK;
+        uint32_t entry = tb_model_cdc_entry(1, (int)index);
+        entry = (entry & ~byte_mask(strobe)) | ((uint32_t)data & byte_mask(strobe));
+        tb_model_cdc_request(1, 0, 0, (int)index, (int16_t)(entry & 0xffffu), (int16_t)(entry >> 16));
+        value[row] = entry;
+        coef_step();
+        break;
+      }
       value[row] = (value[row] & ~lanes) | written;
       mirror_field(regs[row].name, value[row]);
       irq_write(regs[row].name, written, value[row]);
       break;
     case ACCESS_W1P:
+      if (!strcmp(regs[row].name, "CNT_CLEAR") && (written & 1)) tb_model_cdc_clear_saturated();
       if (!strcmp(regs[row].name, "CTRL") && written) {
         int arm_row = find_addr(0x014);
         tb_model_command((written >> 0) & 1, (int)value[arm_row], (written >> 1) & 1, (written >> 2) & 1,
@@ -304,6 +390,7 @@ int tb_reg_write(int addr, int data, int strobe) {
       if (!strcmp(regs[row].name, "TAP_CTRL") && (written & 1)) tb_tap_snapshot_write();
       break;
     case ACCESS_W1C:
+      if (!strcmp(regs[row].name, "CDC_STATUS") && (written & 2)) tb_model_cdc_clear_done();
       irq_write(regs[row].name, written, value[row]);
       break;
     default:

@@ -158,6 +158,14 @@ module tb;
     input int data,
     input int strobe
   );
+  import "DPI-C" function longint tb_reg_first(
+    input int write,
+    input int addr,
+    input int data,
+    input int strobe
+  );
+  import "DPI-C" function void tb_reg_read_done(input int addr);
+  import "DPI-C" function int tb_reg_plain(input int row);
 
   // DUT ports
   bit clk;
@@ -266,7 +274,9 @@ module tb;
       .capture_cancel_i(u_mon.u_capture.cancel_i),
       .capture_passed_i(u_mon.u_capture.passed),
       .capture_take_first_i(u_mon.u_capture.take_first),
-      .capture_lane_i(u_mon.u_capture.lane_q)
+      .capture_lane_i(u_mon.u_capture.lane_q),
+      .cdc_stat_i(cdc_stat),
+      .tr_valid_i(cdc_valid)
   );
 `endif
 
@@ -297,6 +307,15 @@ module tb;
   int pol_delay;
   int report_delay;
   real esn0_db;
+
+  // Fiber of the link in ps/nm, whose table start_link writes over APB
+  // before the link starts, and the table cdc uses now
+  real cdc_dispersion;
+  real cdc_active_ps_nm;
+  real cdc_active_gain;
+
+  // LO loop with this slew limit from the start, or off where negative
+  int start_lo_slew;
 
   // Output stream statistics
   longint beats_valid;
@@ -517,6 +536,9 @@ module tb;
   task automatic apb_transfer(input bit write, input int addr, input int wdata,
                               input strobe_t strobe, output int rdata, output bit error);
     int waited;
+    longint expected;
+    // A table read and a swap reach cdc in the first access clock
+    expected = tb_reg_first(int'(write), addr, wdata, int'(write ? strobe : '0));
     psel <= 1'b1;
     penable <= 1'b0;
     pwrite <= write;
@@ -534,6 +556,11 @@ module tb;
     check(pready, $sformatf("PREADY within %0d clocks for 0x%04x", APB_TIMEOUT, addr));
     rdata = prdata;
     error = pslverr;
+    if (expected >= 0) begin
+      check(!error && rdata == int'(expected), $sformatf(
+            "read of 0x%04x gives 0x%08x, the model 0x%08x", addr, rdata, int'(expected)));
+    end
+    if (!write) tb_reg_read_done(addr);
     @(clock_done);
     psel <= 1'b0;
     penable <= 1'b0;
@@ -599,9 +626,17 @@ module tb;
     set("format", link_format);
     set("pol_delay", pol_delay);
     set("report_delay", report_delay);
+    if (cdc_dispersion != 0.0) set("dispersion", cdc_dispersion);
     check(tb_link_start() == 0, "link models start");
     link_running = 1'b1;
     apply_reset(8);
+    cdc_active_ps_nm = 0.0;
+    cdc_active_gain  = 1.0;
+    if (cdc_dispersion != 0.0) cdc_table_in(cdc_dispersion);
+    if (start_lo_slew >= 0) begin
+      reg_write("FOE_LO_SLEW", start_lo_slew);
+      reg_write("FOE_LO_ENABLE", 1);
+    end
     program_link();
   endtask
 
@@ -1169,6 +1204,7 @@ module tb;
           apb_write_mirrored(addr, ~data, 4'hf, error);
         end
         ACCESS_RW: begin
+          if (tb_reg_plain(row) == 0) continue;
           apb_write_mirrored(addr, 32'h5a5a5a5a & mask, 4'hf, error);
           apb_access(1'b0, addr, 0, '0, data, error);
           check(data == (32'h5a5a5a5a & mask), $sformatf("%s holds a written value", name));
@@ -1189,14 +1225,14 @@ module tb;
     // shows up
     for (int row = 0; row < count; row++) begin
       tb_reg_row(row, name, addr, access, reset, mask, is_volatile);
-      if (access != ACCESS_RW) continue;
+      if (access != ACCESS_RW || tb_reg_plain(row) == 0) continue;
       data = (32'h1f3a_5c69 * (row + 1)) & mask;
       if (name == "LINK_POL_DELAY") data = 8 + row % 25;
       apb_write_mirrored(addr, data, 4'hf, error);
     end
     for (int row = 0; row < count; row++) begin
       tb_reg_row(row, name, addr, access, reset, mask, is_volatile);
-      if (access != ACCESS_RW) continue;
+      if (access != ACCESS_RW || tb_reg_plain(row) == 0) continue;
       data = (32'h1f3a_5c69 * (row + 1)) & mask;
       if (name == "LINK_POL_DELAY") data = 8 + row % 25;
       expected = longint'(data);
@@ -1210,7 +1246,7 @@ module tb;
     end
     for (int row = 0; row < count; row++) begin
       tb_reg_row(row, name, addr, access, reset, mask, is_volatile);
-      if (access == ACCESS_RW) apb_write_mirrored(addr, reset, 4'hf, error);
+      if (access == ACCESS_RW && tb_reg_plain(row) != 0) apb_write_mirrored(addr, reset, 4'hf, error);
     end
 
     // Every strobe pattern on every RW register, each write read back
@@ -1218,7 +1254,7 @@ module tb;
     for (int strobe = 0; strobe < 16; strobe++) begin
       for (int row = 0; row < count; row++) begin
         tb_reg_row(row, name, addr, access, reset, mask, is_volatile);
-        if (access != ACCESS_RW) continue;
+        if (access != ACCESS_RW || tb_reg_plain(row) == 0) continue;
         data = 32'h9e37_79b9 * (strobe * 128 + row + 1);
         apb_write_mirrored(addr, data, strobe_t'(strobe), error);
         expected = tb_reg_expect(addr);
@@ -1230,7 +1266,7 @@ module tb;
     end
     for (int row = 0; row < count; row++) begin
       tb_reg_row(row, name, addr, access, reset, mask, is_volatile);
-      if (access == ACCESS_RW) apb_write_mirrored(addr, reset, 4'hf, error);
+      if (access == ACCESS_RW && tb_reg_plain(row) != 0) apb_write_mirrored(addr, reset, 4'hf, error);
     end
 
     // The software header agrees with the register map, and so with the design
@@ -1263,8 +1299,10 @@ module tb;
     // Holes, tap writes and the capture regions
     apb_write_mirrored(32'h00c, 1, 4'hf, error);
     check(error, "write to a hole ends with PSLVERR");
-    apb_access(1'b0, 32'h0300, 0, '0, data, error);
+    apb_access(1'b0, 32'h0800, 0, '0, data, error);
     check(error, "read outside every region ends with PSLVERR");
+    apb_access(1'b0, 32'h0314, 0, '0, data, error);
+    check(error, "read of the hole after CDC_SWAP_COUNT ends with PSLVERR");
     apb_access(1'b0, 32'h0714, 0, '0, data, error);
     check(error, "read of a hole in the capture control ends with PSLVERR");
     apb_access(1'b0, 32'h8000, 0, '0, data, error);
@@ -1304,6 +1342,8 @@ module tb;
       reg_read("LINK_POL_DELAY", data);
       check(data == legal_delays[i], $sformatf("LINK_POL_DELAY takes %0d", legal_delays[i]));
     end
+
+    cdc_registers();
 
     // Interrupt enable drives irq_o from a sticky cause
     reg_write("IRQ_ENABLE", 32'hfff);
@@ -2820,6 +2860,7 @@ module tb;
   `include "../dv/tb/test_reports.svh"
   `include "../dv/tb/test_readouts.svh"
   `include "../dv/tb/test_monitors.svh"
+  `include "../dv/tb/test_cdc.svh"
 
   initial begin
     rst_n = 1'b1;
@@ -2847,6 +2888,8 @@ module tb;
       frame_len = N <= 8 ? 2048 : 1024 * ((N * (report_delay + int'(LATENCY) + 4) + 1023) / 1024);
     end
     if (!$value$plusargs("esn0_db=%f", esn0_db)) esn0_db = 0.0;
+    if (!$value$plusargs("dispersion=%f", cdc_dispersion)) cdc_dispersion = 0.0;
+    start_lo_slew = -1;
     $display("%s: SYM_PER_CLK %0d, seed %0d", test_name, N, seed);
 
     // Reset starts with an edge so that the asynchronous reset acts before the first clock
@@ -2858,6 +2901,7 @@ module tb;
     adc_yi = '0;
     adc_yq = '0;
     check(tb_link_open(N, seed) == 0, "link models open");
+    if ($test$plusargs("reach")) cdc_dispersion = cdc_reach();
 
     test_start = 1'b1;
     @(posedge clk);
@@ -2921,6 +2965,12 @@ module tb;
   `TB_TEST(pdl_step)
   `TB_TEST(report_rows)
   `TB_TEST(irq_again)
+  `TB_TEST(cdc_swap)
+  `TB_TEST(cdc_reach)
+  `TB_TEST(cdc_restart)
+  `TB_TEST(cdc_saturate)
+  `TB_TEST(cdc_contention)
+  `TB_TEST(cdc_carrier_step)
 
   `undef TB_TEST
 

@@ -55,7 +55,10 @@ module tdr_cover
     input logic                                    capture_cancel_i,
     input logic                                    capture_passed_i,
     input logic                                    capture_take_first_i,
-    input logic          [$clog2(SYM_PER_CLK)-1:0] capture_lane_i
+    input logic          [$clog2(SYM_PER_CLK)-1:0] capture_lane_i,
+    // cdc status and the valid mark at tr's input
+    input cdc_stat_t                               cdc_stat_i,
+    input logic                                    tr_valid_i
 );
 
   `include "tdr_assert.svh"
@@ -420,6 +423,24 @@ module tdr_cover
              rst_ni)
   `TDR_COVER(capture_done_restart, capture_cancel_i && (capture_state_q_i == CAPTURE_DONE), clk_i,
              rst_ni)
+
+  // cdc: a swap pending, a swap on a live link, a saturated beat, and tr
+  // taking beats marked invalid after a reset or clear, then the first valid one
+  logic tr_valid_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tr_valid_seen_q <= 1'b0;
+    end else begin
+      tr_valid_seen_q <= tr_valid_i;
+    end
+  end
+
+  `TDR_COVER(cdc_swap_pending, cdc_stat_i.swap_pending, clk_i, rst_ni)
+  `TDR_COVER(cdc_swap_in_traffic, cdc_stat_i.swap_done && link_up_i, clk_i, rst_ni)
+  `TDR_COVER(cdc_saturated, cdc_stat_i.saturated, clk_i, rst_ni)
+  `TDR_COVER(tr_invalid_beat, !tr_valid_i, clk_i, rst_ni)
+  `TDR_COVER(tr_first_valid_beat, tr_valid_i && !tr_valid_seen_q, clk_i, rst_ni)
 
   // Reset while waiting
   capture_wait_reset :

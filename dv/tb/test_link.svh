@@ -96,10 +96,12 @@
     end
   endtask
 
-  task automatic account_check(input string what);
+  // shift is where the settled distance should end when the link delay
+  // itself moved, in symbols
+  task automatic account_check(input string what, input real shift = 0.0);
     real settled;
     account_running = 1'b0;
-    settled = account_last_position - account_first_position;
+    settled = account_last_position - account_first_position - shift;
     $display("%s: distance from sent to out %0d to %0d symbols, %0d at the end (%0.3f with the sampling phase), %0d drops and %0d inserts marked %s",
              test_name, account_low - account_first, account_high - account_first,
              account_last - account_first, settled, account_drops, account_inserts, what);
