@@ -38,7 +38,7 @@ UNIT_RANDOM_SEED ?= 7
 UNIT_OUT := $(TDR_ROOT)/build/model/unit
 
 .PHONY: model-lib model-lib-double model-selftest test-model test-model-selftest test-model-ber \
-  test-model-cdc test-unit-tr test-unit-eq test-unit-cpe test-unit-pal test-unit-cdc test-unit phase-model
+  test-model-cdc test-model-chain test-unit-tr test-unit-eq test-unit-cpe test-unit-pal test-unit-cdc test-unit phase-model
 
 model-lib: $(MODEL_LIB)
 model-lib-double: $(MODEL_LIB_DOUBLE)
@@ -64,7 +64,7 @@ $(MODEL_SELFTEST): $(MODEL_DIR)/model_selftest.c $(MODEL_LIB) $(MODEL_HEADERS) $
 
 model-selftest: $(MODEL_SELFTEST)
 
-test-model: test-model-selftest test-model-ber test-model-cdc
+test-model: test-model-selftest test-model-ber test-model-cdc test-model-chain
 
 test-model-selftest: $(MODEL_SELFTEST)
 	$(MODEL_SELFTEST)
@@ -92,6 +92,24 @@ test-model-cdc: $(MODEL_BUILD)/cdc_selftest_fixed $(MODEL_BUILD)/cdc_selftest_do
 	@status=0; \
 	$(MODEL_BUILD)/cdc_selftest_double || status=1; \
 	$(MODEL_BUILD)/cdc_selftest_fixed || status=1; \
+	exit $$status
+
+# cdc in the chain model, in both builds: the zero-dispersion delay between
+# fe and tr, table loads and a swap at its exact block, soft restart and the
+# saturation count
+CHAIN_SELFTEST := $(MODEL_DIR)/chain_selftest.c
+
+$(MODEL_BUILD)/chain_selftest_fixed: $(CHAIN_SELFTEST) $(MODEL_LIB) $(MODEL_HEADERS)
+	$(MODEL_CC) $(MODEL_CFLAGS) -I$(MODEL_DIR) $(CHAIN_SELFTEST) $(MODEL_LIB) $(MODEL_LIBS) -o $@
+
+$(MODEL_BUILD)/chain_selftest_double: $(CHAIN_SELFTEST) $(MODEL_LIB_DOUBLE) $(MODEL_HEADERS)
+	$(MODEL_CC) $(MODEL_CFLAGS) -DTDR_MODEL_DOUBLE -I$(MODEL_DIR) $(CHAIN_SELFTEST) $(MODEL_LIB_DOUBLE) \
+	  -Wl,-rpath,$(MODEL_BUILD) $(MODEL_LIBS) -o $@
+
+test-model-chain: $(MODEL_BUILD)/chain_selftest_fixed $(MODEL_BUILD)/chain_selftest_double
+	@status=0; \
+	$(MODEL_BUILD)/chain_selftest_double || status=1; \
+	$(MODEL_BUILD)/chain_selftest_fixed || status=1; \
 	exit $$status
 
 # One simulation per line of the run list; a run that cannot start fails

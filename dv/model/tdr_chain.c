@@ -7,6 +7,7 @@ struct tdr_model {
   tdr_model_ctl_t ctl_in;
 
   tdr_fe_t *fe;
+  tdr_cdc_t *cdc;
   tdr_tr_t *tr;
   tdr_ctl_t *ctl;
   tdr_eq_t *eq;
@@ -18,6 +19,7 @@ struct tdr_model {
 
   /* Outputs each unit shows in the current clock */
   tdr_fe_out_t fe_out;
+  tdr_cdc_out_t cdc_out;
   tdr_tr_out_t tr_out;
   tdr_tr_out_t tag;
   tdr_eq_out_t eq_out;
@@ -29,6 +31,7 @@ struct tdr_model {
 
   /* Inputs, kept here because they are large */
   tdr_fe_in_t fe_in;
+  tdr_cdc_in_t cdc_in;
   tdr_tr_in_t tr_in;
   tdr_ctl_in_t ctl_step_in;
   tdr_eq_in_t eq_in;
@@ -39,6 +42,10 @@ struct tdr_model {
   tdr_dif_in_t dif_in;
 
   tdr_model_standin_t standin;
+
+  /* cdc events since reset */
+  uint32_t cdc_swaps;
+  uint64_t cdc_saturated;
 };
 
 static void chain_clear_outputs(tdr_model_t *m)
@@ -46,6 +53,7 @@ static void chain_clear_outputs(tdr_model_t *m)
   memset(&m->fe_out, 0, sizeof(m->fe_out));
   m->fe_out.gain_x = 4096;
   m->fe_out.gain_y = 4096;
+  memset(&m->cdc_out, 0, sizeof(m->cdc_out));
   memset(&m->tr_out, 0, sizeof(m->tr_out));
   m->tr_out.synth_word = 1u << 23;
   memset(&m->tag, 0, sizeof(m->tag));
@@ -60,6 +68,7 @@ static void chain_clear_outputs(tdr_model_t *m)
 void tdr_model_reset(tdr_model_t *m)
 {
   tdr_fe_reset(m->fe);
+  tdr_cdc_reset(m->cdc);
   tdr_tr_reset(m->tr);
   tdr_ctl_reset(m->ctl, &m->cfg.gen);
   tdr_eq_reset(m->eq);
@@ -72,6 +81,8 @@ void tdr_model_reset(tdr_model_t *m)
   memset(&m->ctl_in, 0, sizeof(m->ctl_in));
   m->ctl_in.shadow = m->cfg.gen;
   m->ctl_in.link = m->cfg.link;
+  m->cdc_swaps = 0;
+  m->cdc_saturated = 0;
 }
 
 tdr_model_t *tdr_model_new(int sym_per_clk, const tdr_model_cfg_t *cfg)
@@ -89,6 +100,7 @@ tdr_model_t *tdr_model_new(int sym_per_clk, const tdr_model_cfg_t *cfg)
     tdr_link_cfg_default(&m->cfg.link);
   }
   m->fe = tdr_fe_new(sym_per_clk);
+  m->cdc = tdr_cdc_new(sym_per_clk);
   m->tr = tdr_tr_new(sym_per_clk);
   m->ctl = tdr_ctl_new(sym_per_clk, &m->cfg.gen);
   m->eq = tdr_eq_new(sym_per_clk);
@@ -107,6 +119,7 @@ void tdr_model_free(tdr_model_t *m)
     return;
   }
   tdr_fe_free(m->fe);
+  tdr_cdc_free(m->cdc);
   tdr_tr_free(m->tr);
   tdr_ctl_free(m->ctl);
   tdr_eq_free(m->eq);
@@ -133,6 +146,16 @@ const tdr_tr_out_t *tdr_model_tr_out(const tdr_model_t *m) { return &m->tr_out; 
 const tdr_eq_out_t *tdr_model_eq_out(const tdr_model_t *m) { return &m->eq_out; }
 const tdr_cpe_out_t *tdr_model_cpe_out(const tdr_model_t *m) { return &m->cpe_out; }
 const tdr_det_out_t *tdr_model_det_out(const tdr_model_t *m) { return &m->det_out; }
+const tdr_fe_out_t *tdr_model_fe_out(const tdr_model_t *m) { return &m->fe_out; }
+const tdr_cdc_out_t *tdr_model_cdc_out(const tdr_model_t *m) { return &m->cdc_out; }
+
+uint32_t tdr_model_cdc_swaps(const tdr_model_t *m) { return m->cdc_swaps; }
+uint64_t tdr_model_cdc_saturated(const tdr_model_t *m) { return m->cdc_saturated; }
+
+void tdr_model_cdc_entry(const tdr_model_t *m, int standby, int bin, int *re, int *im)
+{
+  tdr_cdc_table_entry(m->cdc, standby, bin, re, im);
+}
 
 void tdr_model_status(const tdr_model_t *m, tdr_model_status_t *status)
 {
@@ -179,8 +202,15 @@ void tdr_model_step(tdr_model_t *m, const int8_t adc[TDR_ADC_LANES][TDR_MAX_SAMP
   fe_in->cfg_load = load;
   fe_in->clear = ctl->clear;
 
+  /* cdc takes no clear, so a soft restart keeps its data, marks and tables */
+  tdr_cdc_in_t *cdc_in = &m->cdc_in;
+  cdc_in->valid = m->fe_out.valid;
+  cdc_in->data = m->fe_out.data;
+  cdc_in->req = m->ctl_in.cmd.cdc_req;
+
   tdr_tr_in_t *tr_in = &m->tr_in;
-  tr_in->data = m->fe_out.data;
+  tr_in->valid = m->cdc_out.valid;
+  tr_in->data = m->cdc_out.data;
   tr_in->cfg_pend = ctl->cfg_pend.tr;
   tr_in->cfg_load = load;
   tr_in->clear = ctl->clear;
@@ -258,6 +288,7 @@ void tdr_model_step(tdr_model_t *m, const int8_t adc[TDR_ADC_LANES][TDR_MAX_SAMP
   /* The clock edge */
   m->tag = m->tr_out;
   tdr_fe_step(m->fe, fe_in, &m->fe_out);
+  tdr_cdc_step(m->cdc, cdc_in, &m->cdc_out);
   tdr_tr_step(m->tr, tr_in, &m->tr_out);
   tdr_eq_step(m->eq, eq_in, &m->eq_out);
   tdr_pal_step(m->pal, pal_in, &m->pal_out);
@@ -266,6 +297,8 @@ void tdr_model_step(tdr_model_t *m, const int8_t adc[TDR_ADC_LANES][TDR_MAX_SAMP
   tdr_det_step(m->det, det_in, &m->det_out);
   tdr_dif_step(m->dif, dif_in, &m->dif_out);
   tdr_ctl_step(m->ctl, ctl_in);
+  m->cdc_swaps += (uint32_t)m->cdc_out.swap_done;
+  m->cdc_saturated += (uint64_t)m->cdc_out.saturated;
 
   /* Stand-ins rewrite the fresh outputs before anyone reads them */
   if (m->standin.tr != NULL) {

@@ -86,10 +86,12 @@ int tdr_dif_latency(int sym_per_clk) { (void)sym_per_clk; return 3; }
 
 int tdr_total_latency(int n)
 {
-  return tdr_fe_latency(n) + tdr_tr_latency(n) + tdr_ctl_latency(n) + tdr_eq_latency(n) +
-         tdr_pal_latency(n) + tdr_foe_latency(n) + tdr_cpe_latency(n) + tdr_det_latency(n) +
-         tdr_dif_latency(n);
+  return tdr_fe_latency(n) + tdr_cdc_latency(n) + tdr_tr_latency(n) + tdr_ctl_latency(n) +
+         tdr_eq_latency(n) + tdr_pal_latency(n) + tdr_foe_latency(n) + tdr_cpe_latency(n) +
+         tdr_det_latency(n) + tdr_dif_latency(n);
 }
+
+int tdr_tr_synth_delay(int n) { return TDR_SYNTH_RESPONSE + tdr_fe_latency(n) + tdr_cdc_latency(n); }
 
 int tdr_eq_update_lanes(int sym_per_clk) { return sym_per_clk >= 16 ? 4 : 2; }
 

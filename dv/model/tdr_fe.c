@@ -336,6 +336,7 @@ void tdr_fe_step(tdr_fe_t *fe, const tdr_fe_in_t *in, tdr_fe_out_t *out)
   }
 
   memset(out, 0, sizeof(*out));
+  out->valid = b >= 0;
   for (int j = 0; j < samples; j++) {
     out->data.x[j].re = (tdr_num_t)result[0][j];
     out->data.x[j].im = (tdr_num_t)result[1][j];

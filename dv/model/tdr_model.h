@@ -92,6 +92,7 @@ typedef struct {
   unsigned block_log2;
   unsigned lo_enable;
   unsigned lo_shift;
+  unsigned lo_slew;
 } tdr_foe_cfg_t;
 
 typedef struct {
@@ -206,6 +207,7 @@ typedef struct {
   int clear;
 } tdr_fe_in_t;
 typedef struct {
+  int valid;
   tdr_smp_beat_t data;
   int los;
   unsigned power;
@@ -260,6 +262,7 @@ void tdr_cdc_table_entry(const tdr_cdc_t *unit, int standby, int bin, int *re, i
 /* tdr_tr */
 typedef struct tdr_tr tdr_tr_t;
 typedef struct {
+  int valid;
   tdr_smp_beat_t data;
   tdr_tr_cfg_t cfg_pend;
   int cfg_load;
@@ -452,6 +455,8 @@ typedef struct {
   int soft_restart;
   /* eq's snapshot_i in this clock, the clock in which mon's snapshot_o is high */
   int snapshot;
+  /* cdc's req_i in this clock, as csr drives it */
+  tdr_cdc_req_t cdc_req;
 } tdr_model_cmd_t;
 
 typedef struct {
@@ -525,6 +530,18 @@ const tdr_tr_out_t *tdr_model_tr_out(const tdr_model_t *model);
 const tdr_eq_out_t *tdr_model_eq_out(const tdr_model_t *model);
 const tdr_cpe_out_t *tdr_model_cpe_out(const tdr_model_t *model);
 const tdr_det_out_t *tdr_model_det_out(const tdr_model_t *model);
+const tdr_fe_out_t *tdr_model_fe_out(const tdr_model_t *model);
+const tdr_cdc_out_t *tdr_model_cdc_out(const tdr_model_t *model);
+
+/*
+ * cdc's events since the last tdr_model_reset: swaps done (CDC_SWAP_COUNT,
+ * which wraps at 32 bits) and output beats with the saturation pulse, the
+ * count behind CNT_CDC_SATURATED before any CNT_CLEAR
+ */
+uint32_t tdr_model_cdc_swaps(const tdr_model_t *model);
+uint64_t tdr_model_cdc_saturated(const tdr_model_t *model);
+/* Entry of cdc's active (0) or standby (1) table as it stands for the next step */
+void tdr_model_cdc_entry(const tdr_model_t *model, int standby, int bin, int *re, int *im);
 
 /*
  * Stand-ins for loss studies, and for a mark that a test also forces on the
@@ -557,6 +574,10 @@ int tdr_cpe_latency(int sym_per_clk);
 int tdr_det_latency(int sym_per_clk);
 int tdr_dif_latency(int sym_per_clk);
 int tdr_total_latency(int sym_per_clk);
+/* Clocks from a synthesizer word's edge to the ADC block it first times */
+#define TDR_SYNTH_RESPONSE 4
+/* Clocks from a synthesizer word's edge to the first beat it affects at tr's input */
+int tdr_tr_synth_delay(int sym_per_clk);
 int tdr_eq_update_lanes(int sym_per_clk);
 /* Clocks from a beat leaving eq to the return of its carrier phase */
 int tdr_return_delay(int sym_per_clk);

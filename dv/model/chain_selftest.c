@@ -1,0 +1,427 @@
+/* Checks of cdc in the chain model, in either build */
+#include <stdio.h>
+
+#include "tdr_model_int.h"
+
+#ifdef TDR_MODEL_DOUBLE
+#define BUILD " double"
+/* Both transforms in double precision differ from a pure delay by far less than an LSB */
+#define DELAY_WORST 1e-9
+#define DELAY_MS 1e-18
+#else
+#define BUILD ""
+#define DELAY_WORST 1.0
+/* Rounding of the zero-dispersion table, mean square per component */
+#define DELAY_MS 0.07
+#endif
+
+#define ADC_RMS 32.0
+#define HISTORY 2048
+
+static int passed;
+static int failed;
+
+static void check(int ok, const char *name, const char *detail)
+{
+  if (ok) {
+    passed++;
+  } else {
+    failed++;
+  }
+  printf("%s %s%s: %s\n", ok ? "pass" : "FAIL", name, BUILD, detail);
+}
+
+/* The chain with its ports logged by cycle, cycle 0 being the first after reset */
+typedef struct {
+  int n;
+  tdr_model_t *model;
+  tdr_model_ctl_t ctl;
+  tdr_rng_t rng;
+  int64_t cycle;
+  int fe_valid[HISTORY];
+  tdr_smp_beat_t *fe_data;
+  tdr_cdc_out_t *cdc;
+} run_t;
+
+static void run_new(run_t *run, int n, uint64_t seed)
+{
+  memset(run, 0, sizeof(*run));
+  run->n = n;
+  run->model = tdr_model_new(n, NULL);
+  tdr_gen_cfg_reset(&run->ctl.shadow, n);
+  tdr_link_cfg_default(&run->ctl.link);
+  tdr_rng_seed(&run->rng, seed);
+  run->fe_data = calloc(HISTORY, sizeof(tdr_smp_beat_t));
+  run->cdc = calloc(HISTORY, sizeof(tdr_cdc_out_t));
+}
+
+static void run_free(run_t *run)
+{
+  tdr_model_free(run->model);
+  free(run->fe_data);
+  free(run->cdc);
+}
+
+/* One clock with the command cmd; the ports of the next cycle are logged */
+static void run_step(run_t *run, const tdr_model_cmd_t *cmd)
+{
+  static int8_t adc[TDR_ADC_LANES][TDR_MAX_SAMPLES];
+  tdr_model_out_t out;
+  for (int lane = 0; lane < TDR_ADC_LANES; lane++) {
+    for (int j = 0; j < 2 * run->n; j++) {
+      double value = round(ADC_RMS * tdr_rng_gauss(&run->rng));
+      adc[lane][j] = (int8_t)(value > 127 ? 127 : (value < -128 ? -128 : value));
+    }
+  }
+  if (cmd != NULL) {
+    run->ctl.cmd = *cmd;
+  } else {
+    memset(&run->ctl.cmd, 0, sizeof(run->ctl.cmd));
+  }
+  tdr_model_set_ctl(run->model, &run->ctl);
+  tdr_model_step(run->model, (const int8_t(*)[TDR_MAX_SAMPLES])adc, &out);
+  run->cycle++;
+  int64_t slot = run->cycle % HISTORY;
+  run->fe_valid[slot] = tdr_model_fe_out(run->model)->valid;
+  run->fe_data[slot] = tdr_model_fe_out(run->model)->data;
+  run->cdc[slot] = *tdr_model_cdc_out(run->model);
+}
+
+static void run_idle(run_t *run, int clocks)
+{
+  for (int i = 0; i < clocks; i++) {
+    run_step(run, NULL);
+  }
+}
+
+/* fe's sample at block position p of the block that leaves cdc in cycle u */
+static tdr_cplx_t block_sample(const run_t *run, int64_t u, int p)
+{
+  int64_t beat = u - tdr_cdc_latency(run->n);
+  int samples = 2 * run->n;
+  if (p < samples) {
+    beat--;
+  } else {
+    p -= samples;
+  }
+  static const tdr_cplx_t zero;
+  if (beat < 1) {
+    return zero;
+  }
+  return run->fe_data[beat % HISTORY].x[p];
+}
+
+/* Whether cdc's valid mark in cycle u is that of fe's beats c and c - 1 */
+static int valid_follows(const run_t *run, int64_t u)
+{
+  int64_t beat = u - tdr_cdc_latency(run->n);
+  int expected = beat >= 1 && run->fe_valid[beat % HISTORY] && run->fe_valid[(beat - 1) % HISTORY];
+  return run->cdc[u % HISTORY].valid == expected;
+}
+
+/*
+ * Distance of cdc's x output in cycle u from sign times the delayed input:
+ * sample m is block position N + m
+ */
+static void delay_error(const run_t *run, int64_t u, int sign, double *worst, double *square)
+{
+  const tdr_cdc_out_t *out = &run->cdc[u % HISTORY];
+  *worst = 0.0;
+  *square = 0.0;
+  for (int m = 0; m < 2 * run->n; m++) {
+    tdr_cplx_t want = block_sample(run, u, run->n + m);
+    double re = (double)out->data.x[m].re - sign * (double)want.re;
+    double im = (double)out->data.x[m].im - sign * (double)want.im;
+    *worst = fmax(*worst, fmax(fabs(re), fabs(im)));
+    *square += re * re + im * im;
+  }
+  *square /= 4.0 * run->n;
+}
+
+/* Both table entries of bin k at gain (-j)^k times scale */
+static void zero_entry(int k, double scale, int *re, int *im)
+{
+  static const int quarter_re[4] = {16384, 0, -16384, 0};
+  static const int quarter_im[4] = {0, -16384, 0, 16384};
+  *re = (int)lround(scale * quarter_re[k % 4]);
+  *im = (int)lround(scale * quarter_im[k % 4]);
+}
+
+static tdr_model_cmd_t write_cmd(int index, int re, int im)
+{
+  tdr_model_cmd_t cmd;
+  memset(&cmd, 0, sizeof(cmd));
+  cmd.cdc_req.write = 1;
+  cmd.cdc_req.index = (unsigned)index;
+  cmd.cdc_req.re = re;
+  cmd.cdc_req.im = im;
+  return cmd;
+}
+
+/*
+ * From reset the zero-dispersion table makes cdc a pure delay of
+ * cdc_latency(N) clocks and N samples between fe and tr, with the valid mark
+ * of both beats of the block, and tr reads cdc's output.
+ */
+static void test_zero_delay(int n)
+{
+  run_t run;
+  run_new(&run, n, 11 + (uint64_t)n);
+  int clocks = 200 + 4 * tdr_cdc_latency(n);
+  int valid_wrong = 0;
+  int64_t first_valid = -1;
+  long beats = 0;
+  double worst = 0.0;
+  double square = 0.0;
+  for (int i = 0; i < clocks; i++) {
+    run_step(&run, NULL);
+    int64_t u = run.cycle;
+    const tdr_cdc_out_t *out = &run.cdc[u % HISTORY];
+    valid_wrong += !valid_follows(&run, u);
+    if (out->valid && first_valid < 0) {
+      first_valid = u;
+    }
+    if (out->valid) {
+      double beat_worst;
+      double beat_square;
+      delay_error(&run, u, 1, &beat_worst, &beat_square);
+      worst = fmax(worst, beat_worst);
+      square += beat_square;
+      beats++;
+    }
+  }
+  square /= beats > 0 ? (double)beats : 1.0;
+
+  /* fe's first valid beat leaves in cycle fe_latency, and cdc's first is fe's second */
+  int64_t expected_first = tdr_fe_latency(n) + 1 + tdr_cdc_latency(n);
+  char detail[200];
+  snprintf(detail, sizeof(detail), "valid_o from cycle %lld (expected %lld), %d cycles with the wrong mark",
+           (long long)first_valid, (long long)expected_first, valid_wrong);
+  char name[64];
+  snprintf(name, sizeof(name), "chain_cdc_valid N=%d", n);
+  check(first_valid == expected_first && valid_wrong == 0, name, detail);
+
+  snprintf(detail, sizeof(detail), "%ld beats, largest error %.3g LSB, mean square %.4g LSB^2 per component",
+           beats, worst, square);
+  snprintf(name, sizeof(name), "chain_zero_table_delay N=%d", n);
+#ifdef TDR_MODEL_DOUBLE
+  check(beats > 100 && worst < DELAY_WORST && square < DELAY_MS, name, detail);
+#else
+  check(beats > 100 && worst <= DELAY_WORST && square <= DELAY_MS && (n != 4 || worst == 0.0), name, detail);
+#endif
+  run_free(&run);
+}
+
+/*
+ * A negated zero-dispersion table is loaded through the table port and
+ * swapped in. Every valid output beat before cycle t + F + 5 of a swap
+ * command in cycle t must be the delayed input, and every one from then on
+ * its negative. Writes and reads meet the swap as cdc's contention table
+ * says, and a soft restart leaves tables, data and marks alone.
+ */
+static void test_swap(int n)
+{
+  run_t run;
+  run_new(&run, n, 23 + (uint64_t)n);
+  int bins = 4 * n;
+  int stages = tdr_cdc_stages(n);
+  char detail[240];
+  char name[64];
+  run_idle(&run, 40);
+
+  /* Load the standby table, bin 1 with the wrong sign for now */
+  for (int k = 0; k < bins; k++) {
+    int re;
+    int im;
+    zero_entry(k, k == 1 ? 1.0 : -1.0, &re, &im);
+    tdr_model_cmd_t cmd = write_cmd(k, re, im);
+    run_step(&run, &cmd);
+  }
+
+  /* Read it back, each entry in the cycle after its request */
+  int read_wrong = 0;
+  for (int k = 0; k < bins; k++) {
+    tdr_model_cmd_t cmd;
+    memset(&cmd, 0, sizeof(cmd));
+    cmd.cdc_req.read_standby = 1;
+    cmd.cdc_req.index = (unsigned)k;
+    run_step(&run, &cmd);
+    int re;
+    int im;
+    zero_entry(k, k == 1 ? 1.0 : -1.0, &re, &im);
+    const tdr_cdc_out_t *out = &run.cdc[run.cycle % HISTORY];
+    read_wrong += out->coef_re != re || out->coef_im != im;
+  }
+  snprintf(name, sizeof(name), "chain_cdc_table_read N=%d", n);
+  snprintf(detail, sizeof(detail), "%d of %d standby entries read back wrong", read_wrong, bins);
+  check(read_wrong == 0, name, detail);
+  run_idle(&run, 3);
+
+  /* Swap in cycle t with bin 1 corrected in the same cycle */
+  int64_t t = run.cycle;
+  int re;
+  int im;
+  zero_entry(1, -1.0, &re, &im);
+  tdr_model_cmd_t cmd = write_cmd(1, re, im);
+  cmd.cdc_req.swap = 1;
+  run_step(&run, &cmd);
+  int pending_right = run.cdc[(t + 1) % HISTORY].swap_pending && !run.cdc[(t + 1) % HISTORY].swap_done;
+
+  /* While pending: a second swap, and a write and a read of the active table at bin 2 */
+  memset(&cmd, 0, sizeof(cmd));
+  cmd.cdc_req.swap = 1;
+  cmd.cdc_req.write = 1;
+  cmd.cdc_req.index = 2;
+  cmd.cdc_req.re = 1234;
+  cmd.cdc_req.im = -4321;
+  run_step(&run, &cmd);
+  const tdr_cdc_out_t *done = &run.cdc[(t + 2) % HISTORY];
+  int old_re;
+  int old_im;
+  zero_entry(2, 1.0, &old_re, &old_im);
+  int done_right = done->swap_done && !done->swap_pending;
+  int read_old = done->coef_re == old_re && done->coef_im == old_im;
+  run_idle(&run, 2 * stages + 40);
+
+  int swaps_once = 0;
+  for (int64_t u = t + 1; u <= run.cycle; u++) {
+    swaps_once += run.cdc[u % HISTORY].swap_done;
+  }
+  snprintf(name, sizeof(name), "chain_cdc_swap_port N=%d", n);
+  snprintf(detail, sizeof(detail),
+           "pending in t+1 %d, done in t+2 %d, active read in t+1 old %d, swap_done pulses %d, swap count %u",
+           pending_right, done_right, read_old, swaps_once, tdr_model_cdc_swaps(run.model));
+  check(pending_right && done_right && read_old && swaps_once == 1 && tdr_model_cdc_swaps(run.model) == 1, name,
+        detail);
+
+  /* Tables after the exchange */
+  int table_wrong = 0;
+  for (int k = 0; k < bins; k++) {
+    int active_re;
+    int active_im;
+    int standby_re;
+    int standby_im;
+    tdr_model_cdc_entry(run.model, 0, k, &active_re, &active_im);
+    tdr_model_cdc_entry(run.model, 1, k, &standby_re, &standby_im);
+    zero_entry(k, -1.0, &re, &im);
+    table_wrong += active_re != re || active_im != im;
+    zero_entry(k, 1.0, &re, &im);
+    if (k == 2) {
+      re = 1234;
+      im = -4321;
+    }
+    table_wrong += standby_re != re || standby_im != im;
+  }
+  snprintf(name, sizeof(name), "chain_cdc_swap_contention N=%d", n);
+  snprintf(detail, sizeof(detail), "%d entries differ from the write in the swap cycle and the one while pending",
+           table_wrong);
+  check(table_wrong == 0, name, detail);
+
+  /* A soft restart in the middle of the new table's run */
+  memset(&cmd, 0, sizeof(cmd));
+  cmd.soft_restart = 1;
+  run_step(&run, &cmd);
+  run_idle(&run, 3 * tdr_cdc_latency(n) + 40);
+  int restart_wrong = 0;
+  for (int k = 0; k < bins; k++) {
+    tdr_model_cdc_entry(run.model, 0, k, &re, &im);
+    int want_re;
+    int want_im;
+    zero_entry(k, -1.0, &want_re, &want_im);
+    restart_wrong += re != want_re || im != want_im;
+  }
+
+  /* Every valid beat on the right side of the swap, and the marks through the restart */
+  int64_t first_new = t + stages + 5;
+  int wrong_side = 0;
+  int valid_wrong = 0;
+  long before = 0;
+  long after = 0;
+  int gap = 0;
+  double worst = 0.0;
+  for (int64_t u = 40; u <= run.cycle; u++) {
+    valid_wrong += !valid_follows(&run, u);
+    const tdr_cdc_out_t *out = &run.cdc[u % HISTORY];
+    if (!out->valid) {
+      gap += u > first_new;
+      continue;
+    }
+    double plus_worst;
+    double plus_square;
+    double minus_worst;
+    double minus_square;
+    delay_error(&run, u, 1, &plus_worst, &plus_square);
+    delay_error(&run, u, -1, &minus_worst, &minus_square);
+    int is_new = minus_square < plus_square;
+    wrong_side += is_new != (u >= first_new);
+    worst = fmax(worst, is_new ? minus_worst : plus_worst);
+    before += u < first_new;
+    after += u >= first_new;
+  }
+  snprintf(name, sizeof(name), "chain_cdc_swap_block N=%d", n);
+  snprintf(detail, sizeof(detail),
+           "first new beat expected in cycle t+F+5 = t+%d: %ld beats before, %ld after, %d on the wrong side, "
+           "largest error %.3g LSB",
+           stages + 5, before, after, wrong_side, worst);
+  check(before > 30 && after > 30 && wrong_side == 0 && worst <= DELAY_WORST + 1.0, name, detail);
+
+  snprintf(name, sizeof(name), "chain_cdc_soft_restart N=%d", n);
+  snprintf(detail, sizeof(detail),
+           "%d table entries changed, %d cycles with the wrong valid mark, %d invalid cycles after the swap, swap "
+           "count %u",
+           restart_wrong, valid_wrong, gap, tdr_model_cdc_swaps(run.model));
+  check(restart_wrong == 0 && valid_wrong == 0 && gap > 0 && tdr_model_cdc_swaps(run.model) == 1, name, detail);
+  run_free(&run);
+}
+
+/* A table of gain 1.99 saturates the output, and each such beat is counted once */
+static void test_saturation(int n)
+{
+  run_t run;
+  run_new(&run, n, 37 + (uint64_t)n);
+  run_idle(&run, 120);
+  for (int k = 0; k < 4 * n; k++) {
+    int re;
+    int im;
+    zero_entry(k, 1.99, &re, &im);
+    tdr_model_cmd_t cmd = write_cmd(k, re, im);
+    cmd.cdc_req.swap = k == 4 * n - 1;
+    run_step(&run, &cmd);
+  }
+  uint64_t start = tdr_model_cdc_saturated(run.model);
+  int64_t first = run.cycle + 1;
+  run_idle(&run, 200);
+  long pulses = 0;
+  long without_valid = 0;
+  for (int64_t u = first; u <= run.cycle; u++) {
+    pulses += run.cdc[u % HISTORY].saturated;
+    without_valid += run.cdc[u % HISTORY].saturated && !run.cdc[u % HISTORY].valid;
+  }
+  uint64_t counted = tdr_model_cdc_saturated(run.model) - start;
+  char name[64];
+  char detail[200];
+  snprintf(name, sizeof(name), "chain_cdc_saturation N=%d", n);
+  snprintf(detail, sizeof(detail), "%ld saturated beats in 200 cycles, %llu counted, %ld without valid_o", pulses,
+           (unsigned long long)counted, without_valid);
+#ifdef TDR_MODEL_DOUBLE
+  /* The double build never saturates */
+  check(pulses == 0 && counted == 0, name, detail);
+#else
+  check(pulses > 100 && counted == (uint64_t)pulses && without_valid == 0, name, detail);
+#endif
+  run_free(&run);
+}
+
+int main(void)
+{
+  static const int sizes[] = {4, 8, 16, 32, 64};
+  for (size_t i = 0; i < sizeof(sizes) / sizeof(sizes[0]); i++) {
+    test_zero_delay(sizes[i]);
+  }
+  test_swap(4);
+  test_swap(8);
+  test_swap(64);
+  test_saturation(8);
+  printf("chain selftest%s: %d passed, %d failed\n", BUILD, passed, failed);
+  return failed != 0;
+}
