@@ -317,7 +317,7 @@ void tb_model_reset(int active) {
  * A write and a swap can meet in one clock, a read comes alone.
  */
 void tb_model_cdc_request(int write, int swap, int read_standby, int index, int re, int im) {
-  tdr_cdc_req_t *req = &tb.ctl.cdc;
+  tdr_cdc_req_t *req = &tb.ctl.cmd.cdc_req;
   if (write) {
     req->write = 1;
     req->index = (unsigned)index;
@@ -335,7 +335,7 @@ uint32_t tb_model_cdc_entry(int standby, int bin) {
   int re = 0;
   int im = 0;
   if (!tb.model || bin >= 4 * tb.sym_per_clk) return 0;
-  tdr_cdc_table_entry(tdr_model_cdc(tb.model), standby, bin, &re, &im);
+  tdr_model_cdc_entry(tb.model, standby, bin, &re, &im);
   return ((uint32_t)(uint16_t)im << 16) | (uint16_t)re;
 }
 
@@ -449,7 +449,6 @@ void tb_link_adc(long long cycle, int synth_word, int lo_word, int frame_valid, 
   tb.steps_since_reset++;
   tb.expect_valid = 1;
   memset(&tb.ctl.cmd, 0, sizeof(tb.ctl.cmd));
-  memset(&tb.ctl.cdc, 0, sizeof(tb.ctl.cdc));
   count_cdc();
 
   int track = tdr_model_tr_out(tb.model)->track_lost;
