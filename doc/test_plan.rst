@@ -267,7 +267,7 @@ The soft restart check counts from the CTRL write. csr hands the command to
 ctl in the second access clock t, ctl raises ``clear`` in t + 1, and every
 beat inside the datapath at that edge is dropped. fe and tr then refill, so
 the first valid output beat must appear in clock t + L + 2, where
-L = ``total_latency(N)`` (175 clocks at N = 8). That beat was tagged while the
+L = ``total_latency(N)`` (197 clocks at N = 8). That beat was tagged while the
 state was still ACQ_RESET, so its TUSER has the not-locked flag set and the
 search flag clear. Every test that brings up a link does a soft restart
 during bring-up, where the output has not been valid yet and the same clock
@@ -329,7 +329,8 @@ target is at most 3.8e-3.
        links run again with ``+no_slips`` in ``test-long``
    * - registers
      - every register of the map, read in reset, after reset and after
-       writes, with strobes, holes, reserved regions and the interrupt
+       writes, with strobes, holes, reserved regions and the interrupt, and
+       the dispersion equalizer's table window
      - reset values, access types, PSTRB, PSLVERR, header agrees with the
        map, PREADY low in reset, access in the first clock after reset,
        LINK_POL_DELAY refuses every word other than 0 and 8 to 32. Every
@@ -930,8 +931,8 @@ applied angle would put the two-stage estimate about 48 units high.
 Dispersion equalizer
 ~~~~~~~~~~~~~~~~~~~~
 
-tdr_cdc is not yet instantiated in tdr_top, so it is verified alone. The
-model self-test of the unit (``make -f dv/model/model.mk test-model-cdc``,
+tdr_cdc is verified alone first and then in the chain (see Dispersion
+equalizer in the chain below). The model self-test of the unit (``make -f dv/model/model.mk test-model-cdc``,
 part of ``ci-model``) runs at every N from 4 to 64 in both builds:
 
 * The double build matches the reference below within 1e-9 LSB for random
@@ -1041,6 +1042,109 @@ a gain of 2.83, so the kept output is near zero. Bin 0 is then (-32768,
 smaller sizes the same block gives at most half of it. The testbench works
 out this product sum itself and requires the model to flag none of the four
 blocks.
+
+Dispersion equalizer in the chain
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the chain cdc sits between fe and tr, and the model has it in the same
+place. The register mirror hands the table port to the model in the clocks
+that the register map gives: a CDC_COEF read and a CDC_CTRL.SWAP in the
+first access clock, a CDC_COEF write in the second. The write keeps the
+bytes of the standby entry whose strobe is low. Every CDC_COEF read in every
+test is compared with the model's table as it stood in the first access
+clock, and every output beat with the model's beat, so a table that differs
+in one bin shows up in the data as well.
+
+A test runs on a fiber link when ``+dispersion`` (ps/nm) or ``+reach`` is
+given. The line then applies that dispersion, and ``start_link`` writes the
+table of ``sw/tdr_cdc_table.c`` for it over APB between the reset and the
+soft restart of the bring-up, swaps it in and reads both tables back. The
+reach runs take 0.6 of the reach that ``tdr_cdc_reach_ps_nm`` gives (762
+ps/nm at N = 8), because the present formula leaves no margin and 0.6 of it
+keeps the wrap 30 dB down at N = 8. The fraction is the one constant
+``CDC_REACH_FRACTION`` in ``dv/tb/test_cdc.svh``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 50 26 10
+
+   * - test
+     - stimulus
+     - pass
+     - runs
+   * - cdc_swap
+     - PM-QPSK with the use-case impairments at 12 dB on a 150 ps/nm fiber
+       (``+swap_ps_nm``), up on the reset table, whose residual eq takes
+       up. The 150 ps/nm table is loaded and swapped in, then the
+       zero-dispersion table, each on the live link
+     - BER within the target before and after each swap, the link up
+       throughout, no slip mark, every sent symbol accounted for with the
+       settled distance back within half a symbol, frame marks, both tables
+       read back, CDC_SWAP_COUNT and SWAP_DONE, model match
+     - CI
+   * - cdc_contention
+     - PM-QPSK at 14 dB on a 100 ps/nm fiber. A swap, a read and a write
+       each in the first clock after a reset, then on the live link with
+       back-to-back transfers: a CDC_COEF write followed by the swap, the
+       swap followed by a write, the swap followed by a read of either
+       table, two swaps, a CDC_INDEX write followed by two reads, a read at
+       INDEX 255, a W1C of SWAP_DONE right after its swap, and a swap in the
+       clock of a soft restart
+     - the outcome of each row of the interface specification's table,
+       every read equal to the model, both tables read back after each row,
+       BER within the target at the end, model match
+     - CI
+   * - cdc_reach
+     - the format of ``+format`` at the reach with the use-case impairments,
+       the carrier offset at +/-0.098 Rs (``+offset_sign``), at the Es/N0
+       of the format's traffic run (12 dB, 18 dB in the 16-point formats),
+       PS-QPSK on D = 16 and PM-2-PPM-QPSK on D = 9
+     - BER within the target over 50,000 symbols, no slip, frames, model
+       match
+     - CI with one sign per format, the other signs and PM-QPSK at N = 64
+       in ``test-long``
+   * - cdc_carrier_step
+     - PM-2-PPM-QPSK at the reach with the LO loop on and FOE_LO_SLEW from
+       the dispersion as foe's specification chooses it. A switch to PM-QPSK
+       is armed four frames ahead, then the far-end carrier steps from 0.02
+       to 0.098 Rs
+     - the commit on the first symbol of its frame with the commit record,
+       the link up, every sent symbol accounted for by the slip marks with
+       the settled distance moved by the dispersion times the LO travel
+       (B times the word change over 65,536 symbols, within half a symbol),
+       BER within the target after the pull-in, model match
+     - CI
+   * - cdc_restart
+     - PM-QPSK at 14 dB at the reach, a reset in traffic with CDC_COEF read
+       in the first clock after it, the table loaded again, then a soft
+       restart with CDC_COEF read in the clock of the clear
+     - the zero-dispersion table in both halves after reset and CDC_INDEX
+       and CDC_SWAP_COUNT back to 0, both tables and the count kept by the
+       soft restart, link up after each with the time printed and tr's lock
+       index within 16,384 symbols, BER within the target, model match
+     - CI, and at N = 64 in ``test-long``
+   * - cdc_saturate
+     - PM-QPSK at 14 dB, then the zero-dispersion table times 1.9 for 500
+       clocks and the unit table back
+     - CNT_CDC_SATURATED 0 before, equal to the model's count after and 0
+       after CNT_CLEAR, the link back on the unit table with BER within the
+       target, model match
+     - CI
+
+The register test covers the new registers with the rest of the map: reset
+values, access types, strobes and the header. CDC_COEF reads a table rather
+than a stored value, so the loops over the map read it but do not write it,
+and a part of the register test of its own writes a pattern into the
+standby table, reads both tables, wraps INDEX at 255 with STANDBY kept,
+reads zero past the table and swaps.
+
+Two rows of the interface specification's table cannot be met from the bus,
+because a swap is pending only within the second access clock of its own
+CDC_CTRL write. A table access while a swap is pending, and a second swap
+while one is pending, are covered by the unit testbench. A W1C of SWAP_DONE
+cannot reach csr in the clock in which cdc reports the swap either, since that
+clock is at the earliest the setup clock of the next transfer. The
+contention test clears it in the next clock and checks that the clear wins.
 
 Slip cost
 ~~~~~~~~~
@@ -1167,6 +1271,13 @@ coverage must each stay at 90% or above.
        ``capture_done_restart``
      - capture, seed 3 with ten captures for the lanes. Each capture run
        arms its first capture over one that still waits
+   * - cdc swap pending, a swap with the link up, a saturated beat
+     - ``cdc_swap_pending``, ``cdc_swap_in_traffic``, ``cdc_saturated``
+     - cdc_swap, cdc_contention, cdc_saturate
+   * - tr taking beats marked not valid after a reset or soft restart, and
+       the first valid one
+     - ``tr_invalid_beat``, ``tr_first_valid_beat``
+     - every run that brings a link up
 
 Use cases and corner cases
 --------------------------

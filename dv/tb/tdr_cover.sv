@@ -313,12 +313,18 @@ module tdr_cover
       bins foe_block_log2 = {16'h0240};
       bins foe_lo_enable = {16'h0244};
       bins foe_lo_shift = {16'h0248};
+      bins foe_lo_slew = {16'h024C};
       bins cpe_window = {16'h0280};
       bins cpe_window_fine = {16'h0284};
       bins cpe_slip_threshold = {16'h0288};
       bins link_pol_delay = {16'h02C0};
       bins link_report_delay = {16'h02C4};
       bins link_flip_timeout = {16'h02C8};
+      bins cdc_ctrl = {16'h0300};
+      bins cdc_status = {16'h0304};
+      bins cdc_index = {16'h0308};
+      bins cdc_coef = {16'h030C};
+      bins cdc_swap_count = {16'h0310};
     }
     write: coverpoint word_i iff (rst_ni && local_write_i) {
       bins ctrl = {16'h0010};
@@ -348,12 +354,17 @@ module tdr_cover
       bins foe_block_log2 = {16'h0240};
       bins foe_lo_enable = {16'h0244};
       bins foe_lo_shift = {16'h0248};
+      bins foe_lo_slew = {16'h024C};
       bins cpe_window = {16'h0280};
       bins cpe_window_fine = {16'h0284};
       bins cpe_slip_threshold = {16'h0288};
       bins link_pol_delay = {16'h02C0};
       bins link_report_delay = {16'h02C4};
       bins link_flip_timeout = {16'h02C8};
+      bins cdc_ctrl = {16'h0300};
+      bins cdc_status = {16'h0304};
+      bins cdc_index = {16'h0308};
+      bins cdc_coef = {16'h030C};
     }
     strobe: coverpoint pstrb_i iff (rst_ni && local_write_i) {bins pattern[] = {[0 : 15]};}
   endgroup
