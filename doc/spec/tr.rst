@@ -16,6 +16,13 @@ estimate on the output of tr watches for the case in which the loop cannot
 follow and the sampling phase slides through a whole symbol without a wrap.
 Such a slide is reported as a slip and raises the ``track_lost`` flag.
 
+tr takes its samples from the dispersion equalizer (cdc), whose latency lies
+inside the synthesizer path. A Smith predictor puts the phase of the words
+that cdc still holds into the Farrow phase at once, so the integral path sees
+the same delay as it did without cdc. A beat-valid mark comes with the
+samples, and the loop, the lock and the slide detector act only on valid
+beats.
+
 Arithmetic follows the front end's conventions (``>>>`` is a floor shift,
 ``sat_w`` a signed clip to w bits). L2N is log2(N).
 
@@ -28,9 +35,13 @@ Ports
    * - port
      - direction
      - meaning
+   * - ``valid_i``
+     - in
+     - the beat on ``x_i``/``y_i`` came from a block of valid samples
+       (cdc's ``valid_o``)
    * - ``x_i``, ``y_i``
      - in
-     - 2N complex samples per polarization from fe
+     - 2N complex samples per polarization from cdc
    * - ``acquire_i``
      - in
      - start of acquisition, a one-cycle pulse
@@ -46,7 +57,7 @@ Ports
        its reset value
    * - ``valid_o``
      - out
-     - the output beat carries data
+     - the output beat carries data, ``valid_i`` of its input beat
    * - ``x_o``, ``y_o``
      - out
      - 2N T/2 samples per polarization, samples 2k and 2k+1 in lane k
@@ -69,16 +80,54 @@ Beats and timing
 As in fe, beat b is the block on ``x_i``/``y_i`` in cycle b, counted from
 the first cycle after reset or clear, every register resets to zero unless
 stated, and the result of stage k is held in cycle b + k. The blocks before
-beat 0 count as zero, and beat -1 (on the outputs in cycle 5) already reads
-the first samples of beat 0, so its detector output enters the loop. Beat
-b leaves on ``x_o``/``y_o`` with its erase mask and slip report in cycle
-b + 6, so ``tr_latency(N)`` is 6. A load in cycle c changes the active
-settings from cycle c + 1.
+beat 0 count as zero and as invalid. Beat -1 (on the outputs in cycle 5)
+already reads the first samples of beat 0, but as an invalid beat it does
+not enter the loop. Beat b leaves on ``x_o``/``y_o`` with its erase mask
+and slip report in cycle b + 6, so ``tr_latency(N)`` is 6. A load in cycle
+c changes the active settings from cycle c + 1.
 
-``valid_o`` is low for the first ``fe_latency(N) + tr_latency(N)`` = 17
-cycles after reset or clear, which is the cycle in which the first ADC block
-taken after reset leaves tr. Once it rises it stays high until the next
-reset or clear, so the valid beats form one unbroken run.
+Valid beats
+-----------
+
+Beat b is valid when ``valid_i`` is high in cycle b. The mark travels with
+the beat, and ``valid_o`` in cycle b + 6 is the mark of beat b. Reset and
+clear empty the pipeline, so ``valid_o`` is low in cycles 0 to 5 after
+either, whatever ``valid_i`` did before. Everything that tr does with an
+invalid beat follows from the rules below.
+
+* The input register takes zeros for an invalid beat, so the interpolator,
+  the detectors and the preset see an invalid beat as a block of zeros.
+* The loop is held for an invalid beat (see Loop). The hold is taken in
+  cycle b + 12, the cycle in which the beat's detector mean is readable.
+* ``avg`` keeps its value in cycle b + 12 when beat b is invalid.
+* The lock counter and ``locked`` keep their values in cycle b + 13 when
+  beat b is invalid. ``acquire_i`` and ``track_lost`` still clear them.
+* The slide detector sees the hold, so its averages restart from zero and
+  ``settle`` and ``spread`` are cleared (see Slides).
+* While ``valid_o`` is low, ``x_o``, ``y_o``, ``erase_o``, ``slip_o``, the
+  slip pulses and ``phase`` are zero.
+
+The preset window, the preset hold, the acquisition boost and the
+``track_lost`` counter count cycles, valid or not. The predictor runs in
+every cycle, because the words it follows are in flight whether or not
+the beats carry data.
+
+After reset, fe marks its output beats valid from its beat 0 on (cycle 11),
+and cdc marks an output
+beat valid once both input beats of its block were valid. tr's first valid
+input beat therefore arrives in cycle ``fe_latency(N) + cdc_latency(N) + 1``
+(44 at N = 64, 34 at N = 8) and leaves in cycle
+``fe_latency(N) + cdc_latency(N) + 7``. ctl starts the acquisition on the
+first valid output beat, so the preset window holds valid beats only. From
+then on the beats stay valid until the next reset. A soft restart does not
+reach cdc, which still holds the beats it had taken before it. Those come
+to tr with their mark high and are used like any other valid beat, and the
+beats that fe's restart leaves out follow as invalid ones.
+
+For example, at N = 8 with ``valid_i`` low in cycles 0 to 33 and high from
+cycle 34 on, ``valid_o`` rises in cycle 40, the loop is held in cycles 0 to
+45 (the hold of beat 33 is taken in cycle 45), and ``avg`` first moves at
+the end of cycle 46.
 
 Farrow interpolator
 -------------------
@@ -136,7 +185,7 @@ Loop
 
 In cycle b + 12 three values are registered from E (``pstep`` and
 ``istep`` are registered as zero while the loop is held, see Hold through a
-loss of signal):
+loss of signal, and ``avg`` keeps its value when beat b is invalid):
 
 .. code-block:: text
 
@@ -151,13 +200,14 @@ cycle, except while the acquisition boost flag (below) is set, when they are
 In cycle b + 13 the Farrow phase and the frequency sum are updated. The
 recentring term ``centre`` is registered every cycle from the ``tau`` and
 ``kc_shift`` of that cycle, so ``fsum`` sees the phase of one cycle
-earlier. The frequency step ``fstep`` (below) is the one held in the
+earlier. The frequency step ``fstep`` (below) and the predictor's
+``lead`` (see Synthesizer delay and predictor) are the ones held in the
 cycle:
 
 .. code-block:: text
 
     step    = clip(pstep + fstep, -65536, 65536)
-    t       = tau - step
+    t       = tau - step - lead
     tau    <= t >= 3 * 2^17 ? t - 2^19 : t < -3 * 2^17 ? t + 2^19 : t
     centre <= beyond && !track_lost ? 0
             : (tau << 16) >>> kc_shift                    [36]
@@ -212,7 +262,9 @@ a wrap, so the data would lose symbols that no slip reports.
 The value of ``tau`` written at the end of cycle b + 13 is first used by
 beat b + 12. The loop delay, from the beat that sees a phase to the
 beat that sees its correction, is therefore 12 clocks, which is the package
-constant ``TR_LOOP_DELAY``.
+constant ``TR_LOOP_DELAY``. ``lead`` is outside the clip, and a clip is
+judged on ``pstep + fstep`` alone, as before, so the predictor never sets
+``track_lost``.
 
 Slips
 -----
@@ -230,12 +282,15 @@ that of lane 0. The directions are those of ctl:
   and every later symbol leaves one index earlier.
 
 The window is one sample wider than the two-sample wrap, which gives the
-wraps a hysteresis of one sample. Because ``|step|`` is at most 2^16, an
-insert lands ``tau`` in [-2^17, -2^16) and a drop in [2^16, 2^17), a quarter
-to half a sample on the near side of mid-window. Another wrap needs more
-than a sample of travel, at least five beats even at the largest step, so
-noise on the phase near an edge gives one slip per wrap and never an
-insert and a drop in quick succession. A preset write is not a wrap.
+wraps a hysteresis of one sample. Because ``|step|`` is at most 2^16 and
+``|lead|`` at most 2^15, an insert lands ``tau`` in [-2^17, -2^15) and a
+drop in [2^15, 2^17), an eighth to half a sample on the near side of
+mid-window. Another wrap needs more than a sample of travel, at least three
+beats even at the largest step and lead, so noise on the phase near an edge
+gives one slip per wrap and never an insert and a drop in quick
+succession. A preset write is not a wrap. In the loop the lead is a few
+thousand at most (see Synthesizer delay and predictor), and the wraps are
+as far apart as they were without it.
 
 ``slip_o`` is ``{valid: 1, drop, lane: 0}`` in the cycle the slip beat is on
 the outputs, and the status pulses ``slip_drop`` and ``slip_insert`` are
@@ -429,7 +484,7 @@ A slide is reported on the outputs as a slip, in the same way as a wrap
 (see Slips). The slide flag held in cycle c goes with the beat on the
 outputs in cycle c, unless that beat carries a wrap. It then waits one
 cycle in a pending register and goes with the next beat, which never
-carries a wrap because wraps are at least five beats apart. The symbol that
+carries a wrap because wraps are at least three beats apart. The symbol that
 was lost or repeated left some beats earlier, so the report is late by the
 delay and averaging of the detector. A slide never masks lane 0 of
 the Gardner detector, because no lane of the reporting beat spans it.
@@ -490,7 +545,8 @@ set in that cycle, ``tau`` is written at the end of it with
 
 ``tau = sign_extend_16(-z) << 3``
 
-taking priority over the loop update, and no slip is flagged. The preset
+taking priority over the loop update and the lead of that cycle, and no
+slip is flagged. The preset
 lies in [-2^18, 2^18), inside the window. arg(X)/2pi is the lateness of the
 input in symbols, so -z << 3 moves the read position by twice that in
 samples. A new ``acquire_i`` restarts the window and drops an
@@ -506,8 +562,8 @@ time. While the flag is set the counter counts down by one per cycle, and
 the flag is cleared at the end of the cycle in which the counter holds 1,
 so the flag is held in cycles c + 1 to c + 58. While the flag is set, the
 ``pstep``, ``istep``, ``fsum`` and ``fstep`` registered in that cycle are
-zero, so ``tau`` and ``acc`` stand still. ``avg`` and the lock logic keep
-running.
+zero, so ``acc`` stands still and ``tau`` moves only by the lead. ``avg``
+and the lock logic keep running on valid beats.
 
 The CORDIC takes one step per cycle, with 24-bit widths:
 
@@ -549,15 +605,16 @@ beats and cleared when ``|avg| >= 8192``, when ``acquire_i`` is high or
 while ``track_lost`` is set. With the detector gain below, 4096 is about
 0.06 sample of mean timing error. The counter [6] and the flag update at
 the end of every cycle from the ``avg`` held in it (the ``avg`` of beat b
-is held in cycle b + 13). ``lost`` is the value that ``track_lost`` takes
-at the end of the same cycle, so ``locked`` is never high while
-``track_lost`` is:
+is held in cycle b + 13, and ``valid`` is the mark of beat b). ``lost`` is
+the value that ``track_lost`` takes at the end of the same cycle, so
+``locked`` is never high while ``track_lost`` is:
 
 .. code-block:: text
 
     in_range = |avg| < 4096
-    count  <= acquire_i || lost ? 0 : in_range ? min(count + 1, 32) : 0
-    locked <= acquire_i || lost ? 0 : |avg| >= 8192 ? 0
+    count  <= acquire_i || lost ? 0 : !valid ? count
+            : in_range ? min(count + 1, 32) : 0
+    locked <= acquire_i || lost ? 0 : !valid ? locked : |avg| >= 8192 ? 0
             : (in_range && count == 31) ? 1 : locked
 
 After ``track_lost`` falls, ``locked`` rises by the same rule, at the
@@ -571,10 +628,12 @@ term still feeds the Farrow phase into the integrator, and over an outage of
 a thousand clocks that walks the synthesizer word by a hundred ppm and
 more. While ``los_i`` is high in a cycle, the ``pstep``, ``istep``,
 ``fsum`` and ``fstep`` registered in that cycle are therefore zero, as in
-the preset hold, and ``tau``, ``acc`` and the word stand still. In short,
-the loop is held in every cycle in which the preset hold flag is set or
-``los_i`` is high. ``avg``, the lock logic, the boost counter and the
-preset keep running. When the signal returns, ctl starts a new
+the preset hold, and ``acc`` and the word stand still, while ``tau`` moves
+only by the lead until the words written before the outage have arrived. In
+short, the loop is held in every cycle c in which the preset hold flag is
+set, ``los_i`` is high or beat c - 12 is invalid (see Valid beats). ``avg``
+and the lock logic on valid beats, the boost counter and the preset keep
+running. When the signal returns, ctl starts a new
 acquisition, which presets ``tau`` and boosts the gains again from the word
 the link had.
 
@@ -636,15 +695,19 @@ symbol timing. mon reads it as TR_PHASE together with the index S of lane
 0 of that beat (TR_PHASE_INDEX).
 
 Count ADC samples from sample 0 of the first block that fe takes after
-reset or a soft restart (fe's beat 0). The beat with index S is tr's output
-for fe's beat S/N, because tr's first valid beat carries fe's beat 0 and
-valid beats are contiguous. Its on-time sample for symbol S + k (output
-sample 2k) was interpolated at ADC sample position
+reset (fe's beat 0). tr's first valid beat is cdc's output for fe's beats 0
+and 1, and with the zero-dispersion table cdc delays the samples by N, so
+that beat holds fe's samples N to 3N - 1. The valid beats after reset are
+contiguous, so the beat with index S holds the samples from N + 2S on. Its
+on-time sample for symbol S + k (output sample 2k) was interpolated at ADC
+sample position
 
-``p = 2 * (S + k) + (phase >>> 11) * 2^-7``
+``p = N + 2 * (S + k) + (phase >>> 11) * 2^-7``
 
 because the interpolator uses ``tau`` at 1/128 sample. This holds with the
-lane skews at zero (a skew adds ``-skew/64`` in its lane). The
+lane skews at zero (a skew adds ``-skew/64`` in its lane). A table for a
+dispersed link adds its own delay, which the testbench removes with the
+other constant offsets. The
 position is continuous across a slip, because a wrap changes ``phase`` by
 exactly two samples and the symbol in each lane by one. The timing error of
 that symbol is the ADC time at position p, interpolated between the true
@@ -654,9 +717,10 @@ constant offset of the channel pulse and filters.
 
 For example, at N = 8 a read that returns TR_PHASE = -65536 and
 TR_PHASE_INDEX = 80,000 says that symbol 80,000 was read at ADC position
-159,999.75 and symbol 80,003 at 160,005.75. The readout is meaningful only
-while tr's output is valid, from the first valid beat after reset or a soft
-restart on.
+160,007.75 and symbol 80,003 at 160,013.75. The readout is meaningful only
+while tr's output is valid. After a soft restart the beats that cdc still
+held come first, so the count of samples starts again only at the first
+valid beat after the invalid ones that fe's restart leaves.
 
 Lock time
 ~~~~~~~~~
@@ -680,7 +744,116 @@ per symbol. The ADC sample frequency is
 ``f_nominal * (1 + (word - 2^23) * 2^-32)``. A word that changes at a clock
 edge applies to the samples of the fourth beat after that edge, so a word
 written at the end of cycle t sets the rate of the ADC block presented in
-cycle t + 4.
+cycle t + 4. That block passes fe and cdc and reaches tr's input in cycle
+t + d, where d is the package function
+
+``tr_synth_delay(N) = SYNTH_RESPONSE + fe_latency(N) + cdc_latency(N)``
+
+with ``SYNTH_RESPONSE`` = 4. With u(t) the word written at the end of cycle
+t, beat b at tr's input was therefore sampled at the rate of u(b - d).
+
+.. list-table::
+   :header-rows: 1
+
+   * - N
+     - ``cdc_latency(N)``
+     - d
+   * - 4
+     - 16
+     - 31
+   * - 8
+     - 22
+     - 37
+   * - 16
+     - 24
+     - 39
+   * - 32
+     - 30
+     - 45
+   * - 64
+     - 32
+     - 47
+
+Synthesizer delay and predictor
+-------------------------------
+
+Before cdc, the integral path took 30 clocks from a beat at tr's input to
+the first beat sampled at the corrected rate: 15 inside tr from the beat to
+the word (``word`` is written at the end of cycle b + 15), and 15 from the
+word back to tr's input. cdc adds its latency to the second part, which
+at N = 64 makes 62 clocks. A Smith predictor takes the added part out
+again. Every word moves the sampling phase of each beat sampled at it by
+``G * (u - 2^23)`` (see Loop design), so tr knows the phase that the words
+inside cdc will bring before their beats arrive. The predictor adds that
+phase to ``tau`` as soon as a word enters cdc's share of the path, and takes
+it off again beat by beat as the beats sampled at that word arrive. The
+sampling phase on tr's output then follows the same recurrence as it did
+before cdc.
+
+The predictor covers the ``cdc_latency(N)`` words written at the ends of
+cycles b - d + 1 to b - 15 for beat b, which are the words that cdc adds to
+the path. The newest 15 words are left to the loop, as before. For every
+beat b:
+
+.. code-block:: text
+
+    S(b)    = sum over t = b - d + 1 .. b - 15 of (u(t) - 2^23)   [24 + ceil(log2(cdc_latency))]
+    P(b)    = (S(b) << L2N) >>> 13
+    lead(b) = clip(P(b) - P(b - 1), -32768, 32768)               [17]
+
+S is 29 bits wide at N = 64 and can never overflow, so it has no
+saturation. P is the phase in units of ``tau``, floored once, and only its
+difference goes into ``tau``. Over any run of beats without a clip the
+leads therefore add up to exactly P(last) - P(first), and no rounding error
+builds up in ``tau``. ``lead(b)`` is held in cycle b + 1, so it enters the
+``tau`` written at the end of that cycle, which is the ``tau`` that beat b
+reads (see Loop). The words written before the last reset or clear count as
+2^23, so S, P and lead start from zero.
+
+A positive word makes the samples come earlier, which is the direction of a
+falling ``tau``, so the lead is subtracted like the loop's step. A word
+step of dw moves ``tau`` by about ``dw * N * 2^-13`` per beat during the
+``cdc_latency(N)`` beats in which the step is inside cdc, and then the step
+arrives in the samples and the lead returns to zero.
+
+The clip only acts when the word moves by more than ``2^(28 - L2N)`` LSB
+within ``cdc_latency(N)`` clocks (2^22 at N = 64), which is beyond anything
+the loop does at the reset settings. In the loop the lead stays near zero in
+lock. A full boosted integral step, or a slide's kick, moves it by a few
+thousand at N = 64 and by far less at small N. What a clip cuts off is lost
+to ``tau``, and the loop then takes it up as a phase error.
+
+The predictor runs in every cycle, whether the loop is held or the beat is
+valid, because it follows the words and not the data. It acts at a preset
+and a slip as follows.
+
+* A preset write replaces ``tau`` and drops the lead of that cycle. The
+  predictor runs on. After reset the word stays at 2^23 until the preset
+  hold ends, so every lead up to then is zero.
+* A wrap is tested after the lead is subtracted, and a lead can complete
+  a wrap like any step. The slip is flagged as usual. A slide's kick moves
+  the word like any other integrator step, and the lead follows it.
+* Reset and clear empty the word history to 2^23 and zero S, P and lead.
+  After a clear, cdc still delivers beats that were sampled at the words
+  before it. For d clocks their rate reaches ``tau`` without a lead, and the
+  loop takes it up as a rate step, as it took up the 15 clocks of words in
+  the old path.
+
+With the predictor, the word u(b + 15) written from beat b first moves the
+phase of beat b + 30 through the lead, so the integral path sees 30 clocks
+again. We could also lead the 15 clocks of the old path, down to the 3
+clocks of the predictor's own pipeline, but the gains were chosen for 30
+clocks, and 18 clocks would need new ones (see Loop design).
+
+The price is paid in ``tau``, which now also holds the phase of the words
+inside cdc. While the word follows a rate change, and in any ramp, the
+Farrow travel grows by the factor ``1 + G * k_i * cdc_latency(N) / g_p``,
+that is ``1 + cdc_latency(N) / 128`` at the reset settings (1.25 at
+N = 64, 1.17 at N = 8). The recentring term sees the extra offset like any
+other, and in a ramp ``tau`` settles at ``(r / k_c) * (1 + cdc_latency(N) /
+128)``. In a ramp the proportional path also holds a standing error of
+``G * cdc_latency(N) * r / g_p`` samples, 4 * 10^-4 sample for the Doppler
+ramp at N = 64.
 
 Loop design
 -----------
@@ -700,9 +873,83 @@ word LSB per beat and sample of error. The pair forms a type-2 loop with
 ``w_n^2 = G * k_i`` and ``2 * zeta * w_n = g_p``. The reset value
 ``ki_shift = 4 + L2N`` makes ``G * k_i = 2^-11`` at any N, so w_n is
 1/45 per beat and zeta is 1.4. The integral path goes round the
-synthesizer, the ADC and fe, about 30 clocks in all, and one step more
-integral gain leaves too little margin for that delay. Settling takes
-about 180 beats, which is 11,500 symbols at N = 64.
+synthesizer, the ADC, fe and cdc, and with the predictor it acts after 30
+clocks, as it did before cdc (see Synthesizer delay and predictor). One
+step more integral gain leaves too little margin for that delay. Settling
+takes about 180 beats, which is 11,500 symbols at N = 64.
+
+The table compares the loop at N = 64 with and without the predictor. The
+figures are calculated from the linear model of the loop per beat (the
+recurrences of Loop and of the predictor without rounding or clips, with
+``g_p`` = 1/16, ``G * k_i`` = 2^-11 and ``k_c`` = 512), not measured. The
+closed-loop peak is that of the transfer from detector noise to the timing
+error. The last two columns are the response to a 50 ppm rate step with
+no noise and no preset, as the largest overshoot of the error past zero and
+the largest excursion of ``tau``, both in samples.
+
+.. list-table::
+   :header-rows: 1
+
+   * - loop
+     - integral path (clocks)
+     - crossover (rad per beat)
+     - phase margin (degrees)
+     - closed-loop peak (dB)
+     - overshoot
+     - ``tau`` excursion
+   * - before cdc
+     - 30
+     - 0.055
+     - 48.7
+     - 1.7
+     - 0.017
+     - 0.68
+   * - cdc without predictor
+     - 62
+     - 0.063
+     - 55.5
+     - 3.3
+     - 0.030
+     - 0.82
+   * - cdc with predictor
+     - 30
+     - 0.055
+     - 48.6
+     - 1.7
+     - 0.023
+     - 0.88
+   * - cdc, predictor over all of d
+     - 18
+     - 0.060
+     - 43.2
+     - 2.9
+     - 0.024
+     - 0.92
+
+Without the predictor the margin at the crossover looks larger, but the
+longer integral path lags below the crossover, where it shows as the
+higher peak and an overshoot nearly twice the old one. With the predictor
+the crossover, margin and peak are those of the loop before cdc, because
+the error follows the same recurrence. The only change is the term of
+``tau`` that the recentring path feeds back into the word, a loop gain of
+``k_c * G * cdc_latency(N)`` = 2^-11 per beat at N = 64. It is well below
+the recentring pole (2^-9 per beat) and slows the last part of the
+pull-in a little (the overshoot of 0.023 against 0.017 sample, both far
+inside the lock bound). The predictor over all of d shortens the integral
+path below the 30 clocks that the gains were chosen for, and the peak and
+the margin both get worse.
+
+Lock time and slips therefore stay as they were. The lock time is set by
+w_n and zeta, which are unchanged, and a slide is a movement of the
+output phase, whose recurrence is unchanged. A wrap depends on ``tau``,
+whose excursions grow by ``1 + cdc_latency(N) / 128`` (see Synthesizer delay
+and predictor). Applied to the runs below, the largest excursion after lock
+(0.96 sample) becomes 1.2 sample, which still leaves 0.3 sample to the
+wrap at 1.5. The lock time, the RMS error and the slips at N = 64 with cdc
+in place are measured by ``make -f dv/dv.mk accept-timing``, which runs
+outside CI, against the specification's limits: lock within 16,384
+symbols, an RMS sampling error of at most 0.02 symbol and no slip in
+10^6 symbols.
 
 The Farrow travel is the problem at N = 64. While the integrator follows a
 frequency change dw (in word LSB), the phase moves by ``(g_p / k_i) * dw``
@@ -717,10 +964,11 @@ centre. It adds a slow pole near ``k_c * g_p / k_i`` = 2^-9 per beat for
 every N, far enough below w_n to leave the damping alone.
 
 The table gives closed-loop results at N = 64 from the fixed-point
-definition above, which matches the RTL beat for beat, with a synthesizer
-that follows the contract. The signal is root-raised-cosine PM-QPSK with
-roll-off 0.2, the fe latency is in the sample path, and acquisition starts
-at beat 20. Each row covers three runs (two in the last).
+definition above as it stood before cdc, which matched the RTL beat for
+beat, with a synthesizer that follows the contract. The signal is
+root-raised-cosine PM-QPSK with roll-off 0.2, the fe latency is in the
+sample path (cdc is not), and acquisition starts at beat 20. Each row
+covers three runs (two in the last).
 
 .. list-table::
    :header-rows: 1
@@ -777,9 +1025,10 @@ The recentring term and the loop delay take their share, and in practice
 the loop keeps up with about a fifth of this bound.
 
 Third, in a ramp of r word LSB per beat the Farrow phase sits at
-``r / k_c`` samples from mid-window (see Loop design). A ramp of 0.003 ppm
-per symbol at N = 64 is about 820 LSB per beat, which puts the phase at 1.6
-samples, outside the window, so it wraps while the word is still well
+``(r / k_c) * (1 + cdc_latency(N) / 128)`` samples from mid-window (see Loop
+design and Synthesizer delay and predictor). A ramp of 0.003 ppm per symbol
+at N = 64 is about 820 LSB per beat, which puts the phase at 2.0 samples
+(1.6 before cdc), outside the window, so it wraps while the word is still well
 inside the synthesizer range. Those wraps are counted and marked like any
 other slip, but they come long before the rate leaves the synthesizer
 range.
@@ -800,7 +1049,7 @@ so the slides come as fast as the rate demands (one per 26 beats at
 4,500 ppm and N = 64).
 
 The table lists closed-loop runs of the bit-exact models of fe and tr over
-the channel of the testbench, with PM-QPSK at roll-off 0.2 and seed 1
+the channel of the testbench, made before cdc was placed in the chain, with PM-QPSK at roll-off 0.2 and seed 1
 unless stated. The runs are made by the ``track-study`` target of
 ``dv/model/model.mk``. The symbol rate was moved from
 0 ppm towards the target at the given ramp once the loop had locked, or
