@@ -8,6 +8,8 @@
 // symbol and is a slip at lane 0 of the beat that first uses it. A slide of
 // the sampling phase through a symbol without a wrap is found on the output,
 // reported the same way, and kicks the integrator; track_lost says so.
+// A Smith predictor leads tau by the phase of the words still inside cdc, and
+// the loop and lock act only on beats that arrive marked valid.
 module tdr_tr
   import tdr_pkg::*;
 #(
@@ -21,6 +23,7 @@ module tdr_tr
     input  logic                         clear_i,
     input  logic                         acquire_i,
     input  logic                         los_i,
+    input  logic                         valid_i,
     input  smp_t     [2*SYM_PER_CLK-1:0] x_i,
     input  smp_t     [2*SYM_PER_CLK-1:0] y_i,
     input  tr_cfg_t                      cfg_pend_i,
@@ -76,12 +79,16 @@ module tdr_tr
   localparam int TREE_DEPTH = 4;
   localparam int STEP_DEPTH = 2;
   localparam int SLIP_DEPTH = 5;
-  localparam int VALID_DELAY = fe_latency(N) + tr_latency(N);
+  localparam int LEAD_W = 17;
+  localparam int LEAD_LIMIT = 1 << (LEAD_W - 2);
+  localparam int OUT_STAGE = tr_latency(N);
+  localparam int INPUT_DEPTH = 2;
+  localparam int LOOP_STAGE = INPUT_DEPTH + FARROW_DEPTH + GARDNER_DEPTH + TREE_DEPTH;
+  localparam int LOCK_STAGE = LOOP_STAGE + 1;
   localparam int PRESET_CYCLES = 48;
   localparam int HOLD_CYCLES = PRESET_CYCLES + TR_LOOP_DELAY - 2;
   localparam int HOLD_COUNT_W = $clog2(HOLD_CYCLES + 1);
   localparam int HOLD_LEFT_AT_PRESET = HOLD_CYCLES - PRESET_CYCLES + 1;
-  localparam int VALID_COUNT_W = $clog2(VALID_DELAY + 1);
   localparam int BOOST_CYCLES = 512;
   localparam int BOOST_COUNT_W = $clog2(BOOST_CYCLES + 1);
   localparam int SHIFT_W = 5;
@@ -91,7 +98,7 @@ module tdr_tr
   localparam logic signed [TAU_W-1:0] WINDOW_HIGH = TAU_W'(3 << (TAU_FRAC - 1));
   localparam logic signed [TAU_W-1:0] WINDOW_LOW = -TAU_W'(3 << (TAU_FRAC - 1));
   localparam logic signed [TAU_W:0] WINDOW_SPAN = (TAU_W + 1)'(2 << TAU_FRAC);
-  localparam logic signed [TAU_W-1:0] LANDING_NEAR = TAU_W'(PSTEP_LIMIT);
+  localparam logic signed [TAU_W-1:0] LANDING_NEAR = TAU_W'(PSTEP_LIMIT - LEAD_LIMIT);
   localparam logic signed [TAU_W-1:0] LANDING_FAR = TAU_W'(1 << (TAU_FRAC - 1));
   localparam logic [SYNTH_W-1:0] WORD_NOMINAL = SYNTH_W'(1 << (SYNTH_W - 1));
   localparam logic signed [OVER_W-1:0] WORD_TOP = OVER_W'((1 << (SYNTH_W - 1)) - 1);
@@ -120,13 +127,13 @@ module tdr_tr
     end
   end
 
-  // Stage 1: input register
+  // Stage 1: input register, zeros for an invalid beat
   block_t in_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_q <= '0;
-    end else if (clear_i) begin
+    end else if (clear_i || !valid_i) begin
       in_q <= '0;
     end else begin
       for (int j = 0; j < SAMPLES; j++) begin
@@ -154,6 +161,25 @@ module tdr_tr
       .tau_i  (tau_q),
       .block_o(farrow_out)
   );
+
+  // Valid marks travel with the beats
+  logic [LOCK_STAGE-1:0] mark_q;
+  logic loop_valid;
+  logic lock_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_q <= '0;
+    end else if (clear_i) begin
+      mark_q <= '0;
+    end else begin
+      mark_q <= {mark_q[LOCK_STAGE-2:0], valid_i};
+    end
+  end
+
+  assign loop_valid = mark_q[LOOP_STAGE-1];
+  assign lock_valid = mark_q[LOCK_STAGE-1];
+  assign valid_o = mark_q[OUT_STAGE-1];
 
   // Slip flags travel with the beat that first uses the wrapped phase
   logic tau_insert_q;
@@ -331,11 +357,11 @@ module tdr_tr
     end
   end
 
-  // Held for the preset and through a loss of signal, when the recentring
-  // term would otherwise walk the word away
+  // Held for the preset, for an invalid beat and through a loss of signal,
+  // when the recentring term would otherwise walk the word away
   logic loop_held;
 
-  assign loop_held = hold_q || los_i;
+  assign loop_held = hold_q || los_i || !loop_valid;
 
   // Slides of the sampling phase, tested in stage 13 of the output beat
   logic locked_q;
@@ -371,7 +397,9 @@ module tdr_tr
       istep_q <= '0;
       avg_q   <= '0;
     end else begin
-      avg_q <= avg_q + ERROR_W'(avg_error >>> AVG_SHIFT);
+      if (loop_valid) begin
+        avg_q <= avg_q + ERROR_W'(avg_error >>> AVG_SHIFT);
+      end
       if (loop_held) begin
         pstep_q <= '0;
         istep_q <= '0;
@@ -381,6 +409,21 @@ module tdr_tr
       end
     end
   end
+
+  // Lead of the words inside cdc
+  logic [SYNTH_W-1:0] word_q;
+  logic signed [LEAD_W-1:0] lead;
+
+  tdr_tr_predict #(
+      .SYM_PER_CLK(N),
+      .LEAD_W     (LEAD_W)
+  ) u_predict (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(clear_i),
+      .word_i (word_q),
+      .lead_o (lead)
+  );
 
   // Farrow phase with wrap
   logic signed [FSTEP_W-1:0] fstep_q;
@@ -409,9 +452,11 @@ module tdr_tr
   assign step_low = step_sum < -STEP_W'(PSTEP_LIMIT);
 
   assign tau_choice[STEP_PLAIN] = (TAU_W + 1)'(tau_q) - (TAU_W + 1)'(pstep_q)
-      - (TAU_W + 1)'(fstep_q);
-  assign tau_choice[STEP_HIGH] = (TAU_W + 1)'(tau_q) - (TAU_W + 1)'(PSTEP_LIMIT);
-  assign tau_choice[STEP_LOW] = (TAU_W + 1)'(tau_q) + (TAU_W + 1)'(PSTEP_LIMIT);
+      - (TAU_W + 1)'(fstep_q) - (TAU_W + 1)'(lead);
+  assign tau_choice[STEP_HIGH] = (TAU_W + 1)'(tau_q) - (TAU_W + 1)'(PSTEP_LIMIT)
+      - (TAU_W + 1)'(lead);
+  assign tau_choice[STEP_LOW] = (TAU_W + 1)'(tau_q) + (TAU_W + 1)'(PSTEP_LIMIT)
+      - (TAU_W + 1)'(lead);
 
   for (genvar c = 0; c < STEP_CHOICES; c++) begin : g_tau_choice
     always_comb begin
@@ -477,7 +522,6 @@ module tdr_tr
   logic signed [OVER_W-1:0] over;
   logic beyond;
   logic [SYNTH_W-1:0] word_d;
-  logic [SYNTH_W-1:0] word_q;
 
   assign word_offset = OVER_W'(acc_q >>> ACC_FRAC);
 
@@ -678,7 +722,7 @@ module tdr_tr
     end else if (clear_i || acquire_i || lost_d) begin
       lock_count_q <= '0;
       locked_q <= 1'b0;
-    end else begin
+    end else if (lock_valid) begin
       if (!in_range) begin
         lock_count_q <= '0;
       end else if (lock_count_q != LOCK_COUNT_W'(LOCK_BEATS)) begin
@@ -692,21 +736,6 @@ module tdr_tr
       end
     end
   end
-
-  // Output valid once the first block after reset has come through fe and tr
-  logic [VALID_COUNT_W-1:0] valid_count_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_count_q <= '0;
-    end else if (clear_i) begin
-      valid_count_q <= '0;
-    end else if (valid_count_q != VALID_COUNT_W'(VALID_DELAY)) begin
-      valid_count_q <= valid_count_q + 1'b1;
-    end
-  end
-
-  assign valid_o = (valid_count_q == VALID_COUNT_W'(VALID_DELAY));
 
   // A slide goes with the beat on the outputs, or with the next one when
   // this beat carries a wrap
@@ -741,10 +770,10 @@ module tdr_tr
   assign slip_drop   = valid_o && (out_drop || (slide_report && slide_report_drop));
 
   for (genvar j = 0; j < SAMPLES; j++) begin : g_out
-    assign x_o[j].re = farrow_out[PART_X_RE][j];
-    assign x_o[j].im = farrow_out[PART_X_IM][j];
-    assign y_o[j].re = farrow_out[PART_Y_RE][j];
-    assign y_o[j].im = farrow_out[PART_Y_IM][j];
+    assign x_o[j].re = valid_o ? farrow_out[PART_X_RE][j] : '0;
+    assign x_o[j].im = valid_o ? farrow_out[PART_X_IM][j] : '0;
+    assign y_o[j].re = valid_o ? farrow_out[PART_Y_RE][j] : '0;
+    assign y_o[j].im = valid_o ? farrow_out[PART_Y_IM][j] : '0;
   end
 
   assign erase_o = N'(slip_insert);
@@ -791,7 +820,9 @@ module tdr_tr
   `TDR_ASSERT_NEVER(slip_needs_valid, slip_o.valid && !valid_o, clk_i, rst_ni)
   `TDR_ASSERT_NEVER(erase_only_inserted, (erase_o != '0) && !(slip_o.valid && !slip_o.drop), clk_i,
                     rst_ni)
-  `TDR_ASSERT(valid_stays, valid_o && !clear_i |=> valid_o, clk_i, rst_ni)
+  `TDR_ASSERT(valid_follows, (!clear_i) [* OUT_STAGE] |=> valid_o == $past(valid_i, OUT_STAGE),
+              clk_i, rst_ni)
+  `TDR_ASSERT(held_while_invalid, !loop_valid |=> (pstep_q == '0) && (istep_q == '0), clk_i, rst_ni)
   `TDR_ASSERT_NEVER(lost_unlocked, lost_q && locked_q, clk_i, rst_ni)
   `TDR_ASSERT_NEVER(pending_alone, pending_q && (slide || wrap_beat), clk_i, rst_ni)
   `TDR_ASSERT_KNOWN(word_known, synth_word_o, clk_i, rst_ni)
