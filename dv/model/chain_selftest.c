@@ -1,4 +1,4 @@
-/* Checks of cdc in the chain model, in either build */
+/* Checks of the chain model around cdc, in either build */
 #include <stdio.h>
 
 #include "tdr_model_int.h"
@@ -412,6 +412,145 @@ static void test_saturation(int n)
   run_free(&run);
 }
 
+/* foe on a clean PM-QPSK stream at 100 units per symbol, blocks of 16 beats */
+#define FOE_CLOCKS 2000
+#define FOE_OFFSET 100
+
+typedef struct {
+  int64_t lo[FOE_CLOCKS + 1];
+  int64_t slewed[FOE_CLOCKS + 1];
+  int word[FOE_CLOCKS + 1];
+} foe_log_t;
+
+/* Clock by clock, with lo_slew set to limit and changed to next at clock change_clock */
+static void foe_run(unsigned limit, int clear_clock, int change_clock, unsigned next, foe_log_t *log)
+{
+  int n = 8;
+  tdr_foe_t *foe = tdr_foe_new(n);
+  static tdr_foe_in_t in;
+  static tdr_foe_out_t out;
+  memset(&in, 0, sizeof(in));
+  tdr_gen_cfg_default(&in.pend.cfg);
+  in.pend.format = TDR_FMT_PM_QPSK;
+  in.pend.cfg.foe.block_log2 = 4;
+  in.pend.cfg.foe.lo_enable = 1;
+  in.pend.cfg.foe.lo_shift = 0;
+  in.pend.cfg.foe.lo_slew = limit;
+  tdr_link_cfg_default(&in.link);
+  tdr_side_clear(&in.data.side);
+  in.data.side.valid = 1;
+  in.data.side.acq = TDR_ACQ_UP;
+  tdr_cplx_t point = {256, 256};
+  memset(log, 0, sizeof(*log));
+  for (int clock = 0; clock < FOE_CLOCKS; clock++) {
+    in.pend.force = clock == 0 || clock == change_clock;
+    if (clock == change_clock) {
+      in.pend.cfg.foe.lo_slew = next;
+    }
+    in.clear = clock == clear_clock;
+    for (int lane = 0; lane < n; lane++) {
+      in.data.x[lane] = tdr_rotate(point, (uint16_t)(-(clock * n + lane) * FOE_OFFSET));
+      in.data.y[lane] = in.data.x[lane];
+    }
+    tdr_foe_step(foe, &in, &out);
+    tdr_foe_lo(foe, &log->lo[clock + 1], &log->slewed[clock + 1]);
+    log->word[clock + 1] = out.lo_offset;
+  }
+  tdr_foe_free(foe);
+}
+
+/*
+ * The LO word's slew limit: with r = 8192 the word climbs half an LSB per
+ * clock to each new L and L holds until it gets there, with no limit the
+ * word is L a clock later, a clear slews the word back to zero, and a new
+ * limit acts two clocks after its force.
+ */
+static void test_foe_slew(void)
+{
+  static foe_log_t log;
+  char detail[240];
+  unsigned limit = 8192;
+  int64_t step = 4 * (int64_t)limit;
+
+  foe_run(limit, -1, -1, 0, &log);
+  int first = -1;
+  for (int t = 1; t <= FOE_CLOCKS && first < 0; t++) {
+    if (log.lo[t] != 0) {
+      first = t;
+    }
+  }
+  int64_t target = first > 0 ? log.lo[first] : 0;
+  int64_t clocks = target / step;
+  int ramp_wrong = 0;
+  for (int64_t k = 0; first > 0 && k <= clocks && first + k <= FOE_CLOCKS; k++) {
+    int64_t want = k * step < target ? k * step : target;
+    ramp_wrong += log.slewed[first + k] != want || log.lo[first + k] != target ||
+                  log.word[first + k] != (int)(want >> 16);
+  }
+  int held_wrong = 0;
+  int updates = 0;
+  int step_wrong = 0;
+  for (int t = 1; t < FOE_CLOCKS; t++) {
+    if (log.lo[t + 1] != log.lo[t]) {
+      updates++;
+      held_wrong += log.slewed[t] != log.lo[t];
+    }
+    int64_t moved = log.slewed[t + 1] - log.slewed[t];
+    step_wrong += moved > step || moved < -step || abs(log.word[t + 1] - log.word[t]) > (int)(step >> 16) + 1;
+  }
+  snprintf(detail, sizeof(detail),
+           "first L of %.2f LSB in clock %d, reached in %lld clocks with %d wrong, %d updates of L, %d while the "
+           "word moved, %d steps above the limit",
+           (double)target / 65536.0, first, (long long)clocks, ramp_wrong, updates, held_wrong, step_wrong);
+  check(first > 0 && target >= 90 * 65536 && ramp_wrong == 0 && updates >= 3 && held_wrong == 0 && step_wrong == 0,
+        "foe_lo_slew r=8192", detail);
+
+  /* No limit: the word is L one clock later, and no update is held */
+  foe_run(0, -1, -1, 0, &log);
+  int late_wrong = 0;
+  updates = 0;
+  for (int t = 1; t < FOE_CLOCKS; t++) {
+    late_wrong += log.slewed[t + 1] != log.lo[t] || log.word[t + 1] != (int)(log.lo[t] >> 16);
+    updates += log.lo[t + 1] != log.lo[t];
+  }
+  snprintf(detail, sizeof(detail), "%d clocks in which the word is not the L of the clock before, %d updates of L",
+           late_wrong, updates);
+  check(late_wrong == 0 && updates >= 60, "foe_lo_slew r=0", detail);
+
+  /* A clear once the word has settled: L is zero at once, the word slews down and L waits for it */
+  int clear_clock = 700;
+  foe_run(limit, clear_clock, -1, 0, &log);
+  int64_t from = log.slewed[clear_clock + 1];
+  int down_wrong = 0;
+  int arrive = -1;
+  for (int t = clear_clock + 1; t <= FOE_CLOCKS; t++) {
+    int64_t want = from - (int64_t)(t - clear_clock - 1) * step;
+    if (want <= 0) {
+      arrive = t;
+      break;
+    }
+    down_wrong += log.slewed[t] != want || log.lo[t] != 0;
+  }
+  int resumed = arrive > 0 && log.lo[FOE_CLOCKS] != 0;
+  snprintf(detail, sizeof(detail),
+           "word %.2f LSB after the clear, at zero in clock %d, %d clocks off the slope or with L moved, L resumed %d",
+           (double)from / 65536.0, arrive, down_wrong, resumed);
+  check(from > 0 && arrive > 0 && log.slewed[arrive] == 0 && down_wrong == 0 && resumed, "foe_lo_slew clear", detail);
+
+  /* A force to no limit while the word slews: S is L two clocks after the force */
+  foe_run(limit, -1, -1, 0, &log);
+  int force = 600;
+  while (force < FOE_CLOCKS - 2 && log.lo[force] - log.slewed[force] <= 2 * step) {
+    force++;
+  }
+  foe_run(limit, -1, force, 0, &log);
+  int slewing = log.lo[force + 1] - log.slewed[force + 1] > step;
+  int snapped = log.slewed[force + 2] == log.lo[force + 1];
+  snprintf(detail, sizeof(detail), "word slewing at the force %d, equal to L two clocks after it %d", slewing,
+           snapped);
+  check(slewing && snapped, "foe_lo_slew change", detail);
+}
+
 int main(void)
 {
   static const int sizes[] = {4, 8, 16, 32, 64};
@@ -422,6 +561,7 @@ int main(void)
   test_swap(8);
   test_swap(64);
   test_saturation(8);
+  test_foe_slew();
   printf("chain selftest%s: %d passed, %d failed\n", BUILD, passed, failed);
   return failed != 0;
 }

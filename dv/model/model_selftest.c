@@ -850,6 +850,7 @@ static void check_register_resets(void)
       {"FOE_BLOCK_LOG2", gen.foe.block_log2},
       {"FOE_LO_ENABLE", gen.foe.lo_enable},
       {"FOE_LO_SHIFT", gen.foe.lo_shift},
+      {"FOE_LO_SLEW", gen.foe.lo_slew},
       {"CPE_WINDOW", gen.cpe.window},
       {"CPE_WINDOW_FINE", gen.cpe.window_fine},
       {"CPE_SLIP_THRESHOLD", gen.cpe.slip_threshold},
@@ -874,6 +875,21 @@ static void check_register_resets(void)
     snprintf(what, sizeof(what), "reset value of %s", fields[i].name);
     check(reset == fields[i].model, what, fields[i].model, reset);
   }
+
+  /* CDC_COEF reads entry 0 of the active table after reset */
+  tdr_model_t *model = tdr_model_new(8, NULL);
+  int re;
+  int im;
+  tdr_model_cdc_entry(model, 0, 0, &re, &im);
+  long word = (long)TDR_CDC_COEF_WORD(re, im);
+  long reset = -1;
+  for (size_t j = 0; j < sizeof(registers) / sizeof(registers[0]); j++) {
+    if (strcmp(registers[j].name, "CDC_COEF") == 0) {
+      reset = registers[j].reset;
+    }
+  }
+  check(word == reset, "reset value of CDC_COEF", word, reset);
+  tdr_model_free(model);
 }
 
 /*

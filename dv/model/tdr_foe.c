@@ -20,7 +20,9 @@ typedef struct {
   int64_t clock;
   tdr_acc_t estimate;
   int locked;
-  int64_t lo;
+  /* The LO integrator takes the estimate, with this gain */
+  int integrate;
+  unsigned lo_shift;
 } foe_update_t;
 
 struct tdr_foe {
@@ -44,13 +46,15 @@ struct tdr_foe {
   /* Lock flag after the last block and the one before, for the update rule */
   int64_t lock_clock;
   int locked_before;
-  int64_t lo;
   foe_update_t queue[FOE_QUEUE];
+
+  /* LO integrator L and the slewed word S, 16 fraction bits below the word LSB */
+  int64_t lo;
+  int64_t slewed;
 
   /* Visible registers */
   tdr_acc_t freq;
   int locked_out;
-  int64_t lo_out;
   tdr_acc_t ramp_step;
   uint16_t base;
 
@@ -75,7 +79,6 @@ static void foe_clear_estimate(tdr_foe_t *foe)
   memset(foe->queue, 0, sizeof(foe->queue));
   foe->freq = 0;
   foe->locked_out = 0;
-  foe->lo_out = 0;
   foe->ramp_step = 0;
   foe->base = 0;
 }
@@ -85,6 +88,7 @@ void tdr_foe_reset(tdr_foe_t *foe)
   foe->clock = 0;
   tdr_gen_track_reset(&foe->track);
   foe_clear_estimate(foe);
+  foe->slewed = 0;
   tdr_pipe_clear(&foe->pipe);
   foe->drop.left = 0;
 }
@@ -101,6 +105,12 @@ tdr_foe_t *tdr_foe_new(int sym_per_clk)
   tdr_drop_init(&foe->drop, tdr_foe_latency(sym_per_clk));
   tdr_foe_reset(foe);
   return foe;
+}
+
+void tdr_foe_lo(const tdr_foe_t *foe, int64_t *integrator, int64_t *slewed)
+{
+  *integrator = foe->lo;
+  *slewed = foe->slewed;
 }
 
 void tdr_foe_free(tdr_foe_t *foe)
@@ -140,9 +150,10 @@ static uint16_t foe_phase(tdr_acc_t value)
 #endif
 }
 
-/* New estimate from a block average; 0 when the block changes nothing */
-static int foe_block(tdr_foe_t *foe, int64_t clock, tdr_acc_t mean_re, tdr_acc_t mean_im, int held,
-                     int lo_enable, unsigned lo_shift)
+enum { BLOCK_NONE = 0, BLOCK_LOCK = 1, BLOCK_ESTIMATE = 2 };
+
+/* What a block average changes: nothing, only the lock count, or the estimate */
+static int foe_block(tdr_foe_t *foe, int64_t clock, tdr_acc_t mean_re, tdr_acc_t mean_im, int held)
 {
   /*
    * A dropped block keeps e, F and L, but one from before acquisition still
@@ -150,13 +161,13 @@ static int foe_block(tdr_foe_t *foe, int64_t clock, tdr_acc_t mean_re, tdr_acc_t
    */
   if (mean_re == 0 && mean_im == 0) {
     if (!held) {
-      return 0;
+      return BLOCK_NONE;
     }
     foe->locked_before = foe->locked;
     foe->lock_clock = clock;
     foe->lock_run = 0;
     foe->locked = 0;
-    return 1;
+    return BLOCK_LOCK;
   }
 
   /*
@@ -189,14 +200,18 @@ static int foe_block(tdr_foe_t *foe, int64_t clock, tdr_acc_t mean_re, tdr_acc_t
   }
   foe->locked = foe->lock_run >= FOE_LOCK_BLOCKS;
   foe->estimate = next;
-  if (lo_enable) {
-#ifdef TDR_MODEL_DOUBLE
-    foe->lo += (int64_t)(next * 65536.0 / (double)(1u << lo_shift));
-#else
-    foe->lo = tdr_sat(foe->lo + tdr_floor_shift((int64_t)next * 65536, (int)lo_shift), 32);
-#endif
+  return BLOCK_ESTIMATE;
+}
+
+/* The slewed word's next value: L itself without a limit or within reach, else 4r closer */
+static int64_t foe_slew(int64_t lo, int64_t slewed, unsigned limit)
+{
+  int64_t step = 4 * (int64_t)limit;
+  int64_t distance = lo - slewed;
+  if (limit == 0 || (distance <= step && distance >= -step)) {
+    return lo;
   }
-  return 1;
+  return distance > 0 ? slewed + step : slewed - step;
 }
 
 void tdr_foe_step(tdr_foe_t *foe, const tdr_foe_in_t *in, tdr_foe_out_t *out)
@@ -205,6 +220,8 @@ void tdr_foe_step(tdr_foe_t *foe, const tdr_foe_in_t *in, tdr_foe_out_t *out)
   int64_t c = foe->clock;
   const tdr_sym_beat_t *beat = &in->data;
 
+  /* The limit of this clock is that of the last lane of the beat before */
+  unsigned limit = foe->track.active_cfg.foe.lo_slew;
   tdr_gen_track_step(&foe->track, &in->pend, beat->side.commit_x);
 
   /* Scheduled results: e and the status one clock before F */
@@ -212,11 +229,25 @@ void tdr_foe_step(tdr_foe_t *foe, const tdr_foe_in_t *in, tdr_foe_out_t *out)
   if (due->valid && due->clock == c + 2) {
     foe->freq = due->estimate;
   }
+
+  /*
+   * L takes the estimate that freq shows in this clock, unless the word is
+   * still on its way to L, and S moves towards the L held in this clock
+   */
+  int64_t slewed = foe_slew(foe->lo, foe->slewed, limit);
+  int settled = limit == 0 || foe->slewed == foe->lo;
   foe_update_t *follow = &foe->queue[(c + 1) % FOE_QUEUE];
   if (follow->valid && follow->clock == c + 1) {
     foe->locked_out = follow->locked;
-    foe->lo_out = follow->lo;
+    if (follow->integrate && settled) {
+#ifdef TDR_MODEL_DOUBLE
+      foe->lo += (int64_t)(follow->estimate * 65536.0 / (double)(1u << follow->lo_shift));
+#else
+      foe->lo = tdr_sat(foe->lo + tdr_floor_shift((int64_t)follow->estimate * 65536, (int)follow->lo_shift), 32);
+#endif
+    }
   }
+  foe->slewed = slewed;
   foe_update_t *now = &foe->queue[c % FOE_QUEUE];
   if (now->valid && now->clock == c) {
     foe->ramp_step = now->estimate;
@@ -273,13 +304,15 @@ void tdr_foe_step(tdr_foe_t *foe, const tdr_foe_in_t *in, tdr_foe_out_t *out)
     if (foe->block_count >= ((int64_t)1 << foe->block_log2)) {
       tdr_acc_t mean_re = TDR_SHR(foe->block_re, foe->block_log2);
       tdr_acc_t mean_im = TDR_SHR(foe->block_im, foe->block_log2);
-      if (foe_block(foe, c, mean_re, mean_im, foe->block_held, (int)cfg->foe.lo_enable, cfg->foe.lo_shift)) {
+      int result = foe_block(foe, c, mean_re, mean_im, foe->block_held);
+      if (result != BLOCK_NONE) {
         foe_update_t *slot = &foe->queue[(c + foe->update_delay) % FOE_QUEUE];
         slot->valid = 1;
         slot->clock = c + foe->update_delay;
         slot->estimate = foe->estimate;
         slot->locked = foe->locked;
-        slot->lo = foe->lo;
+        slot->integrate = result == BLOCK_ESTIMATE && cfg->foe.lo_enable;
+        slot->lo_shift = cfg->foe.lo_shift;
       }
       foe->block_re = 0;
       foe->block_im = 0;
@@ -288,6 +321,7 @@ void tdr_foe_step(tdr_foe_t *foe, const tdr_foe_in_t *in, tdr_foe_out_t *out)
     }
   }
 
+  /* A clear zeroes L and keeps S, which then slews to zero */
   if (in->clear) {
     foe_clear_estimate(foe);
   }
@@ -306,7 +340,7 @@ void tdr_foe_step(tdr_foe_t *foe, const tdr_foe_in_t *in, tdr_foe_out_t *out)
   }
   memcpy(out->ramp_x, leaving.ramp_x, sizeof(leaving.ramp_x));
   memcpy(out->ramp_y, leaving.ramp_y, sizeof(leaving.ramp_y));
-  out->lo_offset = (int)(int16_t)(uint16_t)(((uint64_t)foe->lo_out >> 16) & 0xffff);
+  out->lo_offset = (int)(int16_t)(uint16_t)(((uint64_t)foe->slewed >> 16) & 0xffff);
   out->locked = foe->locked_out;
   out->freq = (int)foe->freq;
 

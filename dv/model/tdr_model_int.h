@@ -217,6 +217,9 @@ typedef struct {
 
 void tdr_cpe_cases(const tdr_cpe_t *cpe, tdr_cpe_cases_t *cases);
 
+/* foe's LO integrator L and slewed word S as held for the next step */
+void tdr_foe_lo(const tdr_foe_t *foe, int64_t *integrator, int64_t *slewed);
+
 /* Fourth power and its selection by format (foe and cpe) */
 tdr_cplx_t tdr_fourth_power(tdr_cplx_t s);
 int tdr_fourth_selected(tdr_format_t format, tdr_cplx_t s);
