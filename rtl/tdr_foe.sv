@@ -52,8 +52,6 @@ module tdr_foe
   localparam int ANGLE_LATENCY = 16;
   localparam int TO_PAIR = 1 + FOURTH_LATENCY;
   localparam int TO_SUM = TO_PAIR + 2 + TREE_LATENCY;
-  localparam int LO_ACC_W = 32;
-  localparam int LO_FRAC_W = 16;
   localparam logic signed [FREQ_W-1:0] FREQ_LIMIT = 10240;
   localparam logic signed [FREQ_W-1:0] LOCK_STEP = 256;
   localparam int TRACK_SHIFT = 4;
@@ -449,7 +447,7 @@ module tdr_foe
     end
   end
 
-  // Lock count and LO integrator, one clock behind the estimate
+  // Lock count and LO word, one clock behind the estimate
   logic signed [FREQ_W-1:0] last_estimate_q;
   logic updated_q;
   logic updated_held_q;
@@ -457,9 +455,6 @@ module tdr_foe
   logic [3:0] updated_lo_shift_q;
   logic signed [FREQ_W-1:0] step;
   logic small_step;
-  logic signed [LO_ACC_W-1:0] lo_acc_q;
-  logic signed [LO_ACC_W:0] lo_sum;
-  logic signed [LO_ACC_W-1:0] lo_increment;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -485,8 +480,6 @@ module tdr_foe
 
   assign step = estimate_q - last_estimate_q;
   assign small_step = step <= LOCK_STEP && step >= -LOCK_STEP;
-  assign lo_increment = $signed({estimate_q, LO_FRAC_W'(0)}) >>> updated_lo_shift_q;
-  assign lo_sum = (LO_ACC_W + 1)'(lo_acc_q) + (LO_ACC_W + 1)'(lo_increment);
 
   // A block with beats from before acquisition restarts the lock count.
   // During a loss of signal the collapsed equalizer output can leave a
@@ -510,23 +503,20 @@ module tdr_foe
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lo_acc_q <= '0;
-    end else if (clear_i) begin
-      lo_acc_q <= '0;
-    end else if (updated_q) begin
-      if (updated_lo_enable_q) begin
-        if (lo_sum[LO_ACC_W] != lo_sum[LO_ACC_W-1]) begin
-          lo_acc_q <= {lo_sum[LO_ACC_W], {(LO_ACC_W - 1) {!lo_sum[LO_ACC_W]}}};
-        end else begin
-          lo_acc_q <= lo_sum[LO_ACC_W-1:0];
-        end
-      end
-    end
-  end
+  // The slew limit acts per clock, so it comes from the active generation
+  // rather than from the beat that ended the block
+  tdr_foe_lo u_lo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .update_i   (updated_q),
+      .enable_i   (updated_lo_enable_q),
+      .shift_i    (updated_lo_shift_q),
+      .estimate_i (estimate_q),
+      .slew_i     (cfg_old.lo_slew),
+      .lo_offset_o(lo_offset_o)
+  );
 
-  assign lo_offset_o = lo_acc_q[LO_ACC_W-1-:LO_W];
   assign stat_o = '{locked: locked, freq: estimate_q};
 
   // Ramp frequency, lane offsets and base
@@ -635,7 +625,15 @@ module tdr_foe
 
   // The configuration is read whole-beat, so the lane of its bound is unused
   logic unused_cfg;
-  assign unused_cfg = ^{cfg_old, cfg_bound, link_i.report_delay, link_i.flip_timeout};
+  assign unused_cfg = ^{
+          cfg_old.block_log2,
+          cfg_old.lo_enable,
+          cfg_old.lo_shift,
+          cfg_new.lo_slew,
+          cfg_bound,
+          link_i.report_delay,
+          link_i.flip_timeout
+      };
 
   // Invariants
   `TDR_ASSERT(a_estimate_range, estimate_q <= FREQ_LIMIT && estimate_q >= -FREQ_LIMIT, clk_i,
