@@ -461,8 +461,8 @@ target is at most 3.8e-3.
        on the aimed lane itself), commit record, latency unchanged across
        each switch and steady over the run, the frame after each switch
        within the BER target and in the new format, model match
-     - CI (N = 8, D = 9, order 0-1-0-3-0-4-2-0, and PPM on odd lanes in the
-       cases group), accept-switch
+     - CI (N = 8, D = 9, orders 0-1-0-3-0-4-2-0 and 1-4-1-2-1-3-4-3-2-3-1,
+       and PPM on odd lanes in the cases group), accept-switch
    * - singularity
      - PS-QPSK on a D = 16 link at 14 dB with the identity Jones matrix.
        Transmitted y is weakened by ``+pdl_db`` (6 dB unless given) and
@@ -1129,8 +1129,10 @@ coverage must each stay at 90% or above.
        in the beat just before a boundary beat
    * - commit in each of the 20 ordered format pairs, at every start lane
      - ``commit_cg.pair``, ``commit_cg.lane``
-     - switch, seeds 3 and 4 between them (all pairs), and every lane from
-       the commit and switch runs
+     - switch seeds 3 and 4 (17 pairs between them), switch seed 1 of the
+       cases group (PS-QPSK to PM-2-PPM-QPSK and PM-2-PPM-QPSK to PM-QPSK)
+       and offset_switch (PM-QPSK to PS-QPSK) for the pairs, and every lane
+       from the commit and switch runs
    * - x and y commit marks in the same beat and in consecutive beats
      - ``marks_same_beat``, ``marks_next_beat``
      - commit and switch runs on D = 0 and D = 9 links

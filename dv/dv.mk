@@ -96,8 +96,10 @@ SWAP_RUNS := $(foreach format,0 1 3 4,swap_acquire:$(TOP_SIZE):1:+format=$(forma
   $(foreach format,0 1 2 3 4,swap_acquire:$(TOP_SIZE):1:+format=$(format),+pol_delay=16,+measure_symbols=20000) \
   swap_acquire:$(TOP_SIZE):1:+format=4,+pol_delay=0,+jones_theta=0.7853982,+measure_symbols=20000
 
-# Switches into and out of every format on a D = 9 link at N = 8. The second
-# run takes the ten ordered pairs that the first leaves out.
+# Switches into and out of every format on a D = 9 link at N = 8. The first
+# run takes seven ordered pairs and the second ten others. The three left,
+# PM-QPSK to PS-QPSK, PS-QPSK to PM-2-PPM-QPSK and PM-2-PPM-QPSK to PM-QPSK,
+# come from offset_switch and the first switch run of the cases group.
 SWITCH_CI_RUN := switch:$(TOP_SIZE):4:+pol_delay=9,+order=01030420 \
   switch:$(TOP_SIZE):3:+pol_delay=9,+order=14121343231
 QAM16_SMOKE_RUN := traffic:$(SMOKE_SIZE):1:+format=1,+esn0_db=18,+measure_symbols=50000,+link_timeout=8000,+max_cycles=40000
