@@ -362,10 +362,10 @@ While the word moves by sigma LSB per clock, the delay moves by
 offset of s in the symbol rate. Every slew therefore starts and ends with a
 step of s in the rate. At the limits below tr's integrator takes up such a
 step within a few hundred symbols, short against the loop's settling time
-(tr, Tracking limits), but while it does the Farrow phase moves by ``(g_p / k_i) * 2^32 *
-s`` samples (tr, Loop design). At tr's reset gains that is 256 * N * s
-samples, and the recentring term then pulls the phase back. The travel per
-step is
+(tr, Tracking limits). While it does, the Farrow phase moves by
+``(g_p / k_i) * 2^32 * s`` samples (tr, Loop design), which is 256 * N * s
+samples at tr's reset gains, and the recentring term then pulls the phase
+back. The travel per step is
 
 .. code-block:: text
 
@@ -385,7 +385,8 @@ clock Rs is N * 400 MHz, and at the reach the limit is then the same rate in
 Hz per second for every N.
 
 ===  =====  =======  ==============  ========  ==========  ============
-N    B      lo_slew  LSB per clock   s (ppm)   travel      LO rate
+N    B      lo_slew  word LSB        s (ppm)   travel      LO rate
+                     per clock                 (sample)
 ===  =====  =======  ==============  ========  ==========  ============
 64   53.5   2449     0.149           1.9       0.031       23.4 GHz/ms
 8    6.69   19595    1.196           15        0.031       23.4 GHz/ms
