@@ -18,12 +18,14 @@ module tb
     input int sym_per_clk,
     input int seed,
     input string test,
-    input int latency
+    input int latency,
+    input int synth_delay
   );
   import "DPI-C" function int unit_tr_drive(
     output int rst_n,
     output int clear,
     output int acquire,
+    output int valid,
     output int cfg_load,
     output int cfg[CFG_FIELDS],
     output int x_re[SAMPLES],
@@ -50,6 +52,7 @@ module tb
   logic rst_n;
   logic clear;
   logic acquire;
+  logic valid_in;
   smp_t [SAMPLES-1:0] x_in;
   smp_t [SAMPLES-1:0] y_in;
   tr_cfg_t cfg_pend;
@@ -70,6 +73,7 @@ module tb
       .clear_i     (clear),
       .acquire_i   (acquire),
       .los_i       (1'b0),
+      .valid_i     (valid_in),
       .x_i         (x_in),
       .y_i         (y_in),
       .cfg_pend_i  (cfg_pend),
@@ -92,8 +96,9 @@ module tb
   `TDR_ASSERT_KNOWN(a_valid_known, valid, clk, rst_n)
   `TDR_ASSERT_KNOWN(a_slip_known, slip, clk, rst_n)
   `TDR_ASSERT_KNOWN(a_synth_known, synth_word, clk, rst_n)
-  `TDR_ASSERT_KNOWN(a_data_known, valid ? {x_out, y_out, erase} : '0, clk, rst_n)
+  `TDR_ASSERT_KNOWN(a_data_known, {x_out, y_out, erase}, clk, rst_n)
   `TDR_ASSERT(a_erase_valid, !valid |-> erase == '0, clk, rst_n)
+  `TDR_ASSERT(a_zero_invalid, !valid |-> (x_out == '0) && (y_out == '0), clk, rst_n)
 
   // Stimulus and model
   int seed;
@@ -101,6 +106,7 @@ module tb
   int rst_value;
   int clear_value;
   int acquire_value;
+  int valid_value;
   int load_value;
   int cfg_value[CFG_FIELDS];
   int x_re[SAMPLES];
@@ -120,6 +126,7 @@ module tb
     rst_n = rst_value[0];
     clear = clear_value[0];
     acquire = acquire_value[0];
+    valid_in = valid_value[0];
     cfg_load = load_value[0];
     cfg_pend.kp_shift = 5'(cfg_value[0]);
     cfg_pend.ki_shift = 5'(cfg_value[1]);
@@ -160,7 +167,7 @@ module tb
     if (!$value$plusargs("test=%s", test)) begin
       test = "steady";
     end
-    if (unit_tr_init(N, seed, test, tr_latency(N)) != 0) begin
+    if (unit_tr_init(N, seed, test, tr_latency(N), tr_synth_delay(N)) != 0) begin
       $error("unit tr: unknown test %s or package latency differs from the model", test);
       $finish;
     end
@@ -168,6 +175,7 @@ module tb
     rst_n = 1'b0;
     clear = 1'b0;
     acquire = 1'b0;
+    valid_in = 1'b0;
     cfg_load = 1'b0;
     cfg_pend = '0;
     x_in = '0;
@@ -179,8 +187,18 @@ module tb
       if (cycle > 0) begin
         sample ();
       end
-      running = unit_tr_drive(rst_value, clear_value, acquire_value, load_value, cfg_value, x_re,
-                              x_im, y_re, y_im);
+      running = unit_tr_drive(
+          rst_value,
+          clear_value,
+          acquire_value,
+          valid_value,
+          load_value,
+          cfg_value,
+          x_re,
+          x_im,
+          y_re,
+          y_im
+      );
       apply();
     end
     if (running != 0) begin

@@ -6,6 +6,8 @@
 
 #define RESET_CYCLES 4
 #define REPORT_LIMIT 10
+#define WORD_NOMINAL (1u << 23)
+#define WORD_HISTORY 128
 
 typedef struct {
   const char *name;
@@ -15,14 +17,20 @@ typedef struct {
   double noise;
   int events;
   int min_slips;
+  int closed;
 } tr_test_t;
 
+/*
+ * A closed test samples each beat at the rate of the word written
+ * tr_synth_delay clocks before it reaches tr, as the synthesizer, fe and cdc
+ * do. The open ones hold the rate, so that they slip as often at every N.
+ */
 static const tr_test_t tr_tests[] = {
-    {"steady", 3000, 0.0, 0.31, 4.0, 0, 0},
-    {"late", 4000, 600.0, 0.0, 4.0, 0, 2},
-    {"early", 4000, -600.0, 0.7, 4.0, 0, 2},
-    {"events", 6000, 150.0, 0.45, 8.0, 1, 0},
-    {"beyond", 4000, 3000.0, 0.2, 4.0, 0, 4},
+    {"steady", 3000, 150.0, 0.31, 4.0, 0, 0, 1},
+    {"late", 4000, 600.0, 0.0, 4.0, 0, 2, 0},
+    {"early", 4000, -600.0, 0.7, 4.0, 0, 2, 0},
+    {"events", 6000, 150.0, 0.45, 8.0, 1, 0, 1},
+    {"beyond", 4000, 3000.0, 0.2, 4.0, 0, 4, 0},
 };
 
 static struct {
@@ -34,6 +42,13 @@ static struct {
   tdr_rng_t rng;
   int64_t cycle;
   int reset_left;
+  int synth_delay;
+  double rate_period;
+  uint32_t words[WORD_HISTORY];
+  int64_t since_restart;
+  int invalid_from;
+  int invalid_to;
+  int gap_left;
   tdr_tr_cfg_t pend;
   tdr_tr_out_t expected;
   int have_expected;
@@ -44,7 +59,7 @@ static struct {
   int reported;
 } tb;
 
-int unit_tr_init(int sym_per_clk, int seed, const char *test, int latency)
+int unit_tr_init(int sym_per_clk, int seed, const char *test, int latency, int synth_delay)
 {
   memset(&tb, 0, sizeof(tb));
   for (size_t i = 0; i < sizeof(tr_tests) / sizeof(tr_tests[0]); i++) {
@@ -60,6 +75,11 @@ int unit_tr_init(int sym_per_clk, int seed, const char *test, int latency)
            tdr_tr_latency(sym_per_clk));
     return 1;
   }
+  if (synth_delay != tdr_tr_synth_delay(sym_per_clk)) {
+    printf("unit tr: package tr_synth_delay is %d, the model's is %d\n", synth_delay,
+           tdr_tr_synth_delay(sym_per_clk));
+    return 1;
+  }
   tb.n = sym_per_clk;
   while ((1 << tb.log2n) < sym_per_clk) {
     tb.log2n++;
@@ -71,6 +91,11 @@ int unit_tr_init(int sym_per_clk, int seed, const char *test, int latency)
   tb.stim.noise_rms = tb.test->noise;
   /* Same drift per beat at every N, so the open loop slips as often */
   stim_set_ppm(&tb.stim, tb.test->ppm * (sym_per_clk > 8 ? 8.0 / sym_per_clk : 1.0));
+  tb.rate_period = tb.stim.sample_period;
+  tb.synth_delay = synth_delay;
+  for (int i = 0; i < WORD_HISTORY; i++) {
+    tb.words[i] = WORD_NOMINAL;
+  }
   stim_set_jones(&tb.stim, 0.4, 0.9);
   tb.reset_left = RESET_CYCLES;
   tb.pend.kp_shift = 2;
@@ -83,8 +108,49 @@ int unit_tr_init(int sym_per_clk, int seed, const char *test, int latency)
 
 static int tr_chance(int one_in) { return (int)(tdr_rng_next(&tb.rng) % (uint32_t)one_in) == 0; }
 
-int unit_tr_drive(int *rst_n, int *clear, int *acquire, int *cfg_load, int *cfg, int *x_re, int *x_im,
-                  int *y_re, int *y_im)
+/*
+ * Valid marks as fe and cdc give them: after reset fe marks its beats from
+ * cycle 11 on and cdc a beat once both beats of its block are valid. After a
+ * clear cdc still delivers the valid beats it holds, then the beats that fe's
+ * restart left out arrive invalid. The events test adds short gaps.
+ */
+static void tr_restart_marks(int clear)
+{
+  int fe = tdr_fe_latency(tb.n);
+  int cdc = tdr_cdc_latency(tb.n);
+  tb.since_restart = 0;
+  tb.invalid_from = clear ? cdc : 0;
+  tb.invalid_to = clear ? cdc + fe + 1 : fe + cdc + 1;
+}
+
+static int tr_valid_mark(void)
+{
+  int valid = tb.since_restart < tb.invalid_from || tb.since_restart >= tb.invalid_to;
+  if (tb.gap_left > 0) {
+    tb.gap_left--;
+    valid = 0;
+  } else if (tb.test->events && tr_chance(700)) {
+    tb.gap_left = 1 + (int)(tdr_rng_next(&tb.rng) % 40u);
+  }
+  return valid;
+}
+
+/* Sampling rate of the beat on tr's input, from the word that set it */
+static void tr_set_rate(void)
+{
+  if (!tb.test->closed) {
+    return;
+  }
+  uint32_t word = tb.words[(tb.cycle - tb.synth_delay + WORD_HISTORY) % WORD_HISTORY];
+  if (tb.cycle < tb.synth_delay) {
+    word = WORD_NOMINAL;
+  }
+  double factor = 1.0 + ((double)word - (double)WORD_NOMINAL) * (1.0 / 4294967296.0);
+  tb.stim.sample_period = tb.rate_period / factor;
+}
+
+int unit_tr_drive(int *rst_n, int *clear, int *acquire, int *valid, int *cfg_load, int *cfg, int *x_re,
+                  int *x_im, int *y_re, int *y_im)
 {
   tdr_tr_in_t in;
   memset(&in, 0, sizeof(in));
@@ -102,10 +168,15 @@ int unit_tr_drive(int *rst_n, int *clear, int *acquire, int *cfg_load, int *cfg,
     tb.reset_left--;
   }
 
+  tr_set_rate();
   stim_beat(&tb.stim, 2 * tb.n, &in.data);
-  if (!in_reset) {
-    int64_t since = tb.cycle;
-    in.acquire = since == 24 || (tb.test->events && tr_chance(900));
+  if (in_reset) {
+    tr_restart_marks(0);
+  } else {
+    /* Acquire in the clock after the first valid output beat, as ctl does */
+    in.valid = tr_valid_mark();
+    in.acquire = tb.since_restart == tb.invalid_to + tdr_tr_latency(tb.n) + 1 ||
+                 (tb.test->events && tr_chance(900));
     in.clear = tb.test->events && tr_chance(1500);
     if (tb.test->events && tr_chance(400)) {
       tb.pend.kp_shift = 1 + tdr_rng_next(&tb.rng) % 6;
@@ -120,6 +191,7 @@ int unit_tr_drive(int *rst_n, int *clear, int *acquire, int *cfg_load, int *cfg,
   *rst_n = !in_reset;
   *clear = in.clear;
   *acquire = in.acquire;
+  *valid = in.valid;
   *cfg_load = in.cfg_load;
   cfg[0] = (int)tb.pend.kp_shift;
   cfg[1] = (int)tb.pend.ki_shift;
@@ -138,7 +210,15 @@ int unit_tr_drive(int *rst_n, int *clear, int *acquire, int *cfg_load, int *cfg,
   } else {
     tdr_tr_step(tb.model, &in, &tb.expected);
     tb.have_expected = 1;
+    tb.since_restart++;
+    if (in.clear) {
+      tr_restart_marks(1);
+    }
   }
+
+  /* The word written at the end of this cycle; the synthesizer path keeps
+     its words through a reset of tr */
+  tb.words[tb.cycle % WORD_HISTORY] = tb.have_expected ? tb.expected.synth_word : WORD_NOMINAL;
   tb.cycle++;
   return 1;
 }
@@ -167,6 +247,8 @@ void unit_tr_check(int valid, const int *x_re, const int *x_im, const int *y_re,
   }
   if (e->valid) {
     tb.valid_beats++;
+  }
+  {
     for (int i = 0; i < 2 * tb.n; i++) {
       long want[4] = {(long)e->data.x[i].re, (long)e->data.x[i].im, (long)e->data.y[i].re,
                       (long)e->data.y[i].im};
