@@ -2406,7 +2406,8 @@ module tb;
   // Output index of the beat leaving tr now, from the output beat of this clock
   function automatic longint tr_index();
     longint stages;
-    stages = longint'(total_latency(N)) - longint'(fe_latency(N)) - longint'(tr_latency(N));
+    stages = longint'(total_latency(N)) - longint'(fe_latency(N)) - longint'(cdc_latency(N)) -
+        longint'(tr_latency(N));
     return SYM_L * (cycle - stream_start + stages);
   endfunction
 
