@@ -22,6 +22,7 @@ module tdr_fe
     input  adc_t     [2*SYM_PER_CLK-1:0] yq_i,
     input  fe_cfg_t                      cfg_pend_i,
     input  logic                         cfg_load_i,
+    output logic                         valid_o,
     output smp_t     [2*SYM_PER_CLK-1:0] x_o,
     output smp_t     [2*SYM_PER_CLK-1:0] y_o,
     output fe_stat_t                     stat_o
@@ -638,6 +639,28 @@ module tdr_fe
       .gain_o  (preset_gain)
   );
 
+  // Valid mark, raised when beat 0 after a reset or clear leaves
+  localparam int LATENCY = fe_latency(SYM_PER_CLK);
+  localparam int FILL_W = $clog2(LATENCY + 1);
+
+  logic [FILL_W-1:0] fill_q;
+  logic valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_q  <= '0;
+      valid_q <= 1'b0;
+    end else if (clear_i) begin
+      fill_q  <= '0;
+      valid_q <= 1'b0;
+    end else if (!valid_q) begin
+      fill_q  <= fill_q + FILL_W'(1);
+      valid_q <= (fill_q == FILL_W'(LATENCY - 1));
+    end
+  end
+
+  assign valid_o = valid_q;
+
   assign stat_o = '{
           los: los_q,
           power: power_q,
@@ -651,6 +674,11 @@ module tdr_fe
   `TDR_ASSERT_NEVER(dc_in_range, (dc_q[0] < -DC_W'(32768)) || (dc_q[0] > DC_W'(32512)), clk_i,
                     rst_ni)
   `TDR_ASSERT_NEVER(los_only_below, los_q && !los_below_q, clk_i, rst_ni)
+  `TDR_ASSERT(fill_in_range, fill_q <= FILL_W'(LATENCY), clk_i, rst_ni)
+  `TDR_ASSERT(valid_after_fill, valid_q == (fill_q == FILL_W'(LATENCY)), clk_i, rst_ni)
+  `TDR_ASSERT(clear_drops_valid, clear_i |=> !valid_o, clk_i, rst_ni)
+  `TDR_ASSERT(valid_held, (valid_o && !clear_i) |=> valid_o, clk_i, rst_ni)
+  `TDR_ASSERT_KNOWN(valid_known, valid_o, clk_i, rst_ni)
   `TDR_ASSERT_KNOWN(x_known, x_o, clk_i, rst_ni)
   `TDR_ASSERT_KNOWN(y_known, y_o, clk_i, rst_ni)
   `TDR_ASSERT_KNOWN(stat_known, stat_o, clk_i, rst_ni)
