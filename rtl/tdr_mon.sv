@@ -26,6 +26,7 @@ module tdr_mon
     input  side_t                         det_side_i,
     input  evm_t                          evm_i,
     input  fe_stat_t                      fe_stat_i,
+    input  cdc_stat_t                     cdc_stat_i,
     input  tr_stat_t                      tr_stat_i,
     input  eq_stat_t                      eq_stat_i,
     input  pal_stat_t                     pal_stat_i,
@@ -44,7 +45,7 @@ module tdr_mon
 
   localparam int DATA_W = APB_DATA_W;
   localparam int STRB_W = APB_DATA_W / 8;
-  localparam int COUNTERS = 16;
+  localparam int COUNTERS = 17;
   localparam int COUNTER_W = 32;
   localparam int EVM_W = 48;
   localparam int EVM_BEATS_W = 16;
@@ -184,6 +185,7 @@ module tdr_mon
       unit_status_q <= '0;
     end else begin
       event_q <= {
+        cdc_stat_i.saturated,
         ctl_status_i.committed,
         ctl_status_i.arm_cancelled,
         ctl_status_i.arm_late,
@@ -531,13 +533,21 @@ module tdr_mon
   // Status fields that other registers carry
   logic unused_status;
   assign unused_status = ^{eq_side_i, cpe_side_i, det_side_i, cpe_stat_i.pair_random, fe_stat_q.los, tr_stat_q.track_lost, tr_stat_q.slip_drop,
-                           tr_stat_q.slip_insert, pal_stat_i.ppm_phase, ctl_status_i, tap_offset,
+                           tr_stat_q.slip_insert, pal_stat_i.ppm_phase, ctl_status_i, cdc_stat_i.swap_pending,
+                           cdc_stat_i.swap_done, tap_offset,
                            capture_config_merged, capture_high_merged};
 
   `TDR_ASSERT(one_request, !(req_i.read && req_i.write), clk_i, rst_ni)
   `TDR_ASSERT(answer_next_clock, access |=> rsp_o.ready, clk_i, rst_ni)
   `TDR_ASSERT(answer_only_requests, rsp_o.ready |-> $past(access), clk_i, rst_ni)
   `TDR_ASSERT(snapshot_one_at_a_time, snapshot_o |-> !$past(tap_busy_q), clk_i, rst_ni)
+  // The saturation counter counts one per beat, a clock after cdc
+  localparam int CDC_SATURATED = COUNTERS - 1;
+
+  `TDR_ASSERT(
+      cdc_saturated_counted,
+      (event_q[CDC_SATURATED] && !clear_write && (counter_q[CDC_SATURATED] != '1)) |=> (counter_q[CDC_SATURATED] == $past
+      (counter_q[CDC_SATURATED]) + COUNTER_W'(1)), clk_i, rst_ni)
   `TDR_ASSERT(window_in_range, (evm_beats_q != '0) |-> (evm_count_q < evm_beats_q), clk_i, rst_ni)
 
   `TDR_ASSERT(capture_answer_known, capture_read_q |-> !$isunknown(capture_data), clk_i, rst_ni)
