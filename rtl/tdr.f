@@ -67,5 +67,6 @@ ${TDR_ROOT}/rtl/tdr_ctl_report.sv
 ${TDR_ROOT}/rtl/tdr_ctl.sv
 ${TDR_ROOT}/rtl/tdr_mon_capture.sv
 ${TDR_ROOT}/rtl/tdr_mon.sv
+${TDR_ROOT}/rtl/tdr_csr_cdc.sv
 ${TDR_ROOT}/rtl/tdr_csr.sv
 ${TDR_ROOT}/rtl/tdr_top.sv

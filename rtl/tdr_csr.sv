@@ -1,4 +1,5 @@
-// APB4 register block: control, status, interrupt and shadow configuration
+// APB4 register block: control, status, interrupt, shadow configuration and
+// the dispersion equalizer tables
 //
 // Every transfer takes one wait state. The first access clock decodes the
 // address, writes local registers or passes the access to mon, and registers
@@ -31,6 +32,9 @@ module tdr_csr
     input  ctl_status_t                    ctl_status_i,
     output mon_req_t                       mon_req_o,
     input  mon_rsp_t                       mon_rsp_i,
+    output cdc_req_t                       cdc_req_o,
+    input  cdc_coef_t                      cdc_coef_i,
+    input  cdc_stat_t                      cdc_stat_i,
     output logic                           irq_o
 );
 
@@ -83,12 +87,18 @@ module tdr_csr
     REG_FOE_BLOCK_LOG2        = 16'h0240,
     REG_FOE_LO_ENABLE         = 16'h0244,
     REG_FOE_LO_SHIFT          = 16'h0248,
+    REG_FOE_LO_SLEW           = 16'h024C,
     REG_CPE_WINDOW            = 16'h0280,
     REG_CPE_WINDOW_FINE       = 16'h0284,
     REG_CPE_SLIP_THRESHOLD    = 16'h0288,
     REG_LINK_POL_DELAY        = 16'h02C0,
     REG_LINK_REPORT_DELAY     = 16'h02C4,
-    REG_LINK_FLIP_TIMEOUT     = 16'h02C8
+    REG_LINK_FLIP_TIMEOUT     = 16'h02C8,
+    REG_CDC_CTRL              = 16'h0300,
+    REG_CDC_STATUS            = 16'h0304,
+    REG_CDC_INDEX             = 16'h0308,
+    REG_CDC_COEF              = 16'h030C,
+    REG_CDC_SWAP_COUNT        = 16'h0310
   } reg_e;
 
   // Reset values bring up a PM-QPSK link
@@ -114,7 +124,7 @@ module tdr_csr
           converge_threshold: 16'd14336
       },
       pal: '{ppm_hold: 16'd256},
-      foe: '{block_log2: 4'd8, lo_enable: 1'b0, lo_shift: 4'd8},
+      foe: '{block_log2: 4'd8, lo_enable: 1'b0, lo_shift: 4'd8, lo_slew: 16'd0},
       cpe: '{window: 9'd32, window_fine: 9'd64, slip_threshold: 16'd6144}
   };
 
@@ -162,7 +172,7 @@ module tdr_csr
   assign write = access && pwrite_i;
   // The two low address bits are ignored
   assign word = reg_e'({paddr_i[APB_ADDR_W-1:2], 2'b00});
-  assign in_local = (paddr_i < APB_ADDR_W'(16'h0300));
+  assign in_local = (paddr_i < APB_ADDR_W'(16'h0400));
   assign in_monitor = ((paddr_i >= APB_ADDR_W'(16'h0400)) && (paddr_i < APB_ADDR_W'(16'h0800)))
                    || (paddr_i >= APB_ADDR_W'(16'h8000));
 
@@ -182,6 +192,10 @@ module tdr_csr
   logic link_up_q;
   logic los_q;
   logic track_lost_q;
+  logic [CDC_INDEX_W-1:0] cdc_index;
+  logic cdc_standby;
+  logic cdc_swap_done;
+  logic [DATA_W-1:0] cdc_swap_count;
 
   // Read mux and access checks
   logic [DATA_W-1:0] read_value;
@@ -259,12 +273,22 @@ module tdr_csr
       REG_FOE_BLOCK_LOG2: read_value = DATA_W'(shadow.foe.block_log2);
       REG_FOE_LO_ENABLE: read_value = DATA_W'(shadow_q.foe.lo_enable);
       REG_FOE_LO_SHIFT: read_value = DATA_W'(shadow_q.foe.lo_shift);
+      REG_FOE_LO_SLEW: read_value = DATA_W'(shadow_q.foe.lo_slew);
       REG_CPE_WINDOW: read_value = DATA_W'(shadow_q.cpe.window);
       REG_CPE_WINDOW_FINE: read_value = DATA_W'(shadow_q.cpe.window_fine);
       REG_CPE_SLIP_THRESHOLD: read_value = DATA_W'(shadow_q.cpe.slip_threshold);
       REG_LINK_POL_DELAY: read_value = DATA_W'(link_shadow_q.pol_delay);
       REG_LINK_REPORT_DELAY: read_value = DATA_W'(link_shadow_q.report_delay);
       REG_LINK_FLIP_TIMEOUT: read_value = DATA_W'(link_shadow_q.flip_timeout);
+      REG_CDC_CTRL: read_value = '0;
+      REG_CDC_STATUS: read_value = DATA_W'({cdc_swap_done, cdc_stat_i.swap_pending});
+      REG_CDC_INDEX: read_value = DATA_W'({cdc_standby, cdc_index});
+      // Answered from cdc in the second access clock
+      REG_CDC_COEF: read_value = '0;
+      REG_CDC_SWAP_COUNT: begin
+        read_value = cdc_swap_count;
+        read_only  = 1'b1;
+      end
       default: mapped = 1'b0;
     endcase
     if (!in_local) begin
@@ -410,6 +434,10 @@ module tdr_csr
           merged = merge(DATA_W'(shadow_q.foe.lo_shift), pwdata_i, pstrb_i);
           shadow_d.foe.lo_shift = merged[3:0];
         end
+        REG_FOE_LO_SLEW: begin
+          merged = merge(DATA_W'(shadow_q.foe.lo_slew), pwdata_i, pstrb_i);
+          shadow_d.foe.lo_slew = merged[15:0];
+        end
         REG_CPE_WINDOW: begin
           merged = merge(DATA_W'(shadow_q.cpe.window), pwdata_i, pstrb_i);
           shadow_d.cpe.window = merged[8:0];
@@ -499,6 +527,44 @@ module tdr_csr
 
   assign irq_status_d = (irq_status_q & ~irq_clear) | irq_event;
 
+  // Dispersion equalizer tables
+  logic cdc_coef_access;
+  logic cdc_index_write;
+  logic [DATA_W-1:0] cdc_index_merged;
+  logic cdc_swap;
+  logic cdc_done_clear;
+  logic cdc_coef_read;
+  logic [DATA_W-1:0] cdc_coef_word;
+
+  assign cdc_coef_access = access && in_local && (word == REG_CDC_COEF);
+  assign cdc_index_write = local_write && (word == REG_CDC_INDEX);
+  assign cdc_index_merged = merge(DATA_W'({cdc_standby, cdc_index}), pwdata_i, pstrb_i);
+  assign cdc_swap = local_write && (word == REG_CDC_CTRL) && pstrb_i[0] && pwdata_i[0];
+  assign cdc_done_clear = local_write && (word == REG_CDC_STATUS) && pstrb_i[0] && pwdata_i[1];
+
+  tdr_csr_cdc u_cdc (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .access_i     (cdc_coef_access),
+      .write_i      (pwrite_i),
+      .wdata_i      (pwdata_i),
+      .strobe_i     (pstrb_i),
+      .index_write_i(cdc_index_write),
+      .index_i      (cdc_index_merged[CDC_INDEX_W-1:0]),
+      .standby_i    (cdc_index_merged[CDC_INDEX_W]),
+      .swap_i       (cdc_swap),
+      .done_clear_i (cdc_done_clear),
+      .index_o      (cdc_index),
+      .standby_o    (cdc_standby),
+      .swap_done_o  (cdc_swap_done),
+      .swap_count_o (cdc_swap_count),
+      .coef_read_o  (cdc_coef_read),
+      .coef_word_o  (cdc_coef_word),
+      .req_o        (cdc_req_o),
+      .coef_i       (cdc_coef_i),
+      .stat_i       (cdc_stat_i)
+  );
+
   // Register updates
   logic [DATA_W-1:0] rdata_q;
   logic error_q;
@@ -573,7 +639,18 @@ module tdr_csr
   end
 
   assign pready_o = second_q;
-  assign prdata_o = !second_q ? '0 : (monitor_q ? mon_rsp_i.rdata : rdata_q);
+  always_comb begin
+    if (!second_q) begin
+      prdata_o = '0;
+    end else if (monitor_q) begin
+      prdata_o = mon_rsp_i.rdata;
+    end else if (cdc_coef_read) begin
+      prdata_o = cdc_coef_word;
+    end else begin
+      prdata_o = rdata_q;
+    end
+  end
+
   assign pslverr_o = second_q && (monitor_q ? mon_rsp_i.error : error_q);
 
   assign shadow_o = shadow;
@@ -606,6 +683,12 @@ module tdr_csr
                                && (link_shadow_q.pol_delay <= DELAY_W'(MAX_POL_DELAY)));
 
   `TDR_ASSERT(pol_delay_legal_only, pol_delay_in_range, clk_i, rst_ni)
+
+  // Transfers never overlap, so a table access never meets a pending swap
+  `TDR_ASSERT(cdc_swap_accepted, cdc_req_o.swap |-> !cdc_stat_i.swap_pending, clk_i, rst_ni)
+  `TDR_ASSERT(cdc_write_not_pending, cdc_req_o.write |-> !cdc_stat_i.swap_pending, clk_i, rst_ni)
+  `TDR_ASSERT(cdc_write_second_clock, cdc_req_o.write |-> (second_q && pwrite_i), clk_i, rst_ni)
+  `TDR_ASSERT(cdc_read_second_clock, cdc_coef_read |-> (second_q && !pwrite_i), clk_i, rst_ni)
 
   `TDR_ASSERT_KNOWN(ready_known, pready_o, clk_i, rst_ni)
   `TDR_ASSERT_KNOWN(error_known, pslverr_o, clk_i, rst_ni)
