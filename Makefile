@@ -16,14 +16,16 @@ ELAB_SIZE := 8
 SYNTH_SIZE := 64
 UNIT_SIZE := 8
 
-UNITS := fe tr eq pal foe cpe det dif ctl mon csr
+UNITS := fe cdc tr eq pal foe cpe det dif ctl mon csr
 # csr has no SYM_PER_CLK parameter
 unit_params = $(if $(filter csr,$(1)),,SYM_PER_CLK=$(2))
 
 # Units laid out by make pnr, and the size of each (8 unless set below).
-# The five datapath units that pass 40,000 cells at N = 8 are laid out at
-# N = 4 (cells at N = 8: eq 719k, fe 173k, tr 135k, foe 100k, cpe 308k).
-PNR_UNITS ?= det dif pal mon csr ctl foe cpe fe tr eq
+# The datapath units that pass 40,000 cells at N = 8 are laid out at N = 4
+# (cells at N = 8: eq 719k, fe 173k, tr 135k, foe 100k, cpe 308k), and so is
+# cdc, which passes it by far.
+PNR_UNITS ?= det dif pal mon csr ctl foe cpe fe tr eq cdc
+PNR_SIZE_cdc := 4
 PNR_SIZE_eq := 4
 PNR_SIZE_fe := 4
 PNR_SIZE_tr := 4
@@ -46,11 +48,9 @@ all: lint test elab coverage formal mutants
 # Lint
 lint: lint-verilator lint-testbench lint-slang lint-format
 
-# Units linted alone until tdr_top instantiates them, with the files they need
-LINT_UNITS := tdr_cdc
-LINT_FILES_tdr_cdc := $(addprefix $(TDR_ROOT)/rtl/,tdr_pkg.sv tdr_cdc_pkg.sv \
-  tdr_cdc_twiddle_pkg.sv tdr_delay.sv tdr_cdc_butterfly.sv tdr_cdc_twiddle.sv tdr_cdc_fft.sv \
-  tdr_cdc_product.sv tdr_cdc_table.sv tdr_cdc.sv)
+# Units linted alone until tdr_top instantiates them, each with a
+# LINT_FILES_<unit> list of the files it needs
+LINT_UNITS :=
 
 lint-verilator:
 	for size in $(LINT_SIZES); do \
@@ -116,7 +116,7 @@ SUMMARY_HEADER := printf '%-12s %10s %12s %10s %12s\n' unit cells area_um2 slack
 # Full-size synthesis, bottom up. One run of the whole design at N = 64 does
 # not fit in the memory of a 24 GB machine, so the top is built with its units
 # as black boxes and each unit alone, with its repeated modules built once.
-SYNTH_ORDER := csr dif ctl mon det pal foe tr cpe fe eq
+SYNTH_ORDER := csr dif ctl mon det pal foe tr cpe fe eq cdc
 
 synth: synth-top $(addprefix synth-full-,$(SYNTH_ORDER))
 	{ $(SUMMARY_HEADER); cat $(BUILD)/synth/top/summary.txt \

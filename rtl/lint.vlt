@@ -4,8 +4,3 @@
 // The synchronizer's last flop is the released reset, which every other flop
 // takes asynchronously. That is the purpose of the wrapper, not a mix-up.
 lint_off -rule SYNCASYNCNET -file "*/rtl/tdr_rst_sync.sv"
-
-// tdr_top does not instantiate tdr_cdc yet, so in the whole design's lint
-// the constants that only the unit uses are unused.
-lint_off -rule UNUSEDPARAM -file "*/rtl/tdr_cdc_twiddle_pkg.sv"
-lint_off -rule UNUSEDPARAM -file "*/rtl/tdr_pkg.sv" -match "*'CDC_*"
