@@ -298,6 +298,7 @@ module tb;
   int passed;
   int failed;
   int restart_quiet;
+  bit restart_gap;
   longint command_cycle;
   int reset_hold;
   longint link_timeout;
@@ -417,6 +418,14 @@ module tb;
       end
     end
 
+    // Once the stream is valid again after a reset or soft restart it must
+    // stay valid, so the quiet time ends there
+    if (restart_quiet == 0) restart_gap = 1'b0;
+    if (restart_quiet > 0 && rst_n && !m_axis_tvalid) restart_gap = 1'b1;
+    if (restart_quiet > 0 && restart_gap && rst_n && m_axis_tvalid) begin
+      restart_quiet = 0;
+      restart_gap   = 1'b0;
+    end
     if (restart_quiet > 0) restart_quiet--;
     if (max_cycles > 0 && cycle >= max_cycles) begin
       $error("%s: watchdog, no end after %0d cycles", test_name, cycle);
