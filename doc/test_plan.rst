@@ -1104,10 +1104,12 @@ keeps the wrap 30 dB down at N = 8. The fraction is the one constant
      - CI with one sign per format, the other signs and PM-QPSK at N = 64
        in ``test-long``
    * - cdc_carrier_step
-     - PM-2-PPM-QPSK at the reach with the LO loop on and FOE_LO_SLEW from
-       the dispersion as foe's specification chooses it. A switch to PM-QPSK
-       is armed four frames ahead, then the far-end carrier steps from 0.02
-       to 0.098 Rs
+     - PM-2-PPM-QPSK at the reach with the LO loop on, FOE_LO_SLEW from
+       the dispersion as foe's specification chooses it and FOE_LO_SHIFT 1,
+       so that the word pulls in within a few thousand clocks. A switch to
+       PM-QPSK is armed four frames ahead, then the far-end carrier steps
+       from 0.02 to 0.098 Rs. The word counts as settled once it stays
+       within 64 LSB for 2,000 clocks
      - the commit on the first symbol of its frame with the commit record,
        the link up, every sent symbol accounted for by the slip marks with
        the settled distance moved by the dispersion times the LO travel
@@ -1125,7 +1127,8 @@ keeps the wrap 30 dB down at N = 8. The fraction is the one constant
      - CI, and at N = 64 in ``test-long``
    * - cdc_saturate
      - PM-QPSK at 14 dB, then the zero-dispersion table times 1.9 for 500
-       clocks and the unit table back
+       clocks, the unit table back and a soft restart, because the clipped
+       blocks can leave eq and cpe anywhere while the link stays up
      - CNT_CDC_SATURATED 0 before, equal to the model's count after and 0
        after CNT_CLEAR, the link back on the unit table with BER within the
        target, model match

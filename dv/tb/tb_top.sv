@@ -315,8 +315,10 @@ module tb;
   real cdc_active_ps_nm;
   real cdc_active_gain;
 
-  // LO loop with this slew limit from the start, or off where negative
+  // LO loop with this slew limit and integrator shift from the start, or off
+  // where the limit is negative
   int start_lo_slew;
+  int start_lo_shift;
 
   // Output stream statistics
   longint beats_valid;
@@ -644,6 +646,7 @@ module tb;
     if (cdc_dispersion != 0.0) cdc_table_in(cdc_dispersion);
     if (start_lo_slew >= 0) begin
       reg_write("FOE_LO_SLEW", start_lo_slew);
+      reg_write("FOE_LO_SHIFT", start_lo_shift);
       reg_write("FOE_LO_ENABLE", 1);
     end
     program_link();

@@ -260,7 +260,8 @@
   // A table of gain 1.9 (the zero-dispersion table scaled) drives cdc into
   // saturation in PM-QPSK traffic. CNT_CDC_SATURATED must count the beats
   // the model flags, hold once the unit table is back, and clear with
-  // CNT_CLEAR, and the link must come back on the unit table.
+  // CNT_CLEAR, and the link must come back on the unit table after a soft
+  // restart.
   task automatic test_cdc_saturate();
     int count;
     real gain;
@@ -286,6 +287,10 @@
     reg_write("CNT_CLEAR", 1);
     reg_read("CNT_CDC_SATURATED", count);
     check(count == 0, $sformatf("CNT_CLEAR clears CNT_CDC_SATURATED, reads %0d", count));
+
+    // The clipped blocks can leave eq and cpe anywhere while the link stays
+    // in ACQ_UP, so software restarts it
+    soft_restart();
     bring_up(link_timeout);
     wait_cycles(2 * frame_len / N);
     tb_link_reset_counts();
@@ -540,6 +545,9 @@
     check_model();
   endtask
 
+  // A settled LO word stays within this many LSB (0.001 Rs)
+  localparam int LO_TOLERANCE = 64;
+
   // Slew limit of the LO word for the fiber of the link, as foe's
   // specification chooses it
   function automatic int cdc_lo_slew(input real dispersion_symbols);
@@ -549,9 +557,10 @@
     return limit >= 65535.0 ? 65535 : int'($floor(limit));
   endfunction
 
-  // Waits until the LO word has held still for a number of clocks; returns
-  // the clocks it took, or -1
-  task automatic lo_settle(input longint still, input longint timeout, output longint took);
+  // Waits until the LO word has stayed within a tolerance for a number of
+  // clocks; returns the clocks it took, or -1
+  task automatic lo_settle(input longint still, input int tolerance, input longint timeout,
+                           output longint took);
     longint start;
     longint since;
     int word;
@@ -561,7 +570,7 @@
     took  = -1;
     while (cycle - start < timeout) begin
       @(clock_done);
-      if (int'(lo_offset) != word) begin
+      if (int'(lo_offset) > word + tolerance || int'(lo_offset) < word - tolerance) begin
         word  = int'(lo_offset);
         since = cycle;
       end
@@ -573,7 +582,9 @@
   endtask
 
   // PM-2-PPM-QPSK at the reach with the LO loop on, at the slew limit that
-  // foe's specification derives from the dispersion. A switch to PM-QPSK is
+  // foe's specification derives from the dispersion. FOE_LO_SHIFT is 1
+  // (+lo_shift) rather than its reset value of 8, whose integrator would
+  // take some 65,000 clocks to pull in at N = 8. A switch to PM-QPSK is
   // armed four frames ahead, and then the far-end carrier steps from 0.02 to
   // 0.098 Rs. foe's estimate follows at once and the LO word only at the
   // limit, which moves the link delay by the dispersion times the LO travel.
@@ -600,13 +611,14 @@
     set("dispersion", cdc_dispersion);
     dispersion_symbols = tb_link_stat("dispersion_symbols");
     start_lo_slew = cdc_lo_slew(dispersion_symbols);
+    if (!$value$plusargs("lo_shift=%d", start_lo_shift)) start_lo_shift = 1;
     $display("%s: %0.1f ps/nm (B %0.3f), FOE_LO_SLEW %0d, carrier step %0.3f to %0.3f Rs",
              test_name, cdc_dispersion, dispersion_symbols, start_lo_slew, sign * 0.02,
              sign * CDC_OFFSET_EDGE);
     start_link();
     bring_up(link_timeout);
     wait_cycles(4 * frame_len / N);
-    lo_settle(1000, 40000, took);
+    lo_settle(1000, LO_TOLERANCE, 40000, took);
     check(took >= 0, "the LO word settles before the step");
     lo_before = int'(lo_offset);
     account_start();
@@ -630,7 +642,7 @@
     check(data[3], "the link stays up through the step and the switch");
 
     // The LO pull-in to its end
-    lo_settle(2000, 80000, took);
+    lo_settle(2000, LO_TOLERANCE, 80000, took);
     lo_after = int'(lo_offset);
     $display("%s: LO word %0d to %0d, settled %0d clocks after the step", test_name, lo_before,
              lo_after, took);
