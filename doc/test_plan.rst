@@ -1111,9 +1111,11 @@ keeps the wrap 30 dB down at N = 8. The fraction is the one constant
        from 0.02 to 0.098 Rs. The word counts as settled once it stays
        within 64 LSB for 2,000 clocks
      - the commit on the first symbol of its frame with the commit record,
-       the link up, every sent symbol accounted for by the slip marks with
-       the settled distance moved by the dispersion times the LO travel
-       (B times the word change over 65,536 symbols, within half a symbol),
+       the link up, every sent symbol accounted for by the slip marks, with
+       the settled distance within half a symbol of the range from 0 to the
+       link delay's own move (B times the word change over 65,536, in
+       symbols), since tr's recentring takes the sampling phase back
+       slowly,
        BER within the target after the pull-in, model match
      - CI
    * - cdc_restart

@@ -96,12 +96,15 @@
     end
   endtask
 
-  // shift is where the settled distance should end when the link delay
-  // itself moved, in symbols
+  // shift is how far the link delay itself moved, in symbols. The settled
+  // distance moves by up to that much, depending on how far tr's recentring
+  // has taken the sampling phase back, so the bounds widen towards it.
   task automatic account_check(input string what, input real shift = 0.0);
     real settled;
     account_running = 1'b0;
-    settled = account_last_position - account_first_position - shift;
+    settled = account_last_position - account_first_position;
+    if (shift < 0.0 && settled < 0.0) settled = settled > shift ? 0.0 : settled - shift;
+    if (shift > 0.0 && settled > 0.0) settled = settled < shift ? 0.0 : settled - shift;
     $display("%s: distance from sent to out %0d to %0d symbols, %0d at the end (%0.3f with the sampling phase), %0d drops and %0d inserts marked %s",
              test_name, account_low - account_first, account_high - account_first,
              account_last - account_first, settled, account_drops, account_inserts, what);
