@@ -749,8 +749,16 @@ t + d, where d is the package function
 
 ``tr_synth_delay(N) = SYNTH_RESPONSE + fe_latency(N) + cdc_latency(N)``
 
-with ``SYNTH_RESPONSE`` = 4. With u(t) the word written at the end of cycle
-t, beat b at tr's input was therefore sampled at the rate of u(b - d).
+with ``SYNTH_RESPONSE`` = 4. Let u(t) be the word written at the end of
+cycle t. cdc's block advances by a whole beat but its zero-dispersion table
+delays the samples by N, so beat b at tr's input holds the second half of
+the ADC block set by u(b - d - 1) and the first half of the block set by
+u(b - d). Beat b is thus the first beat that u(b - d) reaches, and the
+phase of beat b against beat b - 1 moves mostly by u(b - d - 1), with
+weights 1/8, 3/4 and 1/8 on u(b - d - 2), u(b - d - 1) and u(b - d). The
+words at the centre of that weighting, u(b - d - 1), are the ones that the
+predictor below takes off as they arrive. A table for a dispersed link
+spreads the weights further, around the same centre.
 
 .. list-table::
    :header-rows: 1
@@ -758,21 +766,27 @@ t, beat b at tr's input was therefore sampled at the rate of u(b - d).
    * - N
      - ``cdc_latency(N)``
      - d
+     - predictor window W
    * - 4
      - 16
      - 31
+     - 17
    * - 8
      - 22
      - 37
+     - 23
    * - 16
      - 24
      - 39
+     - 25
    * - 32
      - 30
      - 45
+     - 31
    * - 64
      - 32
      - 47
+     - 33
 
 Synthesizer delay and predictor
 -------------------------------
@@ -780,8 +794,9 @@ Synthesizer delay and predictor
 Before cdc, the integral path took 30 clocks from a beat at tr's input to
 the first beat sampled at the corrected rate: 15 inside tr from the beat to
 the word (``word`` is written at the end of cycle b + 15), and 15 from the
-word back to tr's input. cdc adds its latency to the second part, which
-at N = 64 makes 62 clocks. A Smith predictor takes the added part out
+word back to tr's input. cdc adds its latency and the half beat of its
+sample delay to the second part, which at N = 64 makes 63 clocks. A Smith
+predictor takes the added part out
 again. Every word moves the sampling phase of each beat sampled at it by
 ``G * (u - 2^23)`` (see Loop design), so tr knows the phase that the words
 inside cdc will bring before their beats arrive. The predictor adds that
@@ -790,19 +805,19 @@ it off again beat by beat as the beats sampled at that word arrive. The
 sampling phase on tr's output then follows the same recurrence as it did
 before cdc.
 
-The predictor covers the ``cdc_latency(N)`` words written at the ends of
-cycles b - d + 1 to b - 15 for beat b, which are the words that cdc adds to
-the path. The newest 15 words are left to the loop, as before. For every
-beat b:
+The predictor covers the W = ``cdc_latency(N) + 1`` words written at the
+ends of cycles b - d to b - 15 for beat b, which are the words that cdc
+adds to the path. The newest 15 words are left to the loop, as before. For
+every beat b:
 
 .. code-block:: text
 
-    S(b)    = sum over t = b - d + 1 .. b - 15 of (u(t) - 2^23)   [24 + ceil(log2(cdc_latency))]
+    S(b)    = sum over t = b - d .. b - 15 of (u(t) - 2^23)      [24 + ceil(log2(W))]
     P(b)    = (S(b) << L2N) >>> 13
     lead(b) = clip(P(b) - P(b - 1), -32768, 32768)               [17]
 
-S is 29 bits wide at N = 64 and can never overflow, so it has no
-saturation. P is the phase in units of ``tau``, floored once, and only its
+S is 30 bits wide at N = 64 (29 at N = 4 to 32) and can never overflow, so
+it has no saturation. P is the phase in units of ``tau``, floored once, and only its
 difference goes into ``tau``. Over any run of beats without a clip the
 leads therefore add up to exactly P(last) - P(first), and no rounding error
 builds up in ``tau``. ``lead(b)`` is held in cycle b + 1, so it enters the
@@ -813,11 +828,11 @@ reads (see Loop). The words written before the last reset or clear count as
 A positive word makes the samples come earlier, which is the direction of a
 falling ``tau``, so the lead is subtracted like the loop's step. A word
 step of dw moves ``tau`` by about ``dw * N * 2^-13`` per beat during the
-``cdc_latency(N)`` beats in which the step is inside cdc, and then the step
-arrives in the samples and the lead returns to zero.
+W beats in which the step is inside cdc, and then the step arrives in the
+samples and the lead returns to zero.
 
 The clip only acts when the word moves by more than ``2^(28 - L2N)`` LSB
-within ``cdc_latency(N)`` clocks (2^22 at N = 64), which is beyond anything
+within W clocks (2^22 at N = 64), which is beyond anything
 the loop does at the reset settings. In the loop the lead stays near zero in
 lock. A full boosted integral step, or a slide's kick, moves it by a few
 thousand at N = 64 and by far less at small N. What a clip cuts off is lost
@@ -847,13 +862,12 @@ clocks, and 18 clocks would need new ones (see Loop design).
 
 The price is paid in ``tau``, which now also holds the phase of the words
 inside cdc. While the word follows a rate change, and in any ramp, the
-Farrow travel grows by the factor ``1 + G * k_i * cdc_latency(N) / g_p``,
-that is ``1 + cdc_latency(N) / 128`` at the reset settings (1.25 at
-N = 64, 1.17 at N = 8). The recentring term sees the extra offset like any
-other, and in a ramp ``tau`` settles at ``(r / k_c) * (1 + cdc_latency(N) /
-128)``. In a ramp the proportional path also holds a standing error of
-``G * cdc_latency(N) * r / g_p`` samples, 4 * 10^-4 sample for the Doppler
-ramp at N = 64.
+Farrow travel grows by the factor ``1 + G * k_i * W / g_p``, that is
+``1 + W / 128`` at the reset settings (1.26 at N = 64, 1.18 at N = 8). The
+recentring term sees the extra offset like any other, and in a ramp
+``tau`` settles at ``(r / k_c) * (1 + W / 128)``. In a ramp the
+proportional path also holds a standing error of ``G * W * r / g_p``
+samples, 4 * 10^-4 sample for the Doppler ramp at N = 64.
 
 Loop design
 -----------
@@ -881,7 +895,9 @@ takes about 180 beats, which is 11,500 symbols at N = 64.
 The table compares the loop at N = 64 with and without the predictor. The
 figures are calculated from the linear model of the loop per beat (the
 recurrences of Loop and of the predictor without rounding or clips, with
-``g_p`` = 1/16, ``G * k_i`` = 2^-11 and ``k_c`` = 512), not measured. The
+``g_p`` = 1/16, ``G * k_i`` = 2^-11 and ``k_c`` = 512, and each beat moved
+by its centre word, u(b - 15) before cdc and u(b - d - 1) with it), not
+measured. The
 closed-loop peak is that of the transfer from detector noise to the timing
 error. The last two columns are the response to a 50 ppm rate step with
 no noise and no preset, as the largest overshoot of the error past zero and
@@ -905,9 +921,9 @@ the largest excursion of ``tau``, both in samples.
      - 0.017
      - 0.68
    * - cdc without predictor
-     - 62
-     - 0.063
-     - 55.5
+     - 63
+     - 0.064
+     - 54.8
      - 3.3
      - 0.030
      - 0.82
@@ -916,7 +932,7 @@ the largest excursion of ``tau``, both in samples.
      - 0.055
      - 48.6
      - 1.7
-     - 0.023
+     - 0.024
      - 0.88
    * - cdc, predictor over all of d
      - 18
@@ -932,9 +948,9 @@ higher peak and an overshoot nearly twice the old one. With the predictor
 the crossover, margin and peak are those of the loop before cdc, because
 the error follows the same recurrence. The only change is the term of
 ``tau`` that the recentring path feeds back into the word, a loop gain of
-``k_c * G * cdc_latency(N)`` = 2^-11 per beat at N = 64. It is well below
+``k_c * G * W``, about 2^-11 per beat at N = 64. It is well below
 the recentring pole (2^-9 per beat) and slows the last part of the
-pull-in a little (the overshoot of 0.023 against 0.017 sample, both far
+pull-in a little (the overshoot of 0.024 against 0.017 sample, both far
 inside the lock bound). The predictor over all of d shortens the integral
 path below the 30 clocks that the gains were chosen for, and the peak and
 the margin both get worse.
@@ -942,8 +958,8 @@ the margin both get worse.
 Lock time and slips therefore stay as they were. The lock time is set by
 w_n and zeta, which are unchanged, and a slide is a movement of the
 output phase, whose recurrence is unchanged. A wrap depends on ``tau``,
-whose excursions grow by ``1 + cdc_latency(N) / 128`` (see Synthesizer delay
-and predictor). Applied to the runs below, the largest excursion after lock
+whose excursions grow by ``1 + W / 128`` (see Synthesizer delay and
+predictor). Applied to the runs below, the largest excursion after lock
 (0.96 sample) becomes 1.2 sample, which still leaves 0.3 sample to the
 wrap at 1.5. The lock time, the RMS error and the slips at N = 64 with cdc
 in place are measured by ``make -f dv/dv.mk accept-timing``, which runs
@@ -1025,7 +1041,7 @@ The recentring term and the loop delay take their share, and in practice
 the loop keeps up with about a fifth of this bound.
 
 Third, in a ramp of r word LSB per beat the Farrow phase sits at
-``(r / k_c) * (1 + cdc_latency(N) / 128)`` samples from mid-window (see Loop
+``(r / k_c) * (1 + W / 128)`` samples from mid-window (see Loop
 design and Synthesizer delay and predictor). A ramp of 0.003 ppm per symbol
 at N = 64 is about 820 LSB per beat, which puts the phase at 2.0 samples
 (1.6 before cdc), outside the window, so it wraps while the word is still well
