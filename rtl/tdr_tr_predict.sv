@@ -26,11 +26,13 @@ module tdr_tr_predict
   localparam int N = SYM_PER_CLK;
   localparam int LOG2_N = $clog2(N);
 
-  // The window holds the words that cdc adds to the path. Four clocks of the
-  // old path go to the line, difference, sum and lead registers, so the
-  // newest word of the window is tapped that much shallower.
+  // The window holds the words that cdc adds to the path, one more than its
+  // latency because its sample delay of half a beat centres each word's
+  // arrival a clock later. Four clocks of the old path go to the line,
+  // difference, sum and lead registers, so the newest word is tapped that
+  // much shallower.
   localparam int OLD_PATH = SYNTH_RESPONSE + fe_latency(N);
-  localparam int WINDOW = tr_synth_delay(N) - OLD_PATH;
+  localparam int WINDOW = tr_synth_delay(N) - OLD_PATH + 1;
   localparam int PIPE_DEPTH = 4;
   localparam int ENTRY_TAP = OLD_PATH - PIPE_DEPTH;
   localparam int LEAVE_TAP = ENTRY_TAP + WINDOW;
@@ -119,7 +121,7 @@ module tdr_tr_predict
 
   assign lead_o = lead_q;
 
-  if (WINDOW != cdc_latency(N)) begin : g_bad_window
+  if (WINDOW != cdc_latency(N) + 1) begin : g_bad_window
     $error("tdr_tr_predict: the window does not match cdc_latency");
   end
 
