@@ -1,4 +1,4 @@
-/* Slip accounting of the fe and tr models in closed loop over the testbench channel */
+/* Slip accounting of the fe, cdc and tr models in closed loop over the testbench channel */
 #include <math.h>
 #include <stdio.h>
 #include <stdlib.h>
@@ -7,8 +7,6 @@
 #include "tdr_channel.h"
 #include "tdr_model.h"
 
-#define FLIGHT_BEATS 17
-#define ACQUIRE_CYCLE 20
 #define BASE_CYCLE 700
 
 typedef struct {
@@ -64,15 +62,24 @@ static void run_case(const track_case_t *c)
   chan_line_update(&line);
 
   tdr_fe_t *fe = tdr_fe_new(c->n);
+  tdr_cdc_t *cdc = tdr_cdc_new(c->n);
   tdr_tr_t *tr = tdr_tr_new(c->n);
-  tdr_fe_in_t fe_in;
-  tdr_fe_out_t fe_out;
-  tdr_tr_in_t tr_in;
-  tdr_tr_out_t tr_out;
+  static tdr_fe_in_t fe_in;
+  static tdr_fe_out_t fe_out;
+  static tdr_cdc_in_t cdc_in;
+  static tdr_cdc_out_t cdc_out;
+  static tdr_tr_in_t tr_in;
+  static tdr_tr_out_t tr_out;
   memset(&fe_in, 0, sizeof(fe_in));
+  memset(&fe_out, 0, sizeof(fe_out));
+  memset(&cdc_in, 0, sizeof(cdc_in));
+  memset(&cdc_out, 0, sizeof(cdc_out));
   memset(&tr_in, 0, sizeof(tr_in));
   memset(&tr_out, 0, sizeof(tr_out));
   tr_out.synth_word = 1u << 23;
+  /* ADC beat to tr's output, and acquisition on tr's first valid beat as ctl starts it */
+  long flight = tdr_fe_latency(c->n) + tdr_cdc_latency(c->n) + tdr_tr_latency(c->n);
+  int acquired = 0;
 
   int8_t adc[4][CHAN_MAX_SAMPLES];
   double start[64];
@@ -90,9 +97,15 @@ static void run_case(const track_case_t *c)
     for (int lane = 0; lane < 4; lane++) {
       memcpy(fe_in.adc[lane], adc[lane], (size_t)(2 * c->n));
     }
+    /* Each unit takes what its neighbour shows in this clock */
+    tr_in.valid = cdc_out.valid;
+    tr_in.data = cdc_out.data;
+    tr_in.acquire = !acquired && tr_out.valid;
+    acquired |= tr_in.acquire;
+    cdc_in.valid = fe_out.valid;
+    cdc_in.data = fe_out.data;
     tdr_fe_step(fe, &fe_in, &fe_out);
-    tr_in.data = fe_out.data;
-    tr_in.acquire = cycle == ACQUIRE_CYCLE;
+    tdr_cdc_step(cdc, &cdc_in, &cdc_out);
     tdr_tr_step(tr, &tr_in, &tr_out);
 
     if (tr_out.valid) {
@@ -114,7 +127,7 @@ static void run_case(const track_case_t *c)
 
     /* Symbols sent into the beat now leaving tr, less those accounted for */
     double now = line.sample_time;
-    double then = cycle >= FLIGHT_BEATS ? start[(cycle - FLIGHT_BEATS) % 64] : 0.0;
+    double then = cycle >= flight ? start[(cycle - flight) % 64] : 0.0;
     double in_flight = (now - then) * (1.0 + 1e-6 * line.rate_ppm);
     double distance = sent_at(&line, now) - in_flight - (double)(sent_out + drops - inserts);
     if (cycle == BASE_CYCLE) {
@@ -130,6 +143,7 @@ static void run_case(const track_case_t *c)
          c->n, c->esn0_db, c->target_ppm, c->ramp_ppm, drops, inserts, lost, first_lost, low, high,
          (low >= -1.5 && high <= 1.5) ? "counted" : "missed");
   tdr_fe_free(fe);
+  tdr_cdc_free(cdc);
   tdr_tr_free(tr);
   chan_tx_free(&tx);
 }

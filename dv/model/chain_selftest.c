@@ -1,6 +1,7 @@
 /* Checks of the chain model around cdc, in either build */
 #include <stdio.h>
 
+#include "tdr_channel.h"
 #include "tdr_model_int.h"
 
 #ifdef TDR_MODEL_DOUBLE
@@ -551,6 +552,160 @@ static void test_foe_slew(void)
   check(slewing && snapped, "foe_lo_slew change", detail);
 }
 
+/* fe, cdc and tr in closed loop over the testbench channel */
+#define LOOP_CLOCKS 700
+#define LOOP_RATE_PPM 40.0
+
+typedef struct {
+  int n;
+  /* ADC beat k: time of sample 0 and the sample period, in symbols */
+  double start[LOOP_CLOCKS + 1];
+  double period[LOOP_CLOCKS + 1];
+  /* Word written at the end of clock c, minus 2^23 */
+  double word[LOOP_CLOCKS + 1];
+  /* tr's output in cycle c */
+  int valid[LOOP_CLOCKS + 2];
+  int slip[LOOP_CLOCKS + 2];
+  double phase[LOOP_CLOCKS + 2];
+} loop_log_t;
+
+static void loop_run(int n, int freeze_clock, loop_log_t *log)
+{
+  chan_tx_t tx;
+  static chan_line_t line;
+  chan_tx_init(&tx, 5, CHAN_PM_QPSK, 4096, 0);
+  chan_line_init(&line, &tx, 105);
+  line.esn0_db = 30.0;
+  line.start_phase = 0.37;
+  line.rate_ppm = LOOP_RATE_PPM;
+  chan_line_update(&line);
+
+  tdr_fe_t *fe = tdr_fe_new(n);
+  tdr_cdc_t *cdc = tdr_cdc_new(n);
+  tdr_tr_t *tr = tdr_tr_new(n);
+  static tdr_fe_in_t fe_in;
+  static tdr_fe_out_t fe_out;
+  static tdr_cdc_in_t cdc_in;
+  static tdr_cdc_out_t cdc_out;
+  static tdr_tr_in_t tr_in;
+  static tdr_tr_out_t tr_out;
+  memset(&fe_in, 0, sizeof(fe_in));
+  memset(&fe_out, 0, sizeof(fe_out));
+  memset(&cdc_in, 0, sizeof(cdc_in));
+  memset(&cdc_out, 0, sizeof(cdc_out));
+  memset(&tr_in, 0, sizeof(tr_in));
+  memset(&tr_out, 0, sizeof(tr_out));
+  tr_out.synth_word = 1u << 23;
+  memset(log, 0, sizeof(*log));
+  log->n = n;
+
+  int8_t adc[4][CHAN_MAX_SAMPLES];
+  int acquired = 0;
+  for (int clock = 0; clock < LOOP_CLOCKS; clock++) {
+    log->start[clock] = line.sample_time;
+    chan_line_beat(&line, n, tr_out.synth_word, 0, adc);
+    log->period[clock] = line.last_sample_period;
+
+    /* Each unit takes what its neighbour shows in this clock */
+    tr_in.valid = cdc_out.valid;
+    tr_in.data = cdc_out.data;
+    tr_in.acquire = !acquired && tr_out.valid;
+    acquired |= tr_in.acquire;
+    tr_in.los = clock >= freeze_clock;
+    cdc_in.valid = fe_out.valid;
+    cdc_in.data = fe_out.data;
+    for (int lane = 0; lane < 4; lane++) {
+      memcpy(fe_in.adc[lane], adc[lane], (size_t)(2 * n));
+    }
+    tdr_fe_step(fe, &fe_in, &fe_out);
+    tdr_cdc_step(cdc, &cdc_in, &cdc_out);
+    tdr_tr_step(tr, &tr_in, &tr_out);
+
+    log->word[clock] = (double)tr_out.synth_word - (double)(1u << 23);
+    log->valid[clock + 1] = tr_out.valid;
+    log->slip[clock + 1] = tr_out.slip.valid;
+    log->phase[clock + 1] = (double)tr_out.phase;
+  }
+  tdr_fe_free(fe);
+  tdr_cdc_free(cdc);
+  tdr_tr_free(tr);
+  chan_tx_free(&tx);
+}
+
+/* ADC time of input position x (in samples, fractional) of tr's input beat b */
+static double read_time(const loop_log_t *log, int64_t b, double x)
+{
+  int samples = 2 * log->n;
+  double index = (double)samples * (double)(b - tdr_cdc_latency(log->n) - 12) + log->n + x;
+  int64_t beat = (int64_t)floor(index / samples);
+  if (beat < 0 || beat > LOOP_CLOCKS) {
+    return NAN;
+  }
+  return log->start[beat] + (index - (double)samples * (double)beat) * log->period[beat];
+}
+
+/*
+ * The predictor on a frozen word: tr's loop is held from a clock in its
+ * boosted pull-in on, so the word stops and tau moves only by the lead.
+ * The read point of tr's output beats (the ADC time at position tau) must
+ * then advance at the frozen word's rate from about 15 clocks after the
+ * last word change, as if cdc added no delay, while the ADC's own samples
+ * reach that rate only tr_synth_delay clocks after it.
+ */
+static void test_predictor(int n)
+{
+  static loop_log_t log;
+  int d = tdr_tr_synth_delay(n);
+  int preset_end = tdr_fe_latency(n) + tdr_cdc_latency(n) + 7 + 60;
+  int freeze = preset_end + 20;
+  loop_run(n, freeze, &log);
+
+  /* Last clock in which the word changed */
+  int last_change = freeze;
+  for (int c = freeze; c < LOOP_CLOCKS; c++) {
+    if (log.word[c] != log.word[c - 1]) {
+      last_change = c;
+    }
+  }
+  double frozen = log.word[LOOP_CLOCKS - 1];
+  double spacing = 2.0 * n * 0.5 / (1.0 + frozen / 4294967296.0);
+
+  /* Beat b on tr's output leaves in cycle b + 6 with the tau it read */
+  double read_worst = 0.0;
+  double raw_worst = 0.0;
+  double late_worst = 0.0;
+  int slips = 0;
+  int beats = 0;
+  for (int64_t b = last_change + 16; b < LOOP_CLOCKS - 8; b++) {
+    if (!log.valid[b + 6] || !log.valid[b + 7]) {
+      continue;
+    }
+    if (log.slip[b + 7]) {
+      slips++;
+      continue;
+    }
+    double read = read_time(&log, b + 1, log.phase[b + 7] / 262144.0) - read_time(&log, b, log.phase[b + 6] / 262144.0);
+    double raw = read_time(&log, b + 1, 0.0) - read_time(&log, b, 0.0);
+    if (b <= last_change + d) {
+      read_worst = fmax(read_worst, fabs(read - spacing));
+      raw_worst = fmax(raw_worst, fabs(raw - spacing));
+    } else if (b > last_change + d + 1) {
+      late_worst = fmax(late_worst, fmax(fabs(read - spacing), fabs(raw - spacing)));
+    }
+    beats++;
+  }
+  char name[64];
+  char detail[600];
+  snprintf(name, sizeof(name), "predictor_frozen_word N=%d", n);
+  snprintf(detail, sizeof(detail),
+           "word frozen at %.0f LSB from clock %d, between 16 and d + 1 = %d clocks after it the read point is off "
+           "the frozen rate by %.3g symbol per beat and the ADC samples by %.3g, later both by %.3g, %d beats, "
+           "%d slips",
+           frozen, last_change, d + 1, read_worst, raw_worst, late_worst, beats, slips);
+  check(beats > 100 && slips == 0 && raw_worst > 1e-4 && read_worst < 0.05 * raw_worst && late_worst < 1e-9, name,
+        detail);
+}
+
 int main(void)
 {
   static const int sizes[] = {4, 8, 16, 32, 64};
@@ -562,6 +717,8 @@ int main(void)
   test_swap(64);
   test_saturation(8);
   test_foe_slew();
+  test_predictor(8);
+  test_predictor(64);
   printf("chain selftest%s: %d passed, %d failed\n", BUILD, passed, failed);
   return failed != 0;
 }

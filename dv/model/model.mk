@@ -95,16 +95,19 @@ test-model-cdc: $(MODEL_BUILD)/cdc_selftest_fixed $(MODEL_BUILD)/cdc_selftest_do
 	exit $$status
 
 # cdc in the chain model, in both builds: the zero-dispersion delay between
-# fe and tr, table loads and a swap at its exact block, soft restart and the
-# saturation count
-CHAIN_SELFTEST := $(MODEL_DIR)/chain_selftest.c
+# fe and tr, table loads and a swap at its exact block, soft restart, the
+# saturation count, foe's LO slew and tr's predictor over the channel
+CHAIN_SELFTEST := $(MODEL_DIR)/chain_selftest.c $(TDR_ROOT)/dv/channel/tdr_channel.c \
+  $(TDR_ROOT)/dv/channel/tdr_tx.c
+CHAIN_SELFTEST_DEPS := $(CHAIN_SELFTEST) $(TDR_ROOT)/dv/channel/tdr_channel.h $(MODEL_HEADERS)
+CHAIN_SELFTEST_INCLUDES := -I$(MODEL_DIR) -I$(TDR_ROOT)/dv/channel
 
-$(MODEL_BUILD)/chain_selftest_fixed: $(CHAIN_SELFTEST) $(MODEL_LIB) $(MODEL_HEADERS)
-	$(MODEL_CC) $(MODEL_CFLAGS) -I$(MODEL_DIR) $(CHAIN_SELFTEST) $(MODEL_LIB) $(MODEL_LIBS) -o $@
+$(MODEL_BUILD)/chain_selftest_fixed: $(CHAIN_SELFTEST_DEPS) $(MODEL_LIB)
+	$(MODEL_CC) $(MODEL_CFLAGS) $(CHAIN_SELFTEST_INCLUDES) $(CHAIN_SELFTEST) $(MODEL_LIB) $(MODEL_LIBS) -o $@
 
-$(MODEL_BUILD)/chain_selftest_double: $(CHAIN_SELFTEST) $(MODEL_LIB_DOUBLE) $(MODEL_HEADERS)
-	$(MODEL_CC) $(MODEL_CFLAGS) -DTDR_MODEL_DOUBLE -I$(MODEL_DIR) $(CHAIN_SELFTEST) $(MODEL_LIB_DOUBLE) \
-	  -Wl,-rpath,$(MODEL_BUILD) $(MODEL_LIBS) -o $@
+$(MODEL_BUILD)/chain_selftest_double: $(CHAIN_SELFTEST_DEPS) $(MODEL_LIB_DOUBLE)
+	$(MODEL_CC) $(MODEL_CFLAGS) -DTDR_MODEL_DOUBLE $(CHAIN_SELFTEST_INCLUDES) $(CHAIN_SELFTEST) \
+	  $(MODEL_LIB_DOUBLE) -Wl,-rpath,$(MODEL_BUILD) $(MODEL_LIBS) -o $@
 
 test-model-chain: $(MODEL_BUILD)/chain_selftest_fixed $(MODEL_BUILD)/chain_selftest_double
 	@status=0; \

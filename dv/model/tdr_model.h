@@ -281,6 +281,8 @@ typedef struct {
   int slip_drop;
   int slip_insert;
   int timing_error;
+  /* tau used by the beat on the outputs, 0 while valid is low */
+  tdr_num_t phase;
 } tdr_tr_out_t;
 tdr_tr_t *tdr_tr_new(int sym_per_clk);
 void tdr_tr_reset(tdr_tr_t *unit);

@@ -2,7 +2,6 @@
 #include "tdr_model_int.h"
 
 #define TR_LATENCY 6
-#define TR_FIRST_VALID 17
 #define TR_TAU_ONE (1 << 18)
 #define TR_TAU_WRAP (1 << 19)
 /* Wraps at 1.5 samples either side, which leaves a sample of hysteresis */
@@ -22,6 +21,10 @@
 #define TR_BOOST_CYCLES 512
 #define TR_HISTORY 16
 #define TR_TRACK_QUIET 63
+/* Words of the predictor, and the words left to the loop */
+#define TR_WORD_HISTORY 64
+#define TR_LOOP_WORDS 15
+#define TR_LEAD_MAX 32768
 
 enum { SLIP_NONE = 0, SLIP_INSERT = 1, SLIP_DROP = 2 };
 
@@ -51,8 +54,9 @@ struct tdr_tr {
   /* Cycles since reset or clear */
   int64_t cycle;
 
-  /* Input beats and Farrow phases by cycle */
+  /* Input beats, their valid marks and Farrow phases by cycle */
   tdr_smp_beat_t input[TR_HISTORY];
+  int valid_hist[TR_HISTORY];
   tdr_acc_t tau_hist[TR_HISTORY];
   int flag_hist[TR_HISTORY];
   tdr_acc_t gardner[TR_HISTORY];
@@ -61,6 +65,10 @@ struct tdr_tr {
   tdr_acc_t preset_re[TR_HISTORY];
   tdr_acc_t preset_im[TR_HISTORY];
   tdr_smp_beat_t last_out;
+
+  /* Predictor: u(t) - 2^23 of the word written at the end of cycle t */
+  int synth_delay;
+  tdr_acc_t word_hist[TR_WORD_HISTORY];
 
   /* Loop registers */
   tdr_acc_t tau;
@@ -168,6 +176,8 @@ static void tr_clear_state(tdr_tr_t *tr)
 {
   tr->cycle = 0;
   memset(tr->input, 0, sizeof(tr->input));
+  memset(tr->valid_hist, 0, sizeof(tr->valid_hist));
+  memset(tr->word_hist, 0, sizeof(tr->word_hist));
   memset(tr->tau_hist, 0, sizeof(tr->tau_hist));
   memset(tr->flag_hist, 0, sizeof(tr->flag_hist));
   memset(tr->gardner, 0, sizeof(tr->gardner));
@@ -225,6 +235,7 @@ tdr_tr_t *tdr_tr_new(int sym_per_clk)
   while ((1 << tr->log2n) < sym_per_clk) {
     tr->log2n++;
   }
+  tr->synth_delay = tdr_tr_synth_delay(sym_per_clk);
   tdr_tr_reset(tr);
   return tr;
 }
@@ -411,25 +422,58 @@ static tdr_acc_t tr_clip(tdr_acc_t value, tdr_acc_t low, tdr_acc_t high)
   return value < low ? low : (value > high ? high : value);
 }
 
+static int tr_valid(const tdr_tr_t *tr, int64_t beat)
+{
+  if (beat < 0 || beat <= tr->cycle - TR_HISTORY) {
+    return 0;
+  }
+  return tr->valid_hist[beat % TR_HISTORY];
+}
+
+/* Phase of the words that cdc holds for beat b, in units of tau, before the floor */
+static tdr_acc_t tr_predicted(const tdr_tr_t *tr, int64_t beat)
+{
+  tdr_acc_t sum = 0;
+  for (int64_t t = beat - tr->synth_delay + 1; t <= beat - TR_LOOP_WORDS; t++) {
+    if (t >= 0) {
+      sum += tr->word_hist[t % TR_WORD_HISTORY];
+    }
+  }
+  return TDR_SHR(sum * (tdr_acc_t)tr->n, 13);
+}
+
 void tdr_tr_step(tdr_tr_t *tr, const tdr_tr_in_t *in, tdr_tr_out_t *out)
 {
   int64_t t = tr->cycle;
   tr_settings_t cfg = tr->active;
 
-  /* Register this cycle's input, Farrow phase and preset terms */
-  tr->input[t % TR_HISTORY] = in->data;
+  /* Register this cycle's input, zero for an invalid beat, Farrow phase and preset terms */
+  if (in->valid) {
+    tr->input[t % TR_HISTORY] = in->data;
+  } else {
+    memset(&tr->input[t % TR_HISTORY], 0, sizeof(tr->input[0]));
+  }
+  tr->valid_hist[t % TR_HISTORY] = in->valid != 0;
   tr->tau_hist[t % TR_HISTORY] = tr->tau;
   tr->flag_hist[t % TR_HISTORY] = tr->flag;
-  tr_preset_terms(tr, &in->data, &tr->preset_re[t % TR_HISTORY], &tr->preset_im[t % TR_HISTORY]);
+  tr_preset_terms(tr, &tr->input[t % TR_HISTORY], &tr->preset_re[t % TR_HISTORY],
+                  &tr->preset_im[t % TR_HISTORY]);
 
-  /* Output beat b = t-5, on the outputs in cycle t+1 with the phase of cycle b+2 */
+  /*
+   * Output beat b = t-5, on the outputs in cycle t+1 with the phase of cycle
+   * b+2. The output register of an invalid beat holds zeros, and the
+   * detectors read that register.
+   */
   int64_t b = t - (TR_LATENCY - 1);
-  int valid = t + 1 >= TR_FIRST_VALID;
+  int valid = tr_valid(tr, b);
   tdr_acc_t tau_b = b + 2 >= 0 ? tr->tau_hist[(b + 2) % TR_HISTORY] : 0;
   int flag_b = b + 2 >= 0 ? tr->flag_hist[(b + 2) % TR_HISTORY] : SLIP_NONE;
   int slip = valid ? flag_b : SLIP_NONE;
   tdr_smp_beat_t o;
   tr_farrow(tr, b, tau_b, &o);
+  if (!valid) {
+    memset(&o, 0, sizeof(o));
+  }
   tr->gardner[(t + 1) % TR_HISTORY] = tr_gardner(tr, &o, slip != SLIP_NONE);
   tr_vector(tr, &o, &tr->vector_re[(t + 1) % TR_HISTORY], &tr->vector_im[(t + 1) % TR_HISTORY]);
   tr->last_out = o;
@@ -441,15 +485,18 @@ void tdr_tr_step(tdr_tr_t *tr, const tdr_tr_in_t *in, tdr_tr_out_t *out)
   int ki = tr->boost ? tdr_max((int)cfg.ki_shift - 2, 0) : (int)cfg.ki_shift;
   tdr_acc_t pstep = tr_clip(TDR_SHR(error, kp), -65536, 65536);
   tdr_acc_t istep = TDR_SHR(error * (tdr_acc_t)(1 << 24), ki);
-  tdr_acc_t avg = tr->avg + TDR_SHR(error - tr->avg, 4);
-  /* The loop stands still in the preset hold and while fe reports a loss of signal */
-  int loop_held = tr->hold || in->los;
+  /* The loop stands still in the preset hold, while fe reports a loss of signal and for an invalid beat */
+  int error_valid = tr_valid(tr, t - TR_GARDNER_DELAY);
+  tdr_acc_t avg = error_valid ? tr->avg + TDR_SHR(error - tr->avg, 4) : tr->avg;
+  int loop_held = tr->hold || in->los || !error_valid;
   if (loop_held) {
     pstep = 0;
     istep = 0;
   }
 
-  tdr_acc_t moved = tr->tau - tr_clip(tr->pstep + tr->fstep, -TR_STEP_MAX, TR_STEP_MAX);
+  /* The predictor's lead of beat t-1, from the words that cdc holds for it */
+  tdr_acc_t lead = tr_clip(tr_predicted(tr, t - 1) - tr_predicted(tr, t - 2), -TR_LEAD_MAX, TR_LEAD_MAX);
+  tdr_acc_t moved = tr->tau - tr_clip(tr->pstep + tr->fstep, -TR_STEP_MAX, TR_STEP_MAX) - lead;
   int flag = SLIP_NONE;
   tdr_acc_t tau = moved;
   if (moved >= TR_TAU_EDGE) {
@@ -556,15 +603,22 @@ void tdr_tr_step(tdr_tr_t *tr, const tdr_tr_in_t *in, tdr_tr_out_t *out)
     quiet_count = (tr->quiet_count + 1) & TR_TRACK_QUIET;
   }
 
-  /* Lock from the average of beat t-13, never while the track is lost */
+  /* Lock from the average of beat t-13, never while the track is lost, held over an invalid beat */
+  int lock_valid = tr_valid(tr, t - TR_GARDNER_DELAY - 1);
   tdr_acc_t magnitude = tr->avg < 0 ? -tr->avg : tr->avg;
   int in_range = magnitude < 4096;
-  int lock_count = in->acquire || track_lost ? 0 : (in_range ? tdr_min(tr->lock_count + 1, TR_LOCK_BEATS) : 0);
+  int lock_count = tr->lock_count;
   int locked = tr->locked;
-  if (in->acquire || track_lost || magnitude >= 8192) {
+  if (in->acquire || track_lost) {
+    lock_count = 0;
     locked = 0;
-  } else if (in_range && tr->lock_count == TR_LOCK_BEATS - 1) {
-    locked = 1;
+  } else if (lock_valid) {
+    lock_count = in_range ? tdr_min(tr->lock_count + 1, TR_LOCK_BEATS) : 0;
+    if (magnitude >= 8192) {
+      locked = 0;
+    } else if (in_range && tr->lock_count == TR_LOCK_BEATS - 1) {
+      locked = 1;
+    }
   }
 
   /* The loop is held for 58 cycles after an acquire with the preset enabled */
@@ -626,6 +680,7 @@ void tdr_tr_step(tdr_tr_t *tr, const tdr_tr_in_t *in, tdr_tr_out_t *out)
 
   tr->tau = tau;
   tr->flag = flag;
+  tr->word_hist[t % TR_WORD_HISTORY] = (tdr_acc_t)(word - TR_WORD_CENTER);
   tr->pstep = pstep;
   tr->istep = istep;
   tr->fstep = fstep;
@@ -687,6 +742,7 @@ void tdr_tr_step(tdr_tr_t *tr, const tdr_tr_in_t *in, tdr_tr_out_t *out)
   out->locked = tr->locked;
   out->track_lost = tr->track_lost;
   out->timing_error = (int)tdr_sat((int64_t)tr->avg, 16);
+  out->phase = valid ? (tdr_num_t)tau_b : 0;
 
   tr->cycle++;
   if (in->clear) {
