@@ -120,7 +120,9 @@ module tdr_mon
   logic in_counters;
   logic in_taps;
   logic in_capture_data;
-  logic [$clog2(COUNTERS)-1:0] counter_index;
+  localparam int COUNTER_INDEX_W = $clog2(COUNTERS);
+
+  logic [COUNTER_INDEX_W-1:0] counter_index;
   logic [TAP_INDEX_W-1:0] tap_index;
   logic [APB_ADDR_W-1:0] tap_offset;
 
@@ -131,7 +133,7 @@ module tdr_mon
                     && (address < COUNTER_BASE + APB_ADDR_W'(4 * COUNTERS));
   assign in_taps = (address >= TAP_BASE) && (address < TAP_END);
   assign in_capture_data = (address >= CAPTURE_DATA_BASE) && (address < CAPTURE_DATA_END);
-  assign counter_index = address[2+:$clog2(COUNTERS)];
+  assign counter_index = address[2+:COUNTER_INDEX_W];
   assign tap_offset = address - TAP_BASE;
   assign tap_index = tap_offset[2+:TAP_INDEX_W];
 
@@ -413,12 +415,20 @@ module tdr_mon
     tap_words[TAP_WORDS-1:0] = taps_i;
   end
 
+  // Counters padded to a power of two, so every index reads a defined word
+  logic [(1<<COUNTER_INDEX_W)-1:0][COUNTER_W-1:0] counter_words;
+
+  always_comb begin
+    counter_words = '0;
+    counter_words[COUNTERS-1:0] = counter_q;
+  end
+
   always_comb begin
     read_value = '0;
     mapped = 1'b1;
     read_only = 1'b1;
     if (in_counters) begin
-      read_value = counter_q[counter_index];
+      read_value = counter_words[counter_index];
     end else if (in_taps) begin
       read_value = {tap_words[tap_index].im, tap_words[tap_index].re};
     end else if (in_capture_data) begin
