@@ -7,10 +7,24 @@
 /* Largest carrier offset either way, in symbol rates */
 #define CARRIER_MARGIN 0.098
 
+/* Reach per size in percent of the reach without margin, N = 4 to 64, from the model at roll-off 0.2 */
+static const int reach_percent[] = {58, 72, 83, 90, 95};
+
+static int size_index(int sym_per_clk)
+{
+  int index = 0;
+  for (int size = 4; size <= 64; size *= 2, index++) {
+    if (size == sym_per_clk) {
+      return index;
+    }
+  }
+  return -1;
+}
+
 int tdr_cdc_table(double dispersion_ps_nm, double symbol_rate, double wavelength, double rolloff,
                   int sym_per_clk, tdr_cdc_coef_t *table)
 {
-  if (sym_per_clk < 4 || sym_per_clk > 64 || (sym_per_clk & (sym_per_clk - 1)) != 0) {
+  if (size_index(sym_per_clk) < 0) {
     return -1;
   }
   int bins = 4 * sym_per_clk;
@@ -21,7 +35,9 @@ int tdr_cdc_table(double dispersion_ps_nm, double symbol_rate, double wavelength
 
   for (int k = 0; k < bins; k++) {
     double nu = k < bins / 2 ? (double)k / bins : (double)k / bins - 1.0;
-    double q = fabs(nu) <= edge ? nu * nu : edge * edge + 2.0 * edge * (fabs(nu) - edge);
+    double a = fabs(nu);
+    /* Out of band the group delay runs back linearly to the centre, which it reaches at half the sample rate */
+    double q = a <= edge ? nu * nu : edge / 2.0 - edge * (0.5 - a) * (0.5 - a) / (0.5 - edge);
     double theta = -M_PI * k / 2.0 - b * q;
     table[k].re = (int16_t)round(TDR_CDC_COEF_ONE * cos(theta));
     table[k].im = (int16_t)round(TDR_CDC_COEF_ONE * sin(theta));
@@ -31,7 +47,11 @@ int tdr_cdc_table(double dispersion_ps_nm, double symbol_rate, double wavelength
 
 double tdr_cdc_reach_ps_nm(int sym_per_clk, double symbol_rate, double wavelength, double rolloff)
 {
+  int index = size_index(sym_per_clk);
+  if (index < 0) {
+    return 0.0;
+  }
   double seconds_per_metre = sym_per_clk * LIGHT_SPEED /
                              (wavelength * wavelength * symbol_rate * symbol_rate * (1.0 + 2.0 * CARRIER_MARGIN + rolloff));
-  return seconds_per_metre * 1e3;
+  return seconds_per_metre * 1e3 * reach_percent[index] / 100.0;
 }

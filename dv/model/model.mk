@@ -94,6 +94,12 @@ test-model-cdc: $(MODEL_BUILD)/cdc_selftest_fixed $(MODEL_BUILD)/cdc_selftest_do
 	$(MODEL_BUILD)/cdc_selftest_fixed || status=1; \
 	exit $$status
 
+# The reach per N in the double build, by bisection over steps of 1% of the
+# reach without margin, and the table function's reach against it
+.PHONY: cdc-reach
+cdc-reach: $(MODEL_BUILD)/cdc_selftest_double
+	$(MODEL_BUILD)/cdc_selftest_double reach
+
 # One simulation per line of the run list; a run that cannot start fails
 # $(1) unit, $(2) tests
 define unit_runs
