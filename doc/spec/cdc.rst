@@ -279,31 +279,42 @@ speed of light. With re = I and im = Q, a positive frequency turns
 counter-clockwise, and the fiber multiplies the spectrum of the field by
 ``exp(+j*pi*lambda^2*D_acc*f^2/c)``. Its group delay falls with frequency for
 D_acc > 0, as on standard fiber. The table undoes that phase over the signal
-band, holds the group delay at its band-edge value outside it, and adds the
-centring delay of N samples:
+band, adds the centring delay of N samples, and outside the band brings the
+group delay back to the centre:
 
 .. code-block:: text
 
     nu_k    = k/M for k < M/2, k/M - 1 otherwise
     nu_e    = (1 + rho)/4 + 0.049
     b       = pi * lambda^2 * D_acc * fs^2 / c
-    q_k     = nu_k^2                            for |nu_k| <= nu_e
-              nu_e^2 + 2*nu_e*(|nu_k| - nu_e)   otherwise
+    q_k     = nu_k^2                                         for |nu_k| <= nu_e
+              nu_e/2 - nu_e * (1/2 - |nu_k|)^2 / (1/2 - nu_e)  otherwise
     theta_k = -pi*k/2 - b * q_k
     H[k].re = round(16384 * cos(theta_k))
     H[k].im = round(16384 * sin(theta_k))
 
 with rho the transmit roll-off, nu_e the band edge (the signal band plus the
 largest carrier offset, in units of fs) and round to nearest with ties away
-from zero. Outside the band a plain quadratic phase would ask for delays
-beyond the overlap, and its wrap would fall on the signal. At D_acc = 0 the
-table is the zero-dispersion table ``H[k] = (-j)^k``, which is exact:
-(16384, 0), (0, -16384), (-16384, 0), (0, 16384) for k mod 4 = 0 to 3. The
-factor (-j)^k delays by N samples, which centres the impulse response in the
-overlap, so the unit's delay is the same for every table and a new table
-moves the data in time only by its own residual group delay. Any other table
-with unit gain, for example one that also corrects a static receiver
-response, is used the same way.
+from zero. Every bin has unit magnitude.
+
+In delay terms, bin k is delayed by N + b * q'(nu_k) / (2*pi) samples. Inside
+the band that is N + b * nu_k / pi, the inverse of the fiber. Outside it the
+delay runs back in a straight line from its band-edge value to N, which it
+reaches at half the sample rate, so the delay is continuous all the way
+around the circle and the bins that carry no signal put their response in the
+middle of the overlap. Both pieces of q_k and their slopes meet at nu_e. For
+example at N = 8 and the reach below, the delay between neighbouring bins
+runs from 2.6 samples at one band edge to 13.4 at the other and is 8.6
+across half the sample rate. A plain quadratic phase outside the band would
+ask for delays beyond the overlap, and its wrap would fall on the signal.
+
+At D_acc = 0 the table is the zero-dispersion table ``H[k] = (-j)^k``, which
+is exact: (16384, 0), (0, -16384), (-16384, 0), (0, 16384) for k mod 4 = 0
+to 3. The factor (-j)^k delays by N samples, which centres the impulse
+response in the overlap, so the unit's delay is the same for every table and
+a new table moves the data in time only by its own residual group delay. Any
+other table with unit gain, for example one that also corrects a static
+receiver response, is used the same way.
 
 Reach
 ~~~~~
@@ -312,23 +323,93 @@ The kept 2N samples are free of circular wrap while the group delay of
 every signal component stays within N samples of the centre. The table's
 group delay is ``lambda^2 * D_acc * f / c``, and the signal occupies
 Rs*(1 + rho) for a roll-off rho, moved by a carrier offset of at most
-0.098 Rs either way (2.5 GHz at 25.6 GBd). The reach is the dispersion whose
-delay spread over Rs*(1 + rho) + 2 * 0.098 Rs is N symbols:
+0.098 Rs either way (2.5 GHz at 25.6 GBd). The dispersion whose delay spread
+over Rs*(1 + rho) + 2 * 0.098 Rs is N symbols is the reach without margin:
 
 .. code-block:: text
 
-    |D_acc| <= N * c / (lambda^2 * Rs^2 * (1.196 + rho))
-    |b|     <= 4 * pi * N / (1.196 + rho)
+    D_0 = N * c / (lambda^2 * Rs^2 * (1.196 + rho))
 
-At 25.6 GBd, 1550 nm and a roll-off near zero this is about 10,200 ps/nm at
-N = 64 (600 km of fiber at 17 ps/(nm km)) and 1,270 ps/nm at N = 8 (75 km).
+At D_0 the band edges of the signal are delayed to the edges of the overlap,
+and the part of their response that spreads past an edge wraps into the
+first or last lanes of the beat. With the table above, that leaves 18 dB
+(N = 4) to 25 dB (N = 64) of signal over the residue, and with a table that
+holds the delay at its band-edge value outside the band, 14 to 16 dB.
 
-Note that the formula leaves no margin. At the reach the band edges of the
-signal are delayed to the edges of the overlap, and the part of their
-response that spreads past an edge wraps into the kept samples. The wrap
-grows as the dispersion approaches the reach, and it is larger at small N,
-where the overlap is short against that spread. The table's clamp outside
-the band keeps the bins that carry no signal from adding to it.
+The reach is therefore set by the residue. It is the largest accumulated
+dispersion at which the worst output lane keeps at least 30 dB of signal over
+the wrapped residue, for a signal at a carrier offset of +0.098 Rs and of
+-0.098 Rs, with the table formula above. 30 dB keeps the loss at
+PM-16-QAM's BER crossing, the highest of the five formats, under 0.3 dB. The
+signal is the noiseless PM-16-QAM field of the testbench channel at roll-off
+0.2, and every lane is compared over 1,024 beats with the undispersed field N
+samples earlier.
+
+.. list-table:: Reach at 25.6 GBd, 1550 nm and roll-off 0.2
+   :header-rows: 1
+
+   * - N
+     - D_0 (ps/nm)
+     - reach, fraction of D_0
+     - reach (ps/nm)
+     - standard fiber at 17 ps/(nm km)
+     - worst lane at the reach
+   * - 4
+     - 546
+     - 0.58
+     - 316
+     - 18.6 km
+     - 30.3 dB
+   * - 8
+     - 1,091
+     - 0.72
+     - 786
+     - 46.2 km
+     - 30.3 dB
+   * - 16
+     - 2,182
+     - 0.83
+     - 1,811
+     - 106.5 km
+     - 30.1 dB
+   * - 32
+     - 4,365
+     - 0.90
+     - 3,928
+     - 231.1 km
+     - 30.5 dB
+   * - 64
+     - 8,729
+     - 0.95
+     - 8,293
+     - 487.8 km
+     - 30.1 dB
+
+The fraction grows with N because the response of each band edge spreads
+over a number of samples that grows more slowly than the overlap. The figures come from ``make -f dv/model/model.mk
+cdc-reach``, which runs the double-precision model and bisects over steps of
+1% of D_0. It prints both offsets at D_0, at the reach and a step beyond it,
+where the worst lane falls below 30 dB. It also runs a quarter, a half and
+three quarters of the reach, because bisection takes for granted that the
+residue grows with the dispersion. The run takes about a minute.
+
+The same run searches the table that holds the delay at its band-edge value
+outside the band, which reaches 0.39, 0.60, 0.78, 0.88 and 0.93 of D_0 for
+N = 4 to 64. We keep the straight return to the centre because it reaches
+further at every N and leaves the band untouched. We also tried a magnitude
+taper outside the band, down to zero at half the sample rate, with either
+delay shape. It shortened the reach at every N and would change the
+zero-dispersion table, so every bin keeps unit gain.
+
+``tdr_cdc_reach_ps_nm`` in ``sw/tdr_cdc_table.c`` returns D_0 times the
+fraction of this table for the unit's N. The fractions are whole percents,
+rounded down from the search, so the function never gives more than the
+computed reach. They depend only on N and the roll-off, because the residue
+depends on the dispersion only through its delay spread in symbols, so they
+hold at any symbol rate and wavelength but were computed at roll-off 0.2
+only. The model's ``link_reach`` checks in ``test-model-cdc`` run the link
+at the function's reach at N = 4, 8 and 64 and both offsets, and must find
+30 dB in every lane.
 
 Tables
 ------
