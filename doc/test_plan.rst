@@ -1059,10 +1059,10 @@ A test runs on a fiber link when ``+dispersion`` (ps/nm) or ``+reach`` is
 given. The line then applies that dispersion, and ``start_link`` writes the
 table of ``sw/tdr_cdc_table.c`` for it over APB between the reset and the
 soft restart of the bring-up, swaps it in and reads both tables back. The
-reach runs take 0.6 of the reach that ``tdr_cdc_reach_ps_nm`` gives for the line's roll-off of 0.2
-(655 ps/nm at N = 8, 5,237 ps/nm at N = 64), because the present formula leaves no margin and 0.6 of it
-keeps the wrap 30 dB down at N = 8. The fraction is the one constant
-``CDC_REACH_FRACTION`` in ``dv/tb/test_cdc.svh``.
+reach runs take the whole reach that ``tdr_cdc_reach_ps_nm`` gives for the
+line's roll-off of 0.2, which keeps 30 dB of signal over the wrapped residue
+in every lane (785 ps/nm at N = 8, 8,292 ps/nm at N = 64). The share of it
+is the one constant ``CDC_REACH_FRACTION`` in ``dv/tb/test_cdc.svh``.
 
 .. list-table::
    :header-rows: 1

@@ -7,11 +7,9 @@
   );
   import "DPI-C" function real tb_cdc_reach_ps_nm();
 
-  // Share of the coefficient function's reach that the reach runs take. The
-  // present formula leaves no margin, so we stay at the share that keeps the
-  // wrap 30 dB down at N = 8. Once the reach is restated with its margin,
-  // this becomes 1.0.
-  localparam real CDC_REACH_FRACTION = 0.6;
+  // Share of the coefficient function's reach that the reach runs take,
+  // the one place to change when the reach moves
+  localparam real CDC_REACH_FRACTION = 1.0;
 
   // Largest carrier offset either way, in symbol rates (2.5 GHz at 25.6 GBd)
   localparam real CDC_OFFSET_EDGE = 0.098;
