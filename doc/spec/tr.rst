@@ -95,8 +95,13 @@ clear empty the pipeline, so ``valid_o`` is low in cycles 0 to 5 after
 either, whatever ``valid_i`` did before. Everything that tr does with an
 invalid beat follows from the rules below.
 
-* The input register takes zeros for an invalid beat, so the interpolator,
-  the detectors and the preset see an invalid beat as a block of zeros.
+* The input register takes zeros for an invalid beat, so the preset sees it
+  as a block of zeros.
+* The interpolator output o of an invalid beat is zero, on the ports and
+  for the detectors alike. The first valid beat after an invalid one
+  therefore reads zeros for o[-2] and o[-1] in the Gardner detector and for
+  o_{-1} in the slide vector, although the taps of the invalid beat already
+  reached into it.
 * The loop is held for an invalid beat (see Loop). The hold is taken in
   cycle b + 12, the cycle in which the beat's detector mean is readable.
 * ``avg`` keeps its value in cycle b + 12 when beat b is invalid.
