@@ -181,6 +181,12 @@ module tdr_tr
   assign lock_valid = mark_q[LOCK_STAGE-1];
   assign valid_o = mark_q[OUT_STAGE-1];
 
+  // An invalid beat leaves the interpolator as zeros, for the ports and for
+  // the detectors, which read its last samples with the next beat
+  block_t out_block;
+
+  assign out_block = valid_o ? farrow_out : '0;
+
   // Slip flags travel with the beat that first uses the wrapped phase
   logic tau_insert_q;
   logic tau_drop_q;
@@ -231,7 +237,7 @@ module tdr_tr
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clear_i     (clear_i),
-      .block_i     (farrow_out),
+      .block_i     (out_block),
       .mask_first_i(gardner_mask),
       .error_o     (timing_error)
   );
@@ -381,7 +387,7 @@ module tdr_tr
       .held_i   (loop_held),
       .locked_i (locked_q),
       .lost_i   (lost_q),
-      .block_i  (farrow_out),
+      .block_i  (out_block),
       .slide_o  (slide),
       .drop_o   (slide_drop),
       .armed_o  (armed)
@@ -770,10 +776,10 @@ module tdr_tr
   assign slip_drop   = valid_o && (out_drop || (slide_report && slide_report_drop));
 
   for (genvar j = 0; j < SAMPLES; j++) begin : g_out
-    assign x_o[j].re = valid_o ? farrow_out[PART_X_RE][j] : '0;
-    assign x_o[j].im = valid_o ? farrow_out[PART_X_IM][j] : '0;
-    assign y_o[j].re = valid_o ? farrow_out[PART_Y_RE][j] : '0;
-    assign y_o[j].im = valid_o ? farrow_out[PART_Y_IM][j] : '0;
+    assign x_o[j].re = out_block[PART_X_RE][j];
+    assign x_o[j].im = out_block[PART_X_IM][j];
+    assign y_o[j].re = out_block[PART_Y_RE][j];
+    assign y_o[j].im = out_block[PART_Y_IM][j];
   end
 
   assign erase_o = N'(slip_insert);
