@@ -47,13 +47,24 @@ module tdr_tr_predict
   localparam int LEAD_LIMIT = 1 << (LEAD_W - 2);
   localparam logic [SYNTH_W-1:0] WORD_NOMINAL = SYNTH_W'(1 << (SYNTH_W - 1));
 
-  // Word history
+  // Word history. The line takes the clear a cycle late, which keeps its
+  // flops off the tree of the clear input. What it holds in that cycle only
+  // reaches diff_q, which both clears zero.
+  logic clear_q;
   logic [LINE_DEPTH-1:0][SYNTH_W-1:0] line_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      clear_q <= 1'b0;
+    end else begin
+      clear_q <= clear_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       line_q <= {LINE_DEPTH{WORD_NOMINAL}};
-    end else if (clear_i) begin
+    end else if (clear_q) begin
       line_q <= {LINE_DEPTH{WORD_NOMINAL}};
     end else begin
       line_q <= {line_q[LINE_DEPTH-2:0], word_i};
@@ -66,7 +77,7 @@ module tdr_tr_predict
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       diff_q <= '0;
-    end else if (clear_i) begin
+    end else if (clear_i || clear_q) begin
       diff_q <= '0;
     end else begin
       diff_q <= $signed({1'b0, line_q[ENTRY_TAP]}) - $signed({1'b0, line_q[LEAVE_TAP]});
