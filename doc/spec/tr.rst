@@ -801,8 +801,7 @@ the first beat sampled at the corrected rate: 15 inside tr from the beat to
 the word (``word`` is written at the end of cycle b + 15), and 15 from the
 word back to tr's input. cdc adds its latency and the half beat of its
 sample delay to the second part, which at N = 64 makes 63 clocks. A Smith
-predictor takes the added part out
-again. Every word moves the sampling phase of each beat sampled at it by
+predictor takes the added part out again. Every word moves the sampling phase of each beat sampled at it by
 ``G * (u - 2^23)`` (see Loop design), so tr knows the phase that the words
 inside cdc will bring before their beats arrive. The predictor adds that
 phase to ``tau`` as soon as a word enters cdc's share of the path, and takes
@@ -822,10 +821,10 @@ every beat b:
     lead(b) = clip(P(b) - P(b - 1), -32768, 32768)               [17]
 
 S is 30 bits wide at N = 64 (29 at N = 4 to 32) and can never overflow, so
-it has no saturation. P is the phase in units of ``tau``, floored once, and only its
-difference goes into ``tau``. Over any run of beats without a clip the
-leads therefore add up to exactly P(last) - P(first), and no rounding error
-builds up in ``tau``. ``lead(b)`` is held in cycle b + 1, so it enters the
+it has no saturation. P is the phase in units of ``tau``, floored once, and
+only its difference goes into ``tau``. Over any run of beats without a clip
+the leads therefore add up to exactly P(last) - P(first), and no rounding
+error builds up in ``tau``. ``lead(b)`` is held in cycle b + 1, so it enters the
 ``tau`` written at the end of that cycle, which is the ``tau`` that beat b
 reads (see Loop). The words written before the last reset or clear count as
 2^23, so S, P and lead start from zero.
@@ -837,9 +836,8 @@ W beats in which the step is inside cdc, and then the step arrives in the
 samples and the lead returns to zero.
 
 The clip only acts when the word moves by more than ``2^(28 - L2N)`` LSB
-within W clocks (2^22 at N = 64), which is beyond anything
-the loop does at the reset settings. In the loop the lead stays near zero in
-lock. A full boosted integral step, or a slide's kick, moves it by a few
+within W clocks (2^22 at N = 64), which is beyond anything the loop does at
+the reset settings. In the loop the lead stays near zero in lock. A full boosted integral step, or a slide's kick, moves it by a few
 thousand at N = 64 and by far less at small N. What a clip cuts off is lost
 to ``tau``, and the loop then takes it up as a phase error.
 
