@@ -89,11 +89,15 @@ c changes the active settings from cycle c + 1.
 Valid beats
 -----------
 
-Beat b is valid when ``valid_i`` is high in cycle b. The mark travels with
-the beat, and ``valid_o`` in cycle b + 6 is the mark of beat b. Reset and
-clear empty the pipeline, so ``valid_o`` is low in cycles 0 to 5 after
-either, whatever ``valid_i`` did before. Everything that tr does with an
-invalid beat follows from the rules below.
+After reset or clear, tr waits for a beat with ``valid_i`` low before it
+takes any beat as valid. A flag ``stale`` is set by reset and by clear, and
+it is cleared at the end of the first cycle in which ``valid_i`` is low.
+Beat b is valid when ``valid_i`` is high in cycle b and ``stale`` is not
+held in that cycle. The mark travels with the beat, and ``valid_o`` in
+cycle b + 6 is the mark of beat b. Reset and clear empty the pipeline, so
+``valid_o`` is low in cycles 0 to 5 after either, whatever ``valid_i`` did
+before. Everything that tr does with an invalid beat follows from the rules
+below.
 
 * The input register takes zeros for an invalid beat, so the preset sees it
   as a block of zeros.
@@ -126,8 +130,11 @@ input beat therefore arrives in cycle ``fe_latency(N) + cdc_latency(N) + 1``
 first valid output beat, so the preset window holds valid beats only. From
 then on the beats stay valid until the next reset. A soft restart does not
 reach cdc, which still holds the beats it had taken before it. Those come
-to tr with their mark high and are used like any other valid beat, and the
-beats that fe's restart leaves out follow as invalid ones.
+to tr with their mark high, but ``stale`` is still set, so tr takes them as
+invalid. The beats that fe's restart marked invalid follow, they clear
+``stale``, and the first beat of the restarted fe comes in the same cycle
+after the clear as the first beat after reset. The valid beats after reset
+or clear therefore form one run, as ctl and the output stream need.
 
 For example, at N = 8 with ``valid_i`` low in cycles 0 to 33 and high from
 cycle 34 on, ``valid_o`` rises in cycle 40, the loop is held in cycles 0 to
@@ -723,9 +730,9 @@ constant offset of the channel pulse and filters.
 For example, at N = 8 a read that returns TR_PHASE = -65536 and
 TR_PHASE_INDEX = 80,000 says that symbol 80,000 was read at ADC position
 160,007.75 and symbol 80,003 at 160,013.75. The readout is meaningful only
-while tr's output is valid. After a soft restart the beats that cdc still
-held come first, so the count of samples starts again only at the first
-valid beat after the invalid ones that fe's restart leaves.
+while tr's output is valid. After a soft restart tr takes the beats that
+cdc still held as invalid, so the count starts again at the first beat of
+the restarted fe, as after reset.
 
 Lock time
 ~~~~~~~~~
@@ -852,10 +859,12 @@ and a slip as follows.
   a wrap like any step. The slip is flagged as usual. A slide's kick moves
   the word like any other integrator step, and the lead follows it.
 * Reset and clear empty the word history to 2^23 and zero S, P and lead.
-  After a clear, cdc still delivers beats that were sampled at the words
-  before it. For d clocks their rate reaches ``tau`` without a lead, and the
-  loop takes it up as a rate step, as it took up the 15 clocks of words in
-  the old path.
+  After a clear the word also restarts at 2^23, but the first three blocks
+  that the restarted fe takes were still set by the words written before
+  the clear. The predictor counts those words as 2^23, and their phase
+  reaches ``tau`` without a lead. That is three beats of the old rate, a
+  few hundredths of a sample at 50 ppm, and the preset of the acquisition
+  that follows the clear replaces ``tau`` anyway.
 
 With the predictor, the word u(b + 15) written from beat b first moves the
 phase of beat b + 30 through the lead, so the integral path sees 30 clocks
