@@ -127,13 +127,31 @@ module tdr_tr
     end
   end
 
+  // After reset or clear, cdc can still hold valid beats from before fe's
+  // restart. They are taken as invalid until a beat arrives unmarked, so
+  // the valid beats after a restart form one run.
+  logic stale_q;
+  logic beat_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_q <= 1'b1;
+    end else if (clear_i) begin
+      stale_q <= 1'b1;
+    end else if (!valid_i) begin
+      stale_q <= 1'b0;
+    end
+  end
+
+  assign beat_valid = valid_i && !stale_q;
+
   // Stage 1: input register, zeros for an invalid beat
   block_t in_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_q <= '0;
-    end else if (clear_i || !valid_i) begin
+    end else if (clear_i || !beat_valid) begin
       in_q <= '0;
     end else begin
       for (int j = 0; j < SAMPLES; j++) begin
@@ -173,7 +191,7 @@ module tdr_tr
     end else if (clear_i) begin
       mark_q <= '0;
     end else begin
-      mark_q <= {mark_q[LOCK_STAGE-2:0], valid_i};
+      mark_q <= {mark_q[LOCK_STAGE-2:0], beat_valid};
     end
   end
 
@@ -826,8 +844,9 @@ module tdr_tr
   `TDR_ASSERT_NEVER(slip_needs_valid, slip_o.valid && !valid_o, clk_i, rst_ni)
   `TDR_ASSERT_NEVER(erase_only_inserted, (erase_o != '0) && !(slip_o.valid && !slip_o.drop), clk_i,
                     rst_ni)
-  `TDR_ASSERT(valid_follows, (!clear_i) [* OUT_STAGE] |=> valid_o == $past(valid_i, OUT_STAGE),
+  `TDR_ASSERT(valid_follows, (!clear_i) [* OUT_STAGE] |=> valid_o == $past(beat_valid, OUT_STAGE),
               clk_i, rst_ni)
+  `TDR_ASSERT(stale_beat_dropped, stale_q && !clear_i |=> !mark_q[0], clk_i, rst_ni)
   `TDR_ASSERT(held_while_invalid, !loop_valid |=> (pstep_q == '0) && (istep_q == '0), clk_i, rst_ni)
   `TDR_ASSERT_NEVER(lost_unlocked, lost_q && locked_q, clk_i, rst_ni)
   `TDR_ASSERT_NEVER(pending_alone, pending_q && (slide || wrap_beat), clk_i, rst_ni)
