@@ -132,10 +132,18 @@ only when both input beats of its block were valid (cdc.rst), and tr starts
 its preset, its loop and its lock timer only on valid beats. From the tr
 output on the sideband's ``valid`` bit takes over.
 
-A soft restart clears fe and tr but not cdc, which holds no adaptive state.
-tr therefore first sees the last ``cdc_latency(N)`` beats taken before the
-restart, still marked valid, then the 12 beats whose block holds a beat that
-fe marked not valid, and then valid beats of the restarted fe.
+A soft restart clears fe and tr but not cdc, which holds no adaptive state
+and keeps its data and tables. The ``cdc_latency(N)`` beats that leave cdc
+in the clocks after the clear still come from input taken before it. The
+top drops their valid mark on the way to tr (``tdr_restart_mask``), and the
+12 beats after them are not valid because their block holds a beat that fe
+marked not valid. With the clear in cycle k, tr's ``valid_i`` is therefore
+low from cycle k + 1 to k + ``cdc_latency(N)`` + 12 and high from then on,
+and the valid beats at tr's output stay contiguous, as ctl requires. At
+N = 8 the output stream is not valid from cycle k + 1 to k + 198 and is
+valid from cycle k + 199 on, one clock more than ``total_latency(N)``
+because the first block of restarted input pairs a cleared beat with a new
+one.
 
 .. list-table:: Units
    :header-rows: 1
