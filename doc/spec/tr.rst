@@ -89,14 +89,23 @@ c changes the active settings from cycle c + 1.
 Valid beats
 -----------
 
-Beat b is valid when ``valid_i`` is high in cycle b. The mark travels with
-the beat, and ``valid_o`` in cycle b + 6 is the mark of beat b. Reset and
-clear empty the pipeline, so ``valid_o`` is low in cycles 0 to 5 after
-either, whatever ``valid_i`` did before. Everything that tr does with an
-invalid beat follows from the rules below.
+After reset or clear, tr waits for a beat with ``valid_i`` low before it
+takes any beat as valid. A flag ``stale`` is set by reset and by clear, and
+it is cleared at the end of the first cycle in which ``valid_i`` is low.
+Beat b is valid when ``valid_i`` is high in cycle b and ``stale`` is not
+held in that cycle. The mark travels with the beat, and ``valid_o`` in
+cycle b + 6 is the mark of beat b. Reset and clear empty the pipeline, so
+``valid_o`` is low in cycles 0 to 5 after either, whatever ``valid_i`` did
+before. Everything that tr does with an invalid beat follows from the rules
+below.
 
-* The input register takes zeros for an invalid beat, so the interpolator,
-  the detectors and the preset see an invalid beat as a block of zeros.
+* The input register takes zeros for an invalid beat, so the preset sees it
+  as a block of zeros.
+* The interpolator output o of an invalid beat is zero, on the ports and
+  for the detectors alike. The first valid beat after an invalid one
+  therefore reads zeros for o[-2] and o[-1] in the Gardner detector and for
+  o_{-1} in the slide vector, although the taps of the invalid beat already
+  reached into it.
 * The loop is held for an invalid beat (see Loop). The hold is taken in
   cycle b + 12, the cycle in which the beat's detector mean is readable.
 * ``avg`` keeps its value in cycle b + 12 when beat b is invalid.
@@ -121,8 +130,11 @@ input beat therefore arrives in cycle ``fe_latency(N) + cdc_latency(N) + 1``
 first valid output beat, so the preset window holds valid beats only. From
 then on the beats stay valid until the next reset. A soft restart does not
 reach cdc, which still holds the beats it had taken before it. Those come
-to tr with their mark high and are used like any other valid beat, and the
-beats that fe's restart leaves out follow as invalid ones.
+to tr with their mark high, but ``stale`` is still set, so tr takes them as
+invalid. The beats that fe's restart marked invalid follow, they clear
+``stale``, and the first beat of the restarted fe comes in the same cycle
+after the clear as the first beat after reset. The valid beats after reset
+or clear therefore form one run, as ctl and the output stream need.
 
 For example, at N = 8 with ``valid_i`` low in cycles 0 to 33 and high from
 cycle 34 on, ``valid_o`` rises in cycle 40, the loop is held in cycles 0 to
@@ -718,9 +730,9 @@ constant offset of the channel pulse and filters.
 For example, at N = 8 a read that returns TR_PHASE = -65536 and
 TR_PHASE_INDEX = 80,000 says that symbol 80,000 was read at ADC position
 160,007.75 and symbol 80,003 at 160,013.75. The readout is meaningful only
-while tr's output is valid. After a soft restart the beats that cdc still
-held come first, so the count of samples starts again only at the first
-valid beat after the invalid ones that fe's restart leaves.
+while tr's output is valid. After a soft restart tr takes the beats that
+cdc still held as invalid, so the count starts again at the first beat of
+the restarted fe, as after reset.
 
 Lock time
 ~~~~~~~~~
@@ -796,8 +808,7 @@ the first beat sampled at the corrected rate: 15 inside tr from the beat to
 the word (``word`` is written at the end of cycle b + 15), and 15 from the
 word back to tr's input. cdc adds its latency and the half beat of its
 sample delay to the second part, which at N = 64 makes 63 clocks. A Smith
-predictor takes the added part out
-again. Every word moves the sampling phase of each beat sampled at it by
+predictor takes the added part out again. Every word moves the sampling phase of each beat sampled at it by
 ``G * (u - 2^23)`` (see Loop design), so tr knows the phase that the words
 inside cdc will bring before their beats arrive. The predictor adds that
 phase to ``tau`` as soon as a word enters cdc's share of the path, and takes
@@ -817,10 +828,10 @@ every beat b:
     lead(b) = clip(P(b) - P(b - 1), -32768, 32768)               [17]
 
 S is 30 bits wide at N = 64 (29 at N = 4 to 32) and can never overflow, so
-it has no saturation. P is the phase in units of ``tau``, floored once, and only its
-difference goes into ``tau``. Over any run of beats without a clip the
-leads therefore add up to exactly P(last) - P(first), and no rounding error
-builds up in ``tau``. ``lead(b)`` is held in cycle b + 1, so it enters the
+it has no saturation. P is the phase in units of ``tau``, floored once, and
+only its difference goes into ``tau``. Over any run of beats without a clip
+the leads therefore add up to exactly P(last) - P(first), and no rounding
+error builds up in ``tau``. ``lead(b)`` is held in cycle b + 1, so it enters the
 ``tau`` written at the end of that cycle, which is the ``tau`` that beat b
 reads (see Loop). The words written before the last reset or clear count as
 2^23, so S, P and lead start from zero.
@@ -832,9 +843,8 @@ W beats in which the step is inside cdc, and then the step arrives in the
 samples and the lead returns to zero.
 
 The clip only acts when the word moves by more than ``2^(28 - L2N)`` LSB
-within W clocks (2^22 at N = 64), which is beyond anything
-the loop does at the reset settings. In the loop the lead stays near zero in
-lock. A full boosted integral step, or a slide's kick, moves it by a few
+within W clocks (2^22 at N = 64), which is beyond anything the loop does at
+the reset settings. In the loop the lead stays near zero in lock. A full boosted integral step, or a slide's kick, moves it by a few
 thousand at N = 64 and by far less at small N. What a clip cuts off is lost
 to ``tau``, and the loop then takes it up as a phase error.
 
@@ -849,10 +859,12 @@ and a slip as follows.
   a wrap like any step. The slip is flagged as usual. A slide's kick moves
   the word like any other integrator step, and the lead follows it.
 * Reset and clear empty the word history to 2^23 and zero S, P and lead.
-  After a clear, cdc still delivers beats that were sampled at the words
-  before it. For d clocks their rate reaches ``tau`` without a lead, and the
-  loop takes it up as a rate step, as it took up the 15 clocks of words in
-  the old path.
+  After a clear the word also restarts at 2^23, but the first three blocks
+  that the restarted fe takes were still set by the words written before
+  the clear. The predictor counts those words as 2^23, and their phase
+  reaches ``tau`` without a lead. That is three beats of the old rate, a
+  few hundredths of a sample at 50 ppm, and the preset of the acquisition
+  that follows the clear replaces ``tau`` anyway.
 
 With the predictor, the word u(b + 15) written from beat b first moves the
 phase of beat b + 30 through the lead, so the integral path sees 30 clocks
