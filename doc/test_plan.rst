@@ -256,8 +256,9 @@ Checks in every run
        mark, in the transmitter's format
    * - soft restart
      - procedural
-     - after every soft restart the output is invalid for exactly the total
-       latency L, and the first new beat is not locked and not searching
+     - after every soft restart the output is invalid for the total latency
+       L and one clock more, and the first new beat is not locked and not
+       searching
    * - watchdog
      - procedural
      - a run that passes ``+max_cycles`` fails, and so does an APB transfer
@@ -265,9 +266,12 @@ Checks in every run
 
 The soft restart check counts from the CTRL write. csr hands the command to
 ctl in the second access clock t, ctl raises ``clear`` in t + 1, and every
-beat inside the datapath at that edge is dropped. fe and tr then refill, so
-the first valid output beat must appear in clock t + L + 2, where
-L = ``total_latency(N)`` (197 clocks at N = 8). That beat was tagged while the
+beat inside the datapath at that edge is dropped. cdc keeps its samples, but
+the beats it held reach tr marked not valid, and cdc marks a beat valid only
+when both beats of its block came from the restarted fe. fe, cdc and tr then
+refill, so the first valid output beat must appear in clock t + L + 3, where
+L = ``total_latency(N)`` (197 clocks at N = 8). After it the stream must stay
+valid, which AxisSteady checks from that beat on. That beat was tagged while the
 state was still ACQ_RESET, so its TUSER has the not-locked flag set and the
 search flag clear. Every test that brings up a link does a soft restart
 during bring-up, where the output has not been valid yet and the same clock

@@ -667,7 +667,7 @@ module tb;
   endtask
 
   // Every beat inside the datapath at the clear is dropped, so the output is
-  // invalid for exactly the total latency, and the first new beat was tagged
+  // invalid for the total latency and one clock more, and the first new beat was tagged
   // in ACQ_RESET. Returning there keeps a later wait for the link from seeing
   // older beats.
   task automatic soft_restart();
@@ -721,11 +721,13 @@ module tb;
       @(clock_done);
       if (m_axis_tvalid) first_valid = cycle;
     end
-    check(first_valid - clear_cycle == LATENCY + 1, $sformatf(
+    // cdc marks a beat valid only when both beats of its block are, which
+    // adds one clock to the pipeline latency
+    check(first_valid - clear_cycle == LATENCY + 2, $sformatf(
           "first valid beat %0d clocks after the clear in cycle %0d, expected %0d",
           first_valid - clear_cycle,
           clear_cycle,
-          LATENCY + 1
+          LATENCY + 2
           ));
     check(m_axis_tvalid && m_axis_tuser[USER_NOT_LOCKED] && !m_axis_tuser[USER_SEARCH], $sformatf(
           "the first beat after a soft restart is not locked and not searching, tuser 0x%02x",
