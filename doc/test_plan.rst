@@ -1080,12 +1080,16 @@ is the one constant ``CDC_REACH_FRACTION`` in ``dv/tb/test_cdc.svh``.
      - PM-QPSK with the use-case impairments at 12 dB on a 150 ps/nm fiber
        (``+swap_ps_nm``), up on the reset table, whose residual eq takes
        up. The 150 ps/nm table is loaded and swapped in, then the
-       zero-dispersion table, each on the live link
+       zero-dispersion table, each on the live link. With
+       ``+fiber_switch`` the link starts without dispersion and the fiber
+       changes with each swap, from the ADC beat one before the first input
+       beat whose block uses the new table (T - F - fe_latency for a swap
+       that reaches cdc in clock T)
      - BER within the target before and after each swap, the link up
        throughout, no slip mark, every sent symbol accounted for with the
        settled distance back within half a symbol, frame marks, both tables
        read back, CDC_SWAP_COUNT and SWAP_DONE, model match
-     - CI
+     - CI, seed 1 on the fixed fiber and seed 2 with ``+fiber_switch``
    * - cdc_contention
      - PM-QPSK at 14 dB on a 100 ps/nm fiber. A swap, a read and a write
        each in the first clock after a reset, then on the live link with

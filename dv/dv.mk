@@ -140,13 +140,15 @@ LONG_RUNS += $(MONITOR_LONG_RUNS)
 SLIP_BACKGROUND_RUNS := $(foreach delay,0 8 16 32,slips:$(TOP_SIZE):1:+format=1,+pol_delay=$(delay),+esn0_db=24,+no_slips)
 LONG_RUNS += $(SLIP_BACKGROUND_RUNS)
 
-# The dispersion equalizer at N = 8: a table swap in traffic and back, the
+# The dispersion equalizer at N = 8: a table swap in traffic and back, on a
+# fixed fiber and with the fiber switched at the swap's block, the
 # table accesses that meet a swap, reset and soft restart at the reach,
 # saturation, every format at the reach and the carrier offset edge (one
 # sign each, the other in test-long), and a carrier step with the LO pulled
 # in at its slew limit while a switch is armed
 CDC_REACH_LIMITS := +measure_symbols=50000
-CDC_RUNS := cdc_swap:$(TOP_SIZE):1:+measure_symbols=40000 cdc_contention:$(TOP_SIZE):1: \
+CDC_RUNS := cdc_swap:$(TOP_SIZE):1:+measure_symbols=40000 \
+  cdc_swap:$(TOP_SIZE):2:+fiber_switch,+measure_symbols=40000 cdc_contention:$(TOP_SIZE):1: \
   cdc_restart:$(TOP_SIZE):1: cdc_saturate:$(TOP_SIZE):1: \
   cdc_reach:$(TOP_SIZE):1:+format=0,+offset_sign=1,$(CDC_REACH_LIMITS) \
   cdc_reach:$(TOP_SIZE):1:+format=1,+offset_sign=-1,$(CDC_REACH_LIMITS) \

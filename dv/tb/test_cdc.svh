@@ -104,19 +104,52 @@
     cdc_active_gain  = gain;
   endtask
 
+  // A swap whose new table first filters the ADC beat on which the fiber
+  // changes to the given dispersion. The swap reaches cdc in clock T, the
+  // block of cdc's input beat T - F + 1 is the first to use the new table,
+  // and that beat left the ADC fe_latency clocks before. The fiber changes
+  // one beat earlier, so every output sample of that block comes from the
+  // new fiber.
+  task automatic cdc_swap_with_fiber(input real fiber);
+    longint at;
+    longint first;
+    int rdata;
+    bit error;
+    bit expected;
+    at = cycle + 64;
+    first = at - longint'(cdc_transform_stages(N)) + 1 - longint'(fe_latency(N)) - 1;
+    while (cycle < first - 1) @(clock_done);
+    set("dispersion", fiber);
+    while (cycle < at - 1) @(clock_done);
+    fork
+      apb_transfer(1'b1, tb_reg_addr("CDC_CTRL"), 1, 4'hf, rdata, error);
+      begin
+        @(clock_done);
+        expected = bit'(tb_reg_write(tb_reg_addr("CDC_CTRL"), 1, 15));
+      end
+    join
+    check(!error && !expected, "the swap with the fiber change ends without PSLVERR");
+    $display("%s: fiber to %0.0f ps/nm from the ADC beat of cycle %0d, swap in cycle %0d",
+             test_name, fiber, first, at);
+  endtask
+
   // A live PM-QPSK link on a fiber of a small dispersion, where the reset
   // table leaves a residual that eq takes up. The matching table goes in and
-  // the zero-dispersion table comes back, each by a swap in traffic. Every
-  // symbol must be accounted for, the link must stay up, and each frame
-  // keep its mark.
+  // the zero-dispersion table comes back, each by a swap in traffic. With
+  // +fiber_switch the link starts without dispersion, and the fiber changes
+  // with each swap at the beat where the new table takes over. Every symbol
+  // must be accounted for, the link must stay up, and each frame keep its
+  // mark.
   task automatic test_cdc_swap();
     real dispersion;
     real ber;
     real bits;
     longint unlocked;
+    bit fiber_switch;
     if (!$value$plusargs("swap_ps_nm=%f", dispersion)) dispersion = 150.0;
+    fiber_switch = $test$plusargs("fiber_switch");
     use_case_impairments(esn0_or(12.0));
-    set("dispersion", dispersion);
+    if (!fiber_switch) set("dispersion", dispersion);
     start_link();
     bring_up(link_timeout);
     wait_cycles(4 * frame_len / N);
@@ -124,13 +157,20 @@
     unlocked = beats_valid - beats_locked;
     measure(measure_symbols / 2, ber, bits);
     $display("%s: BER %0.3e over %0.0f bits with the zero-dispersion table on %0.0f ps/nm",
-             test_name, ber, bits, dispersion);
+             test_name, ber, bits, fiber_switch ? 0.0 : dispersion);
     check(ber <= BER_TARGET, $sformatf("BER %0.3e with the reset table", ber));
 
     for (int round = 0; round < 2; round++) begin
       real table_ps_nm;
       table_ps_nm = round == 0 ? dispersion : 0.0;
-      cdc_table_in(table_ps_nm);
+      if (fiber_switch) begin
+        cdc_load(table_ps_nm);
+        cdc_swap_with_fiber(table_ps_nm);
+        cdc_verify(1'b0, table_ps_nm, 1.0, "the active table after the swap with the fiber");
+        cdc_active_ps_nm = table_ps_nm;
+      end else begin
+        cdc_table_in(table_ps_nm);
+      end
       wait_cycles(2 * frame_len / N);
       measure(measure_symbols / 2, ber, bits);
       $display("%s: BER %0.3e over %0.0f bits after the swap to the table of %0.0f ps/nm",
