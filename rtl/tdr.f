@@ -41,6 +41,7 @@ ${TDR_ROOT}/rtl/tdr_cdc_fft.sv
 ${TDR_ROOT}/rtl/tdr_cdc_product.sv
 ${TDR_ROOT}/rtl/tdr_cdc_table.sv
 ${TDR_ROOT}/rtl/tdr_cdc.sv
+${TDR_ROOT}/rtl/tdr_restart_mask.sv
 ${TDR_ROOT}/rtl/tdr_tr_farrow.sv
 ${TDR_ROOT}/rtl/tdr_tr_gardner.sv
 ${TDR_ROOT}/rtl/tdr_tr_cordic.sv
@@ -69,5 +70,6 @@ ${TDR_ROOT}/rtl/tdr_ctl_report.sv
 ${TDR_ROOT}/rtl/tdr_ctl.sv
 ${TDR_ROOT}/rtl/tdr_mon_capture.sv
 ${TDR_ROOT}/rtl/tdr_mon.sv
+${TDR_ROOT}/rtl/tdr_csr_cdc.sv
 ${TDR_ROOT}/rtl/tdr_csr.sv
 ${TDR_ROOT}/rtl/tdr_top.sv
