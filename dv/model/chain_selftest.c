@@ -40,6 +40,7 @@ typedef struct {
   tdr_rng_t rng;
   int64_t cycle;
   int fe_valid[HISTORY];
+  int tr_valid[HISTORY];
   tdr_smp_beat_t *fe_data;
   tdr_cdc_out_t *cdc;
 } run_t;
@@ -84,6 +85,7 @@ static void run_step(run_t *run, const tdr_model_cmd_t *cmd)
   run->cycle++;
   int64_t slot = run->cycle % HISTORY;
   run->fe_valid[slot] = tdr_model_fe_out(run->model)->valid;
+  run->tr_valid[slot] = tdr_model_tr_out(run->model)->valid;
   run->fe_data[slot] = tdr_model_fe_out(run->model)->data;
   run->cdc[slot] = *tdr_model_cdc_out(run->model);
 }
@@ -372,6 +374,49 @@ static void test_swap(int n)
            "count %u",
            restart_wrong, valid_wrong, gap, tdr_model_cdc_swaps(run.model));
   check(restart_wrong == 0 && valid_wrong == 0 && gap > 0 && tdr_model_cdc_swaps(run.model) == 1, name, detail);
+  run_free(&run);
+}
+
+/*
+ * A soft restart with the clear in cycle k: tr drops the beats that cdc
+ * still holds, and its output is not valid from k + 1 to
+ * k + fe_latency + cdc_latency + 7 and valid from then on, as after reset.
+ * Early restarts catch cdc with both invalid and valid beats inside.
+ */
+static void test_restart_valid(int n, int command)
+{
+  run_t run;
+  run_new(&run, n, 41 + (uint64_t)n);
+  int64_t clear = command + 1;
+  int64_t first = clear + tdr_fe_latency(n) + tdr_cdc_latency(n) + 8;
+  int64_t end = first + 300;
+  for (int64_t c = 0; c < end; c++) {
+    tdr_model_cmd_t cmd;
+    memset(&cmd, 0, sizeof(cmd));
+    cmd.soft_restart = c == command;
+    run_step(&run, &cmd);
+  }
+  int wrong = 0;
+  int64_t rise = -1;
+  int runs = 0;
+  for (int64_t u = clear + 1; u <= run.cycle; u++) {
+    int valid = run.tr_valid[u % HISTORY];
+    wrong += valid != (u >= first);
+    if (valid && !run.tr_valid[(u - 1) % HISTORY]) {
+      runs++;
+      if (rise < 0) {
+        rise = u;
+      }
+    }
+  }
+  char name[64];
+  char detail[240];
+  snprintf(name, sizeof(name), "tr_restart_valid N=%d clear=%lld", n, (long long)clear);
+  snprintf(detail, sizeof(detail),
+           "valid_o first rises in k+%lld (expected k+%lld), %d runs of valid beats after the clear, %d cycles "
+           "with the wrong mark",
+           rise < 0 ? -1LL : (long long)(rise - clear), (long long)(first - clear), runs, wrong);
+  check(wrong == 0 && runs == 1, name, detail);
   run_free(&run);
 }
 
@@ -674,7 +719,10 @@ static void test_predictor(int n)
   double read_worst = 0.0;
   double raw_worst = 0.0;
   double late_worst = 0.0;
+  double mean_worst = 0.0;
+  double side_worst = 0.0;
   int slips = 0;
+  double g = (double)n / 4294967296.0;
   int beats = 0;
   for (int64_t b = last_change + 16; b < LOOP_CLOCKS - 8; b++) {
     if (!log.valid[b + 6] || !log.valid[b + 7]) {
@@ -686,7 +734,17 @@ static void test_predictor(int n)
     }
     double read = read_time(&log, b + 1, log.phase[b + 7] / 262144.0) - read_time(&log, b, log.phase[b + 6] / 262144.0);
     double raw = read_time(&log, b + 1, 0.0) - read_time(&log, b, 0.0);
+
+    /* Mean over the beat's samples, and what the side weights 1/8 of u(b-d-1) and u(b+1-d) leave */
+    double mean = 0.0;
+    for (int j = 0; j < 2 * n; j++) {
+      mean += read_time(&log, b + 1, j + log.phase[b + 7] / 262144.0) - read_time(&log, b, j + log.phase[b + 6] / 262144.0);
+    }
+    mean /= 2.0 * n;
+    double side = g / 8.0 * (log.word[b + 1 - d] - 2.0 * log.word[b - d] + log.word[b - d - 1]);
     if (b <= last_change + d) {
+      mean_worst = fmax(mean_worst, fabs(mean - spacing));
+      side_worst = fmax(side_worst, fabs(side));
       read_worst = fmax(read_worst, fabs(read - spacing));
       raw_worst = fmax(raw_worst, fabs(raw - spacing));
     } else if (b > last_change + d + 1) {
@@ -700,8 +758,8 @@ static void test_predictor(int n)
   snprintf(detail, sizeof(detail),
            "word frozen at %.0f LSB from clock %d, between 16 and d + 1 = %d clocks after it the read point is off "
            "the frozen rate by %.3g symbol per beat and the ADC samples by %.3g, later both by %.3g, %d beats, "
-           "%d slips",
-           frozen, last_change, d + 1, read_worst, raw_worst, late_worst, beats, slips);
+           "%d slips, beat mean off by %.3g against %.3g from the side weights",
+           frozen, last_change, d + 1, read_worst, raw_worst, late_worst, beats, slips, mean_worst, side_worst);
   check(beats > 100 && slips == 0 && raw_worst > 1e-4 && read_worst < 0.05 * raw_worst && late_worst < 1e-9, name,
         detail);
 }
@@ -716,6 +774,10 @@ int main(void)
   test_swap(8);
   test_swap(64);
   test_saturation(8);
+  test_restart_valid(8, 400);
+  test_restart_valid(64, 400);
+  test_restart_valid(8, 25);
+  test_restart_valid(64, 25);
   test_foe_slew();
   test_predictor(8);
   test_predictor(64);

@@ -96,7 +96,8 @@ test-model-cdc: $(MODEL_BUILD)/cdc_selftest_fixed $(MODEL_BUILD)/cdc_selftest_do
 
 # cdc in the chain model, in both builds: the zero-dispersion delay between
 # fe and tr, table loads and a swap at its exact block, soft restart, the
-# saturation count, foe's LO slew and tr's predictor over the channel
+# saturation count, tr's valid run after a soft restart, foe's LO slew and
+# tr's predictor over the channel
 CHAIN_SELFTEST := $(MODEL_DIR)/chain_selftest.c $(TDR_ROOT)/dv/channel/tdr_channel.c \
   $(TDR_ROOT)/dv/channel/tdr_tx.c
 CHAIN_SELFTEST_DEPS := $(CHAIN_SELFTEST) $(TDR_ROOT)/dv/channel/tdr_channel.h $(MODEL_HEADERS)

@@ -54,6 +54,9 @@ struct tdr_tr {
   /* Cycles since reset or clear */
   int64_t cycle;
 
+  /* Set by reset and clear until the first beat without a valid mark */
+  int stale;
+
   /* Input beats, their valid marks and Farrow phases by cycle */
   tdr_smp_beat_t input[TR_HISTORY];
   int valid_hist[TR_HISTORY];
@@ -175,6 +178,7 @@ static void tr_default_settings(tdr_tr_t *tr)
 static void tr_clear_state(tdr_tr_t *tr)
 {
   tr->cycle = 0;
+  tr->stale = 1;
   memset(tr->input, 0, sizeof(tr->input));
   memset(tr->valid_hist, 0, sizeof(tr->valid_hist));
   memset(tr->word_hist, 0, sizeof(tr->word_hist));
@@ -430,11 +434,11 @@ static int tr_valid(const tdr_tr_t *tr, int64_t beat)
   return tr->valid_hist[beat % TR_HISTORY];
 }
 
-/* Phase of the words that cdc holds for beat b, in units of tau, before the floor */
+/* Phase P(b) of the words that cdc holds for beat b, in units of tau */
 static tdr_acc_t tr_predicted(const tdr_tr_t *tr, int64_t beat)
 {
   tdr_acc_t sum = 0;
-  for (int64_t t = beat - tr->synth_delay + 1; t <= beat - TR_LOOP_WORDS; t++) {
+  for (int64_t t = beat - tr->synth_delay; t <= beat - TR_LOOP_WORDS; t++) {
     if (t >= 0) {
       sum += tr->word_hist[t % TR_WORD_HISTORY];
     }
@@ -447,13 +451,18 @@ void tdr_tr_step(tdr_tr_t *tr, const tdr_tr_in_t *in, tdr_tr_out_t *out)
   int64_t t = tr->cycle;
   tr_settings_t cfg = tr->active;
 
-  /* Register this cycle's input, zero for an invalid beat, Farrow phase and preset terms */
-  if (in->valid) {
+  /* Register this cycle's input, zero for an invalid beat, Farrow phase and preset terms.
+     The beats that cdc still held at a clear come marked, and stale drops them. */
+  int beat_valid = in->valid && !tr->stale;
+  if (!in->valid) {
+    tr->stale = 0;
+  }
+  if (beat_valid) {
     tr->input[t % TR_HISTORY] = in->data;
   } else {
     memset(&tr->input[t % TR_HISTORY], 0, sizeof(tr->input[0]));
   }
-  tr->valid_hist[t % TR_HISTORY] = in->valid != 0;
+  tr->valid_hist[t % TR_HISTORY] = beat_valid;
   tr->tau_hist[t % TR_HISTORY] = tr->tau;
   tr->flag_hist[t % TR_HISTORY] = tr->flag;
   tr_preset_terms(tr, &tr->input[t % TR_HISTORY], &tr->preset_re[t % TR_HISTORY],
