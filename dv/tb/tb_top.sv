@@ -549,7 +549,7 @@ module tb;
     int waited;
     longint expected;
     // A table read and a swap reach cdc in the first access clock
-    expected = tb_reg_first(int'(write), addr, wdata, int'(write ? strobe : '0));
+    expected = tb_reg_first(int'(write), addr, wdata, write ? int'(strobe) : 0);
     psel <= 1'b1;
     penable <= 1'b0;
     pwrite <= write;

@@ -113,7 +113,10 @@
   task automatic cdc_swap_with_fiber(input real fiber);
     longint at;
     longint first;
+    // Only the mirror's verdict on the write matters
+    /* verilator lint_off UNUSEDSIGNAL */
     int rdata;
+    /* verilator lint_on UNUSEDSIGNAL */
     bit error;
     bit expected;
     at = cycle + 64;
