@@ -89,11 +89,12 @@ c changes the active settings from cycle c + 1.
 Valid beats
 -----------
 
-After reset or clear, tr waits for a beat with ``valid_i`` low before it
-takes any beat as valid. A flag ``stale`` is set by reset and by clear, and
-it is cleared at the end of the first cycle in which ``valid_i`` is low.
-Beat b is valid when ``valid_i`` is high in cycle b and ``stale`` is not
-held in that cycle. The mark travels with the beat, and ``valid_o`` in
+Beat b is valid when ``valid_i`` is high in cycle b and b is at least
+``F = fe_latency(N) + cdc_latency(N) + 1`` (34 at N = 8, 44 at N = 64).
+Cycle F after reset or clear is the first in which cdc can deliver a block
+made only of samples that fe took after that reset or clear, so tr ignores
+``valid_i`` before it. A counter that reset and clear set to zero counts
+the cycles up to F and stays there. The mark travels with the beat, and ``valid_o`` in
 cycle b + 6 is the mark of beat b. Reset and clear empty the pipeline, so
 ``valid_o`` is low in cycles 0 to 5 after either, whatever ``valid_i`` did
 before. Everything that tr does with an invalid beat follows from the rules
@@ -122,19 +123,18 @@ every cycle, because the words it follows are in flight whether or not
 the beats carry data.
 
 After reset, fe marks its output beats valid from its beat 0 on (cycle 11),
-and cdc marks an output
-beat valid once both input beats of its block were valid. tr's first valid
-input beat therefore arrives in cycle ``fe_latency(N) + cdc_latency(N) + 1``
-(44 at N = 64, 34 at N = 8) and leaves in cycle
-``fe_latency(N) + cdc_latency(N) + 7``. ctl starts the acquisition on the
-first valid output beat, so the preset window holds valid beats only. From
-then on the beats stay valid until the next reset. A soft restart does not
-reach cdc, which still holds the beats it had taken before it. Those come
-to tr with their mark high, but ``stale`` is still set, so tr takes them as
-invalid. The beats that fe's restart marked invalid follow, they clear
-``stale``, and the first beat of the restarted fe comes in the same cycle
-after the clear as the first beat after reset. The valid beats after reset
-or clear therefore form one run, as ctl and the output stream need.
+and cdc marks an output beat valid once both input beats of its block were
+valid, so tr's first valid input beat arrives in cycle F and leaves in
+cycle F + 6. ctl starts the acquisition on the first valid output beat, so
+the preset window holds valid beats only. From then on the beats stay
+valid until the next reset. A soft restart does not reach cdc, which still
+holds the beats it had taken before it, with whatever marks they had.
+Those arrive in cycles 0 to ``cdc_latency(N) - 1`` after the clear, and tr
+takes them as invalid because they come before F. The beats that fe's
+restart marked invalid follow, and the first beat of the restarted fe
+arrives in cycle F, as after reset. The valid beats after reset or clear
+therefore form one run, as ctl and the output stream need, wherever the
+clear falls.
 
 For example, at N = 8 with ``valid_i`` low in cycles 0 to 33 and high from
 cycle 34 on, ``valid_o`` rises in cycle 40, the loop is held in cycles 0 to
