@@ -85,6 +85,8 @@ module tdr_tr
   localparam int INPUT_DEPTH = 2;
   localparam int LOOP_STAGE = INPUT_DEPTH + FARROW_DEPTH + GARDNER_DEPTH + TREE_DEPTH;
   localparam int LOCK_STAGE = LOOP_STAGE + 1;
+  localparam int FIRST_VALID = fe_latency(N) + cdc_latency(N) + 1;
+  localparam int FIRST_COUNT_W = $clog2(FIRST_VALID + 1);
   localparam int PRESET_CYCLES = 48;
   localparam int HOLD_CYCLES = PRESET_CYCLES + TR_LOOP_DELAY - 2;
   localparam int HOLD_COUNT_W = $clog2(HOLD_CYCLES + 1);
@@ -127,23 +129,24 @@ module tdr_tr
     end
   end
 
-  // After reset or clear, cdc can still hold valid beats from before fe's
-  // restart. They are taken as invalid until a beat arrives unmarked, so
-  // the valid beats after a restart form one run.
-  logic stale_q;
+  // After a clear, cdc still holds beats from before fe's restart, with
+  // whatever marks they had. No beat counts before the first one that can
+  // hold only samples taken after the restart, so the valid beats form one
+  // run wherever the clear falls.
+  logic [FIRST_COUNT_W-1:0] first_count_q;
   logic beat_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stale_q <= 1'b1;
+      first_count_q <= '0;
     end else if (clear_i) begin
-      stale_q <= 1'b1;
-    end else if (!valid_i) begin
-      stale_q <= 1'b0;
+      first_count_q <= '0;
+    end else if (first_count_q != FIRST_COUNT_W'(FIRST_VALID)) begin
+      first_count_q <= first_count_q + 1'b1;
     end
   end
 
-  assign beat_valid = valid_i && !stale_q;
+  assign beat_valid = valid_i && (first_count_q == FIRST_COUNT_W'(FIRST_VALID));
 
   // Stage 1: input register, zeros for an invalid beat
   block_t in_q;
@@ -846,7 +849,9 @@ module tdr_tr
                     rst_ni)
   `TDR_ASSERT(valid_follows, (!clear_i) [* OUT_STAGE] |=> valid_o == $past(beat_valid, OUT_STAGE),
               clk_i, rst_ni)
-  `TDR_ASSERT(stale_beat_dropped, stale_q && !clear_i |=> !mark_q[0], clk_i, rst_ni)
+  `TDR_ASSERT(early_beat_dropped,
+              (first_count_q != FIRST_COUNT_W'(FIRST_VALID)) && !clear_i |=> !mark_q[0], clk_i,
+              rst_ni)
   `TDR_ASSERT(held_while_invalid, !loop_valid |=> (pstep_q == '0) && (istep_q == '0), clk_i, rst_ni)
   `TDR_ASSERT_NEVER(lost_unlocked, lost_q && locked_q, clk_i, rst_ni)
   `TDR_ASSERT_NEVER(pending_alone, pending_q && (slide || wrap_beat), clk_i, rst_ni)
