@@ -46,6 +46,7 @@ static struct {
   double rate_period;
   uint32_t words[WORD_HISTORY];
   int64_t since_restart;
+  int64_t since_reset;
   int invalid_from;
   int invalid_to;
   int gap_left;
@@ -172,12 +173,15 @@ int unit_tr_drive(int *rst_n, int *clear, int *acquire, int *valid, int *cfg_loa
   stim_beat(&tb.stim, 2 * tb.n, &in.data);
   if (in_reset) {
     tr_restart_marks(0);
+    tb.since_reset = 0;
   } else {
     /* Acquire in the clock after the first valid output beat, as ctl does */
     in.valid = tr_valid_mark();
     in.acquire = tb.since_restart == tb.invalid_to + tdr_tr_latency(tb.n) + 1 ||
                  (tb.test->events && tr_chance(900));
-    in.clear = tb.test->events && tr_chance(1500);
+    /* One clear soon after each reset, while cdc still holds beats from
+       before fe's first valid one */
+    in.clear = tb.test->events && (tb.since_reset == 26 || tr_chance(1500));
     if (tb.test->events && tr_chance(400)) {
       tb.pend.kp_shift = 1 + tdr_rng_next(&tb.rng) % 6;
       tb.pend.ki_shift = (unsigned)tb.log2n + 1 + tdr_rng_next(&tb.rng) % 6;
@@ -211,6 +215,7 @@ int unit_tr_drive(int *rst_n, int *clear, int *acquire, int *valid, int *cfg_loa
     tdr_tr_step(tb.model, &in, &tb.expected);
     tb.have_expected = 1;
     tb.since_restart++;
+    tb.since_reset++;
     if (in.clear) {
       tr_restart_marks(1);
     }
