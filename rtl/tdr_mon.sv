@@ -26,6 +26,7 @@ module tdr_mon
     input  side_t                         det_side_i,
     input  evm_t                          evm_i,
     input  fe_stat_t                      fe_stat_i,
+    input  cdc_stat_t                     cdc_stat_i,
     input  tr_stat_t                      tr_stat_i,
     input  eq_stat_t                      eq_stat_i,
     input  pal_stat_t                     pal_stat_i,
@@ -44,7 +45,7 @@ module tdr_mon
 
   localparam int DATA_W = APB_DATA_W;
   localparam int STRB_W = APB_DATA_W / 8;
-  localparam int COUNTERS = 16;
+  localparam int COUNTERS = 17;
   localparam int COUNTER_W = 32;
   localparam int EVM_W = 48;
   localparam int EVM_BEATS_W = 16;
@@ -119,7 +120,9 @@ module tdr_mon
   logic in_counters;
   logic in_taps;
   logic in_capture_data;
-  logic [$clog2(COUNTERS)-1:0] counter_index;
+  localparam int COUNTER_INDEX_W = $clog2(COUNTERS);
+
+  logic [COUNTER_INDEX_W-1:0] counter_index;
   logic [TAP_INDEX_W-1:0] tap_index;
   logic [APB_ADDR_W-1:0] tap_offset;
 
@@ -130,7 +133,7 @@ module tdr_mon
                     && (address < COUNTER_BASE + APB_ADDR_W'(4 * COUNTERS));
   assign in_taps = (address >= TAP_BASE) && (address < TAP_END);
   assign in_capture_data = (address >= CAPTURE_DATA_BASE) && (address < CAPTURE_DATA_END);
-  assign counter_index = address[2+:$clog2(COUNTERS)];
+  assign counter_index = address[2+:COUNTER_INDEX_W];
   assign tap_offset = address - TAP_BASE;
   assign tap_index = tap_offset[2+:TAP_INDEX_W];
 
@@ -184,6 +187,7 @@ module tdr_mon
       unit_status_q <= '0;
     end else begin
       event_q <= {
+        cdc_stat_i.saturated,
         ctl_status_i.committed,
         ctl_status_i.arm_cancelled,
         ctl_status_i.arm_late,
@@ -411,12 +415,20 @@ module tdr_mon
     tap_words[TAP_WORDS-1:0] = taps_i;
   end
 
+  // Counters padded to a power of two, so every index reads a defined word
+  logic [(1<<COUNTER_INDEX_W)-1:0][COUNTER_W-1:0] counter_words;
+
+  always_comb begin
+    counter_words = '0;
+    counter_words[COUNTERS-1:0] = counter_q;
+  end
+
   always_comb begin
     read_value = '0;
     mapped = 1'b1;
     read_only = 1'b1;
     if (in_counters) begin
-      read_value = counter_q[counter_index];
+      read_value = counter_words[counter_index];
     end else if (in_taps) begin
       read_value = {tap_words[tap_index].im, tap_words[tap_index].re};
     end else if (in_capture_data) begin
@@ -531,13 +543,21 @@ module tdr_mon
   // Status fields that other registers carry
   logic unused_status;
   assign unused_status = ^{eq_side_i, cpe_side_i, det_side_i, cpe_stat_i.pair_random, fe_stat_q.los, tr_stat_q.track_lost, tr_stat_q.slip_drop,
-                           tr_stat_q.slip_insert, pal_stat_i.ppm_phase, ctl_status_i, tap_offset,
+                           tr_stat_q.slip_insert, pal_stat_i.ppm_phase, ctl_status_i, cdc_stat_i.swap_pending,
+                           cdc_stat_i.swap_done, tap_offset,
                            capture_config_merged, capture_high_merged};
 
   `TDR_ASSERT(one_request, !(req_i.read && req_i.write), clk_i, rst_ni)
   `TDR_ASSERT(answer_next_clock, access |=> rsp_o.ready, clk_i, rst_ni)
   `TDR_ASSERT(answer_only_requests, rsp_o.ready |-> $past(access), clk_i, rst_ni)
   `TDR_ASSERT(snapshot_one_at_a_time, snapshot_o |-> !$past(tap_busy_q), clk_i, rst_ni)
+  // The saturation counter counts one per beat, a clock after cdc
+  localparam int CDC_SATURATED = COUNTERS - 1;
+
+  `TDR_ASSERT(
+      cdc_saturated_counted,
+      (event_q[CDC_SATURATED] && !clear_write && (counter_q[CDC_SATURATED] != '1)) |=> (counter_q[CDC_SATURATED] == $past
+      (counter_q[CDC_SATURATED]) + COUNTER_W'(1)), clk_i, rst_ni)
   `TDR_ASSERT(window_in_range, (evm_beats_q != '0) |-> (evm_count_q < evm_beats_q), clk_i, rst_ni)
 
   `TDR_ASSERT(capture_answer_known, capture_read_q |-> !$isunknown(capture_data), clk_i, rst_ni)
