@@ -47,8 +47,8 @@ static struct {
   uint32_t words[WORD_HISTORY];
   int64_t since_restart;
   int64_t since_reset;
-  int invalid_from;
-  int invalid_to;
+  int first_valid;
+  int fe_marks[WORD_HISTORY];
   int gap_left;
   tdr_tr_cfg_t pend;
   tdr_tr_out_t expected;
@@ -110,23 +110,27 @@ int unit_tr_init(int sym_per_clk, int seed, const char *test, int latency, int s
 static int tr_chance(int one_in) { return (int)(tdr_rng_next(&tb.rng) % (uint32_t)one_in) == 0; }
 
 /*
- * Valid marks as fe and cdc give them: after reset fe marks its beats from
- * cycle 11 on and cdc a beat once both beats of its block are valid. After a
- * clear cdc still delivers the valid beats it holds, then the beats that fe's
- * restart left out arrive invalid. The events test adds short gaps.
+ * Valid marks as fe and cdc give them. fe marks its output from
+ * fe_latency clocks after a reset or clear on, and cdc marks a beat once
+ * both fe beats of its block were marked. A clear does not reach cdc, so the
+ * beats it holds then keep their marks, valid or not. The events test adds
+ * short gaps.
  */
-static void tr_restart_marks(int clear)
+static void tr_restart_marks(int reset)
 {
-  int fe = tdr_fe_latency(tb.n);
-  int cdc = tdr_cdc_latency(tb.n);
   tb.since_restart = 0;
-  tb.invalid_from = clear ? cdc : 0;
-  tb.invalid_to = clear ? cdc + fe + 1 : fe + cdc + 1;
+  tb.first_valid = tdr_fe_latency(tb.n) + tdr_cdc_latency(tb.n) + 1;
+  if (reset) {
+    memset(tb.fe_marks, 0, sizeof(tb.fe_marks));
+  }
 }
 
 static int tr_valid_mark(void)
 {
-  int valid = tb.since_restart < tb.invalid_from || tb.since_restart >= tb.invalid_to;
+  int64_t cdc = tdr_cdc_latency(tb.n);
+  tb.fe_marks[tb.cycle % WORD_HISTORY] = tb.since_restart >= tdr_fe_latency(tb.n);
+  int valid = tb.cycle > cdc && tb.fe_marks[(tb.cycle - cdc) % WORD_HISTORY] &&
+              tb.fe_marks[(tb.cycle - cdc - 1) % WORD_HISTORY];
   if (tb.gap_left > 0) {
     tb.gap_left--;
     valid = 0;
@@ -172,12 +176,12 @@ int unit_tr_drive(int *rst_n, int *clear, int *acquire, int *valid, int *cfg_loa
   tr_set_rate();
   stim_beat(&tb.stim, 2 * tb.n, &in.data);
   if (in_reset) {
-    tr_restart_marks(0);
+    tr_restart_marks(1);
     tb.since_reset = 0;
   } else {
     /* Acquire in the clock after the first valid output beat, as ctl does */
     in.valid = tr_valid_mark();
-    in.acquire = tb.since_restart == tb.invalid_to + tdr_tr_latency(tb.n) + 1 ||
+    in.acquire = tb.since_restart == tb.first_valid + tdr_tr_latency(tb.n) + 1 ||
                  (tb.test->events && tr_chance(900));
     /* One clear soon after each reset, while cdc still holds beats from
        before fe's first valid one */
@@ -217,7 +221,7 @@ int unit_tr_drive(int *rst_n, int *clear, int *acquire, int *valid, int *cfg_loa
     tb.since_restart++;
     tb.since_reset++;
     if (in.clear) {
-      tr_restart_marks(1);
+      tr_restart_marks(0);
     }
   }
 
