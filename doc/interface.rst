@@ -130,9 +130,9 @@ A soft restart does not reach the dispersion equalizer. Both coefficient
 tables, CDC_INDEX, the swap status and the samples in the equalizer's
 pipeline are kept, and a table loaded before the restart stays active. fe
 marks the beats of its cleared pipeline as not valid (the front end
-specification, Valid mark). The beats that the equalizer held at the
-restart reach tr with their valid mark dropped, so tr takes only beats that
-came from ADC input after the restart, and the output stream is not valid
+specification, Valid mark). tr drops the beats that the equalizer held
+at the restart, so it takes only beats that came from ADC input after the
+restart, and the output stream is not valid
 for the ``total_latency(N)`` + 1 clocks after the clear (the overview
 specification, Valid marks).
 

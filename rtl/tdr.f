@@ -41,7 +41,6 @@ ${TDR_ROOT}/rtl/tdr_cdc_fft.sv
 ${TDR_ROOT}/rtl/tdr_cdc_product.sv
 ${TDR_ROOT}/rtl/tdr_cdc_table.sv
 ${TDR_ROOT}/rtl/tdr_cdc.sv
-${TDR_ROOT}/rtl/tdr_restart_mask.sv
 ${TDR_ROOT}/rtl/tdr_tr_farrow.sv
 ${TDR_ROOT}/rtl/tdr_tr_gardner.sv
 ${TDR_ROOT}/rtl/tdr_tr_cordic.sv

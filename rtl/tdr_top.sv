@@ -96,7 +96,6 @@ module tdr_top
   smp_t [SAMPLES-1:0] cdc_x;
   smp_t [SAMPLES-1:0] cdc_y;
   logic cdc_valid;
-  logic tr_in_valid;
   cdc_req_t cdc_req;
   cdc_coef_t cdc_coef;
   cdc_stat_t cdc_stat;
@@ -176,17 +175,6 @@ module tdr_top
       .stat_o (cdc_stat)
   );
 
-  // The beats inside cdc at a soft restart are not handed to tr as valid
-  tdr_restart_mask #(
-      .HELD(cdc_latency(N))
-  ) u_restart_mask (
-      .clk_i  (clk_i),
-      .rst_ni (rst_n),
-      .clear_i(clear),
-      .valid_i(cdc_valid),
-      .valid_o(tr_in_valid)
-  );
-
   tdr_tr #(
       .SYM_PER_CLK(N)
   ) u_tr (
@@ -195,7 +183,7 @@ module tdr_top
       .clear_i     (clear),
       .acquire_i   (acquire),
       .los_i       (fe_stat.los),
-      .valid_i     (tr_in_valid),
+      .valid_i     (cdc_valid),
       .x_i         (cdc_x),
       .y_i         (cdc_y),
       .cfg_pend_i  (pend_cfg.tr),

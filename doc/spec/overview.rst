@@ -134,12 +134,13 @@ output on the sideband's ``valid`` bit takes over.
 
 A soft restart clears fe and tr but not cdc, which holds no adaptive state
 and keeps its data and tables. The ``cdc_latency(N)`` beats that leave cdc
-in the clocks after the clear still come from input taken before it. The
-top drops their valid mark on the way to tr (``tdr_restart_mask``), and the
-12 beats after them are not valid because their block holds a beat that fe
-marked not valid. With the clear in cycle k, tr's ``valid_i`` is therefore
-low from cycle k + 1 to k + ``cdc_latency(N)`` + 12 and high from then on,
-and the valid beats at tr's output stay contiguous, as ctl requires. At
+in the clocks after the clear still come from input taken before it, and
+the 12 beats after them are not valid because their block holds a beat that
+fe marked not valid. tr takes every beat as not valid after a reset or a
+clear until the first beat that arrives unmarked (tr.rst, Valid beats), so
+it drops the held beats. With the clear in cycle k, tr therefore takes
+beats as valid from cycle k + ``cdc_latency(N)`` + 13 on, and the valid
+beats at tr's output stay contiguous, as ctl requires. At
 N = 8 the output stream is not valid from cycle k + 1 to k + 198 and is
 valid from cycle k + 199 on, one clock more than ``total_latency(N)``
 because the first block of restarted input pairs a cleared beat with a new
