@@ -381,19 +381,21 @@ static void test_swap(int n)
  * A soft restart with the clear in cycle k: tr drops the beats that cdc
  * still holds, and its output is not valid from k + 1 to
  * k + fe_latency + cdc_latency + 7 and valid from then on, as after reset.
- * Early restarts catch cdc with both invalid and valid beats inside.
+ * Clears 12 to fe_latency + cdc_latency - 1 clocks after reset or after an
+ * earlier clear catch cdc with both invalid and valid beats inside. With
+ * earlier > 0 a first clear in that cycle comes before the one checked.
  */
-static void test_restart_valid(int n, int command)
+static void test_restart_valid(int n, int64_t earlier, int64_t clear)
 {
   run_t run;
   run_new(&run, n, 41 + (uint64_t)n);
-  int64_t clear = command + 1;
+  int64_t command = clear - 1;
   int64_t first = clear + tdr_fe_latency(n) + tdr_cdc_latency(n) + 8;
   int64_t end = first + 300;
   for (int64_t c = 0; c < end; c++) {
     tdr_model_cmd_t cmd;
     memset(&cmd, 0, sizeof(cmd));
-    cmd.soft_restart = c == command;
+    cmd.soft_restart = c == command || c == earlier - 1;
     run_step(&run, &cmd);
   }
   int wrong = 0;
@@ -411,7 +413,12 @@ static void test_restart_valid(int n, int command)
   }
   char name[64];
   char detail[240];
-  snprintf(name, sizeof(name), "tr_restart_valid N=%d clear=%lld", n, (long long)clear);
+  if (earlier > 0) {
+    snprintf(name, sizeof(name), "tr_restart_valid N=%d clear=%lld after %lld", n, (long long)clear,
+             (long long)earlier);
+  } else {
+    snprintf(name, sizeof(name), "tr_restart_valid N=%d clear=%lld", n, (long long)clear);
+  }
   snprintf(detail, sizeof(detail),
            "valid_o first rises in k+%lld (expected k+%lld), %d runs of valid beats after the clear, %d cycles "
            "with the wrong mark",
@@ -774,10 +781,14 @@ int main(void)
   test_swap(8);
   test_swap(64);
   test_saturation(8);
-  test_restart_valid(8, 400);
-  test_restart_valid(64, 400);
-  test_restart_valid(8, 25);
-  test_restart_valid(64, 25);
+  static const int64_t clears_8[] = {11, 12, 26, 32, 33, 401};
+  static const int64_t clears_64[] = {11, 12, 26, 42, 43, 401};
+  for (size_t i = 0; i < sizeof(clears_8) / sizeof(clears_8[0]); i++) {
+    test_restart_valid(8, 0, clears_8[i]);
+    test_restart_valid(64, 0, clears_64[i]);
+  }
+  test_restart_valid(8, 401, 427);
+  test_restart_valid(64, 401, 427);
   test_foe_slew();
   test_predictor(8);
   test_predictor(64);

@@ -54,8 +54,8 @@ struct tdr_tr {
   /* Cycles since reset or clear */
   int64_t cycle;
 
-  /* Set by reset and clear until the first beat without a valid mark */
-  int stale;
+  /* First cycle after reset or clear whose beat can be valid */
+  int64_t first_valid;
 
   /* Input beats, their valid marks and Farrow phases by cycle */
   tdr_smp_beat_t input[TR_HISTORY];
@@ -178,7 +178,6 @@ static void tr_default_settings(tdr_tr_t *tr)
 static void tr_clear_state(tdr_tr_t *tr)
 {
   tr->cycle = 0;
-  tr->stale = 1;
   memset(tr->input, 0, sizeof(tr->input));
   memset(tr->valid_hist, 0, sizeof(tr->valid_hist));
   memset(tr->word_hist, 0, sizeof(tr->word_hist));
@@ -240,6 +239,7 @@ tdr_tr_t *tdr_tr_new(int sym_per_clk)
     tr->log2n++;
   }
   tr->synth_delay = tdr_tr_synth_delay(sym_per_clk);
+  tr->first_valid = tdr_fe_latency(sym_per_clk) + tdr_cdc_latency(sym_per_clk) + 1;
   tdr_tr_reset(tr);
   return tr;
 }
@@ -452,11 +452,9 @@ void tdr_tr_step(tdr_tr_t *tr, const tdr_tr_in_t *in, tdr_tr_out_t *out)
   tr_settings_t cfg = tr->active;
 
   /* Register this cycle's input, zero for an invalid beat, Farrow phase and preset terms.
-     The beats that cdc still held at a clear come marked, and stale drops them. */
-  int beat_valid = in->valid && !tr->stale;
-  if (!in->valid) {
-    tr->stale = 0;
-  }
+     Marks before first_valid are ignored because those beats can still hold
+     samples that fe took before the reset or clear. */
+  int beat_valid = in->valid && t >= tr->first_valid;
   if (beat_valid) {
     tr->input[t % TR_HISTORY] = in->data;
   } else {
