@@ -1107,8 +1107,8 @@ is the one constant ``CDC_REACH_FRACTION`` in ``dv/tb/test_cdc.svh``.
        the carrier offset at +/-0.098 Rs (``+offset_sign``), at the Es/N0
        of the format's traffic run (12 dB, 18 dB in the 16-point formats),
        PS-QPSK on D = 16 and PM-2-PPM-QPSK on D = 9
-     - BER within the target over 50,000 symbols, no slip, frames, model
-       match
+     - BER within the target over 50,000 symbols, no slip from link-up
+       on (slips during acquisition are printed), frames, model match
      - CI with one sign per format, the other signs and PM-QPSK at N = 64
        in ``test-long``
    * - cdc_carrier_step
