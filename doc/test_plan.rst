@@ -936,8 +936,9 @@ Dispersion equalizer
 ~~~~~~~~~~~~~~~~~~~~
 
 tdr_cdc is verified alone first and then in the chain (see Dispersion
-equalizer in the chain below). The model self-test of the unit (``make -f dv/model/model.mk test-model-cdc``,
-part of ``ci-model``) runs at every N from 4 to 64 in both builds:
+equalizer in the chain below). The model self-test of the unit
+(``make -f dv/model/model.mk test-model-cdc``, part of ``ci-model``) runs at
+every N from 4 to 64 in both builds:
 
 * The double build matches the reference below within 1e-9 LSB for random
   tables, the reach table, Gaussian samples and impulses, which checks the
@@ -1123,8 +1124,7 @@ is the one constant ``CDC_REACH_FRACTION`` in ``dv/tb/test_cdc.svh``.
        the settled distance within half a symbol of the range from 0 to the
        link delay's own move (B times the word change over 65,536, in
        symbols), since tr's recentring takes the sampling phase back
-       slowly,
-       BER within the target after the pull-in, model match
+       slowly, BER within the target after the pull-in, model match
      - CI
    * - cdc_restart
      - PM-QPSK at 14 dB at the reach, a reset in traffic with CDC_COEF read
@@ -1151,13 +1151,16 @@ and a part of the register test of its own writes a pattern into the
 standby table, reads both tables, wraps INDEX at 255 with STANDBY kept,
 reads zero past the table and swaps.
 
-Two rows of the interface specification's table cannot be met from the bus,
-because a swap is pending only within the second access clock of its own
-CDC_CTRL write. A table access while a swap is pending, and a second swap
-while one is pending, are covered by the unit testbench. A W1C of SWAP_DONE
-cannot reach csr in the clock in which cdc reports the swap either, since that
-clock is at the earliest the setup clock of the next transfer. The
-contention test clears it in the next clock and checks that the clear wins.
+A swap is pending only within the second access clock of its own CDC_CTRL
+write, so from the bus no table access and no second swap can meet a
+pending one. Those cases of cdc's own table (a write in the swap's clock or
+while it is pending, a read while it is pending, a swap while one is
+pending) are covered by the unit testbench, and the top-level test takes
+the nearest ones the bus allows, the back-to-back transfers above. A W1C of
+SWAP_DONE cannot reach csr in the clock in which cdc reports the swap
+either, since that clock is at the earliest the setup clock of the next
+transfer. The contention test clears it in the next clock and checks that
+the clear wins there.
 
 Slip cost
 ~~~~~~~~~
