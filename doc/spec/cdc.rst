@@ -305,7 +305,7 @@ around the circle and the bins that carry no signal put their response in the
 middle of the overlap. Both pieces of q_k and their slopes meet at nu_e. For
 example at N = 8 and the reach below, the delay between neighbouring bins
 runs from 2.6 samples at one band edge to 13.4 at the other and is 8.6
-across half the sample rate. A plain quadratic phase outside the band would
+across half the sample rate (``table_delay`` in ``test-model-cdc``). A plain quadratic phase outside the band would
 ask for delays beyond the overlap, and its wrap would fall on the signal.
 
 At D_acc = 0 the table is the zero-dispersion table ``H[k] = (-j)^k``, which
