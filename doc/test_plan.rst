@@ -946,9 +946,10 @@ part of ``ci-model``) runs at every N from 4 to 64 in both builds:
 * At the reach for a roll-off of 0.2 and a carrier offset of +/-0.098 Rs, the
   link's dispersed field through the reference with that table must come
   within 30 dB of the undispersed field N samples earlier in every lane,
-  which keeps the penalty at PM-16-QAM's crossing (17.3 dB) under 0.3 dB. It
-  reaches 14 to 16 dB in the first or last lane at N = 4, 8 and 64, and these
-  six runs are known failures (``link_reach``).
+  which keeps the penalty at PM-16-QAM's crossing (17.3 dB) under 0.3 dB
+  (``link_reach``, N = 4, 8 and 64). The reach itself is searched per N by
+  ``make -f dv/model/model.mk cdc-reach``, which also checks that a step
+  beyond it falls below 30 dB.
 
 The unit testbench (``dv/unit/tb_cdc.sv`` with ``dv/unit/unit_cdc.c``,
 ``make -f dv/model/model.mk test-unit-cdc``, part of ``ci-unit``) runs every

@@ -313,15 +313,15 @@ an Es/N0 at or above that of the BER target. Each entry says why.
   as on a free-space link. Its registers, tr's compensation of the longer
   synthesizer path and foe's slew limit on the LO word, which the chain
   needs with cdc in place, are not built yet.
-- At the reach that cdc's specification gives (Reach), the block edge wraps
-  part of the dispersed field into the first or last lanes of a beat. The
-  model's link checks at the reach (`link_reach` in `make test`, model) find
-  14 to 16 dB of signal over that residue against the 30 dB that a BER
-  crossing within 0.3 dB of PM-16-QAM's needs, with the specified table and
-  with an independent double-precision reference alike. About 0.6 of the
-  stated reach holds 30 dB at N = 8 and 0.9 holds 33 dB at N = 64. The six
-  runs are known failures. The reach, or the overlap, has to change before
-  cdc goes into the chain.
+- cdc's reach is the largest dispersion at which the worst output lane
+  keeps 30 dB of signal over the part of the dispersed field that the block
+  edge wraps into it, at a carrier offset of +/-0.098 Rs. The table returns
+  its delay to the centre outside the band, which gives 0.58, 0.72, 0.83,
+  0.90 and 0.95 of the spread-only figure at N = 4 to 64 (316, 786, 1,811,
+  3,928 and 8,293 ps/nm at 25.6 GBd, roll-off 0.2,
+  `make -f dv/model/model.mk cdc-reach`). The model's link checks at that
+  reach (`link_reach` in `make test`, model) keep 30.1 to 31.4 dB. The
+  fractions hold for a roll-off of 0.2, and were not computed for others.
 
 ### Missed target
 
