@@ -53,6 +53,7 @@ module tdr_eq
   localparam int TAIL = CENTRE_TAP;
   localparam int HEAD = CENTRE_TAP - 1;
   localparam int COPIES = N / TAP_GROUP;
+  localparam int SPAN = 2 * (TAP_GROUP - 1) + TAPS;
   localparam int WINDOW_TO_OUTPUT = 5;
   localparam int ERROR_DELAY = 10;
   localparam int GRAD_DELAY = LATENCY + RETURN_DELAY + ERROR_DELAY + 1;
@@ -63,6 +64,7 @@ module tdr_eq
   typedef smp_t [SAMPLES-1:0] beat_t;
   typedef smp_t [TAIL-1:0] tail_t;
   typedef smp_t [HEAD-1:0] head_t;
+  typedef smp_t [SPAN-1:0] span_t;
 
   typedef struct packed {
     side_t side;
@@ -112,20 +114,42 @@ module tdr_eq
     return (format == FMT_PM_16QAM) || (format == FMT_SP_128QAM);
   endfunction
 
-  // Beat regressor: sample 2k + 4 - j of the beat, reaching into its neighbours
+  // Sample i of the beat, reaching into its neighbours
+  function automatic smp_t beat_sample(beat_t current, tail_t previous, head_t following,
+                                       int index);
+    if (index < 0) begin
+      return previous[index+TAIL];
+    end else if (index >= SAMPLES) begin
+      return following[index-SAMPLES];
+    end
+    return current[index];
+  endfunction
+
+  // Beat regressor: sample 2k + 4 - j of the beat
   function automatic regressor_t window(beat_t current, tail_t previous, head_t following,
                                         int lane);
     regressor_t regressor;
     for (int j = 0; j < TAPS; j++) begin
-      int index;
-      index = 2 * lane + CENTRE_TAP - j;
-      if (index < 0) begin
-        regressor[j] = previous[index+TAIL];
-      end else if (index >= SAMPLES) begin
-        regressor[j] = following[index-SAMPLES];
-      end else begin
-        regressor[j] = current[index];
-      end
+      regressor[j] = beat_sample(current, previous, following, 2 * lane + CENTRE_TAP - j);
+    end
+    return regressor;
+  endfunction
+
+  // Every sample that the lanes of one group read
+  function automatic span_t group_span(beat_t current, tail_t previous, head_t following,
+                                       int group);
+    span_t span;
+    for (int s = 0; s < SPAN; s++) begin
+      span[s] = beat_sample(current, previous, following, 2 * TAP_GROUP * group - TAIL + s);
+    end
+    return span;
+  endfunction
+
+  // Regressor of lane m of a group, out of its span
+  function automatic regressor_t span_window(span_t span, int member);
+    regressor_t regressor;
+    for (int j = 0; j < TAPS; j++) begin
+      regressor[j] = span[2*member+TAIL+CENTRE_TAP-j];
     end
     return regressor;
   endfunction
@@ -274,10 +298,10 @@ module tdr_eq
   tail_t tail_x_q;
   tail_t tail_y_q;
 
-  // The last lanes read the first samples of the following beat, which the
-  // first lanes read a clock later from the other end of the row. They get
-  // their own copy of those samples, kept apart from the equal bits of the
-  // current beat, so that no flop is pulled between the two ends.
+  // The windows of the last lanes read the first samples of the following
+  // beat, which the first lanes read a clock later from the other end of the
+  // row. They get their own copy of those samples, kept apart from the equal
+  // bits of the current beat, so that no flop is pulled between the two ends.
   (* keep *)head_t following_x_q;
   (* keep *)head_t following_y_q;
 
@@ -323,19 +347,51 @@ module tdr_eq
     end
   end
 
-  // Butterfly lanes
+  // Spans of the last beat, one per group of lanes. Each is loaded from the
+  // beat registers in the same clock as last_x_q and feeds only its own four
+  // lanes, so the lead pick and the update rows no longer load the lanes'
+  // inputs. Spans overlap each other and the beat registers, so an attribute
+  // keeps the equal flops apart.
+  (* keep *)span_t [COPIES-1:0] span_x_q;
+  (* keep *)span_t [COPIES-1:0] span_y_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      span_x_q <= '0;
+      span_y_q <= '0;
+    end else if (clear_i) begin
+      span_x_q <= '0;
+      span_y_q <= '0;
+    end else begin
+      for (int g = 0; g < COPIES; g++) begin
+        span_x_q[g] <= group_span(current_x_q, last_x_q[SAMPLES-1-:TAIL], x_i[HEAD-1:0], g);
+        span_y_q[g] <= group_span(current_y_q, last_y_q[SAMPLES-1-:TAIL], y_i[HEAD-1:0], g);
+      end
+    end
+  end
+
+  // Windows of every lane for the lead pick and the update rows
   regressor_t [N-1:0] regressor_x;
   regressor_t [N-1:0] regressor_y;
 
-  for (genvar lane = 0; lane < N; lane++) begin : g_lane
+  for (genvar lane = 0; lane < N; lane++) begin : g_window
     assign regressor_x[lane] = window(last_x_q, tail_x_q, following_x_q, lane);
     assign regressor_y[lane] = window(last_y_q, tail_y_q, following_y_q, lane);
+  end
+
+  // Butterfly lanes
+  regressor_t [N-1:0] lane_regressor_x;
+  regressor_t [N-1:0] lane_regressor_y;
+
+  for (genvar lane = 0; lane < N; lane++) begin : g_lane
+    assign lane_regressor_x[lane] = span_window(span_x_q[lane/TAP_GROUP], lane % TAP_GROUP);
+    assign lane_regressor_y[lane] = span_window(span_y_q[lane/TAP_GROUP], lane % TAP_GROUP);
 
     tdr_eq_lane u_lane (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
-        .regressor_x_i(regressor_x[lane]),
-        .regressor_y_i(regressor_y[lane]),
+        .regressor_x_i(lane_regressor_x[lane]),
+        .regressor_y_i(lane_regressor_y[lane]),
         .taps_i       (copy_q[lane/TAP_GROUP]),
         .valid_i      (side_o.valid),
         .x_o          (x_o[lane]),
@@ -665,6 +721,10 @@ module tdr_eq
               (side_i.commit_x.valid || side_i.slip.valid || cfg_force_i || clear_i || pair_toggle)
               || (pair_phase_q == $past(pair_phase_q)), clk_i, rst_ni)
   `TDR_ASSERT_KNOWN(PairPhaseKnown_A, pair_phase_q, clk_i, rst_ni)
+
+  // The lanes' spans hold exactly the windows of the beat registers
+  `TDR_ASSERT(SpanWindow_A, {lane_regressor_x, lane_regressor_y} == {regressor_x, regressor_y},
+              clk_i, rst_ni)
 
   `TDR_ASSERT_KNOWN(SideKnown_A, side_o.valid, clk_i, rst_ni)
   `TDR_ASSERT_KNOWN(OutputKnown_A, side_o.valid ? {x_o, y_o, erase_o} : '0, clk_i, rst_ni)

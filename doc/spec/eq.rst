@@ -182,7 +182,7 @@ Pipeline
    * - c
      - beat c registered
    * - c+1
-     - beat c+1 registered, beat c kept, tail of beat c-1 kept, master taps copied to one register per group of 4 lanes
+     - beat c+1 registered, beat c kept, once whole and once in a span per group of 4 lanes, tail of beat c-1 kept, master taps copied to one register per group of 4 lanes
    * - c+2
      - 72 real products per lane
    * - c+3
@@ -864,8 +864,13 @@ change with them. Flops hold the two row registers, the master
 taps (1,728 bits), the accumulators (72 x 44 bits), N/4 registered tap copies
 (1,152 bits each), the lead delay lines and the pipeline. The first three
 samples of each input beat are registered twice (120 more bits), once for the
-beat shift and once for the last two lanes, which read them as the following
-beat, so that no flop serves both ends of the row. The lead regressors
+beat shift and once for the windows of the last two lanes, which read them as
+the following beat, so that no flop serves both ends of the row. The
+butterfly lanes themselves read beat c from N/4 spans (600 bits each), one
+per group of 4 lanes, which hold the 15 samples per polarization that the
+group's regressors take. The spans repeat bits of the beat registers, whose
+other loads (the lead pick and the update rows) would otherwise sit on every
+lane's input. The lead regressors
 wait in one delay line per update lane and input polarization, ceil(32/N) + 5
 entries of 180 bits (2,340 bits at N = 4), and the lead symbols in ceil(32/N)
 entries of 48 bits per update lane.
