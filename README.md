@@ -223,7 +223,7 @@ are timed from register to register:
 |---|---|---|---|---|
 | fe | 1,495,928 | +9.0 | +24.0 | `make synth-full-fe`, `make synth-unit-fe` |
 | tr | 1,096,753 | +0.1 | +13.0 | `make synth-full-tr`, `make synth-unit-tr` |
-| eq | 3,905,498 | -0.4 (missed, Known issues) | +44.8 | `make synth-full-eq`, `make synth-unit-eq` |
+| eq | 3,940,316 | +4.5 | +44.8 | `make synth-full-eq`, `make synth-unit-eq` |
 | pal | 65,463 | +9.9 | | `make synth-full-pal` |
 | foe | 750,896 | +4.4 | +4.5 | `make synth-full-foe`, `make synth-unit-foe` |
 | cpe | 4,324,835 | -8.2 (missed, Known issues) | not run on this version | `make synth-full-cpe`, `make synth-unit-cpe` |
@@ -236,8 +236,8 @@ are timed from register to register:
 
 Every N = 64 figure comes from a run on this version. The N = 8 column was
 not run again, so its figures are release 1.0's. Those units have the same
-RTL in this version, apart from eq's deeper history and the latency
-constants that ctl takes from the package. cpe's RTL has changed
+RTL in this version, apart from eq's deeper history and lane spans and the
+latency constants that ctl takes from the package. cpe's RTL has changed
 since, and it has not been synthesized at N = 8 on this version.
 
 `make pnr` lays out all eleven units one at a time from one configuration
@@ -256,8 +256,8 @@ router DRC violation. cpe and csr were laid out on this version. The other
 nine rows are release 1.0's layouts and were not run again. fe, tr, foe, pal,
 det, dif and mon have the same RTL in this version (the rotator modules that
 tr and foe share gained options whose defaults keep the old structure). eq's
-RTL differs from its layout by the deeper history, and ctl's by the latency
-constants it takes from the package.
+RTL differs from its layout by the deeper history and the lane spans, and
+ctl's by the latency constants it takes from the package.
 
 | unit | N | placed cells | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) | equivalence | make target |
 |---|---|---|---|---|---|---|---|---|
@@ -327,13 +327,12 @@ an Es/N0 at or above that of the BER target. Each entry says why.
 
 - Timing at 400 MHz at N = 64 rests on the synthesis estimate, which moves
   by several picoseconds from run to run. cpe misses it by 8.2 ps
-  (`make synth-full-cpe`) and eq by 0.4 ps (`make synth-full-eq`). Every
-  module of cpe takes its inputs into registers and drives its outputs from
-  registers, which removed the earlier misses on a window's lane-valid
-  register, the window length through the coarse stage and the coarse table
-  values into the rotator's signs. The remaining miss is in the fine stage's
-  back rotation, from the registered table step through its fold into a
-  table's index input (`g_back[...].u_sin/index_i`), where the estimate
+  (`make synth-full-cpe`). Every module of cpe takes its inputs into
+  registers and drives its outputs from registers, which removed the
+  earlier misses on a window's lane-valid register, the window length
+  through the coarse stage and the coarse table values into the rotator's
+  signs. The remaining miss is in the fine stage's back rotation, from the
+  registered table step through its fold into a table's index input (`g_back[...].u_sin/index_i`), where the estimate
   leaves the fold only about 123 ps before the kept table's border. Two
   earlier runs on the RTL before its last change missed by 17.5 and
   20.4 ps. The second registered the fold and then missed on that register
@@ -341,11 +340,14 @@ an Es/N0 at or above that of the BER target. Each entry says why.
   that remains is a register inside the table at its input. The full-size
   cpe is therefore not ready for tape-out at 400 MHz. The layout at N = 4
   meets the clock on this version, and the logic behaves the same at any
-  clock. eq's miss is on a register of the last beat (`last_y_q`) into a
-  butterfly lane's regressor input port, within the estimate's run-to-run
-  spread. tr and foe meet the clock by only 0.1 and 4.4 ps, also within
-  that spread. tr's margin is on a Farrow weight register into its
-  products and foe's on its rounded pair sums into the beat-sum register.
+  clock. eq, tr and foe meet the clock by only 4.5, 0.1 and 4.4 ps, which
+  is within the estimate's run-to-run spread. eq's butterfly lanes read the
+  last beat from a span register per group of four lanes, which took the
+  path into a lane's regressor input from a miss of 0.4 ps on `last_y_q` to
+  +22.1 ps. eq's margin is left on a history row into an error lane's row
+  register (`row_i` to `row_in_q`). tr's margin is on a Farrow weight
+  register into its products and foe's on its rounded pair sums into the
+  beat-sum register.
 - cpe's full-size run peaks at 12.2 GB with every module kept, more than the
   8 GB budget of a unit run. This limits the flow, not the design.
 
