@@ -328,26 +328,26 @@ an Es/N0 at or above that of the BER target. Each entry says why.
 - Timing at 400 MHz at N = 64 rests on the synthesis estimate, which moves
   by several picoseconds from run to run. cpe misses it by 8.2 ps
   (`make synth-full-cpe`). Every module of cpe takes its inputs into
-  registers and drives its outputs from registers, which removed the
-  earlier misses on a window's lane-valid register, the window length
-  through the coarse stage and the coarse table values into the rotator's
-  signs. The remaining miss is in the fine stage's back rotation, from the
-  registered table step through its fold into a table's index input (`g_back[...].u_sin/index_i`), where the estimate
-  leaves the fold only about 123 ps before the kept table's border. Two
-  earlier runs on the RTL before its last change missed by 17.5 and
-  20.4 ps. The second registered the fold and then missed on that register
-  driving the table, whose inputs carry the table's whole decode. The fix
-  that remains is a register inside the table at its input. The full-size
-  cpe is therefore not ready for tape-out at 400 MHz. The layout at N = 4
-  meets the clock on this version, and the logic behaves the same at any
-  clock. eq, tr and foe meet the clock by only 4.5, 0.1 and 4.4 ps, which
-  is within the estimate's run-to-run spread. eq's butterfly lanes read the
-  last beat from a span register per group of four lanes, which took the
-  path into a lane's regressor input from a miss of 0.4 ps on `last_y_q` to
-  +22.1 ps. eq's margin is left on a history row into an error lane's row
-  register (`row_i` to `row_in_q`). tr's margin is on a Farrow weight
-  register into its products and foe's on its rounded pair sums into the
-  beat-sum register.
+  registers and drives its outputs from registers, which removed the earlier
+  misses on a window's lane-valid register, the window length through the
+  coarse stage and the coarse table values into the rotator's signs. The
+  remaining miss is in the fine stage's back rotation, from the registered
+  table step through its fold into a table's index input
+  (`g_back[...].u_sin/index_i`), where the estimate leaves the fold only
+  about 123 ps before the kept table's border. Two earlier runs on the RTL
+  before its last change missed by 17.5 and 20.4 ps. The second registered
+  the fold and then missed on that register driving the table, whose inputs
+  carry the table's whole decode. The fix that remains is a register inside
+  the table at its input. The full-size cpe is therefore not ready for
+  tape-out at 400 MHz. The layout at N = 4 meets the clock on this version,
+  and the logic behaves the same at any clock. eq, tr and foe meet the clock
+  by only 4.5, 0.1 and 4.4 ps, which is within the estimate's run-to-run
+  spread. eq's butterfly lanes read the last beat from a span register per
+  group of four lanes, which took the path into a lane's regressor input
+  from a miss of 0.4 ps on `last_y_q` to +22.1 ps. eq's margin is left on a
+  history row into an error lane's row register (`row_i` to `row_in_q`).
+  tr's margin is on a Farrow weight register into its products and foe's on
+  its rounded pair sums into the beat-sum register.
 - cpe's full-size run peaks at 12.2 GB with every module kept, more than the
   8 GB budget of a unit run. This limits the flow, not the design.
 
