@@ -293,3 +293,40 @@ test is named only if it exists and passes.
      - ``ppm_false_mark`` (``make test``, cases), a drop mark forced in
        ACQ_SEARCH at 7.8 dB with no symbol moved, seeds 8, 12 and 14, and
        pal's unit run ``pair_phase``
+
+Dispersion equalizer
+--------------------
+
+The plan's section on the dispersion equalizer was reviewed in the same way
+once the rest of the receiver ran. DR-21 came from the unit's own model
+runs at the reach that the plan first stated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-21
+     - At the reach first stated (N symbols of delay spread over
+       Rs(1 + rho) + 2 * 0.098 Rs) the band edges of a signal at the largest
+       carrier offset are delayed to the edges of the overlap, and their
+       response spreads past it into the first or last lanes of every beat.
+       With the table that held its delay at the band-edge value outside the
+       band, the worst lane kept 14.1 dB (N = 4), 14.4 dB (N = 8) and
+       15.7 dB (N = 64) of signal over the wrapped residue at +0.098 Rs, and
+       13.7, 13.9 and 14.2 dB at -0.098 Rs, where PM-16-QAM's crossing needs
+       about 30 dB to stay within 0.3 dB.
+     - high
+     - Outside the band the table's delay now returns in a straight line to
+       the centre at half the sample rate, with unit gain and the band
+       unchanged. The reach is the largest dispersion at which the worst
+       lane keeps 30 dB at either offset: 0.58, 0.72, 0.83, 0.90 and 0.95 of
+       the first figure for N = 4 to 64, against 0.39 to 0.93 with the old
+       table.
+     - ``make -f dv/model/model.mk cdc-reach`` (30 dB or more at the reach,
+       less one step beyond, for N = 4 to 64), and ``link_reach``
+       (``make test``, model) at N = 4, 8 and 64
