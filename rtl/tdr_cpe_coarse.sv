@@ -3,7 +3,7 @@
 // Each symbol's fourth power goes into the shared window machinery, and the
 // angle of each lane's window sum, turned by half a turn and divided by four,
 // is its coarse estimate. The estimate is folded into the table addresses of
-// its cosine and sine and registered, and the values read from the table are
+// its cosine and sine, which the tables register, and the values read are
 // registered again, so the rotator's first stage only applies their signs.
 // The fourth power and the window register their own inputs, and the window's
 // outputs are registered here before any logic.
@@ -120,51 +120,39 @@ module tdr_cpe_coarse
     end
   end
 
-  // Table step of the fold and a quarter wave in table entries
-  localparam int FOLD_STEP_W = 10;
-  localparam int FOLD_QUARTER = 1 << (ROTATE_INDEX_W - 1);
-
-  // Coarse estimate: half a turn removes the pi of the QPSK fourth power. Its
-  // quadrant fold is that of tdr_rotate_index, written out here so that the
-  // table sits alone between two registers.
+  // Coarse estimate: half a turn removes the pi of the QPSK fourth power.
+  // The estimate is folded here and the tables register the addresses, so
+  // that the fold ends on a flop right behind their border.
   logic signed [LANES-1:0][COARSE_W-1:0] coarse_d;
   logic [LANES-1:0] valid_d;
   rotate_index_t [LANES-1:0] index_d;
   logic signed [LANES-1:0][COARSE_W-1:0] coarse_q;
   logic [LANES-1:0] valid_q;
-  rotate_index_t [LANES-1:0] index_q;
+  rotate_sign_t [LANES-1:0] sign_q;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_coarse
-    logic signed [PHASE_W-1:0] centred;
+    logic signed [ PHASE_W-1:0] centred;
     logic signed [COARSE_W-1:0] quarter;
-    logic [FOLD_STEP_W-1:0] step;
-    logic [1:0] quadrant;
-    logic [ROTATE_INDEX_W-1:0] near_index;
-    logic [ROTATE_INDEX_W-1:0] far_index;
 
     assign centred = $signed(angle_q[lane] + phase_t'(1 << (PHASE_W - 1)));
     assign quarter = COARSE_W'(centred >>> 2);
     assign valid_d[lane] = nonzero_q[lane] && fresh_q[lane/GROUP] && !clear_q;
     assign coarse_d[lane] = valid_d[lane] ? quarter : '0;
-
-    assign step = FOLD_STEP_W'(phase_t'($signed(coarse_d[lane])) >> (PHASE_W - FOLD_STEP_W));
-    assign quadrant = step[FOLD_STEP_W-1-:2];
-    assign near_index = {1'b0, step[ROTATE_INDEX_W-2:0]};
-    assign far_index = ROTATE_INDEX_W'(FOLD_QUARTER) - near_index;
-
-    assign index_d[lane].cos_index = quadrant[0] ? near_index : far_index;
-    assign index_d[lane].sin_index = quadrant[0] ? far_index : near_index;
-    assign index_d[lane].cos_negate = quadrant[1] ^ quadrant[0];
-    assign index_d[lane].sin_negate = quadrant[1];
-    assign index_d[lane].cos_clip = !index_d[lane].cos_negate &&
-        index_d[lane].cos_index >= ROTATE_INDEX_W'(FOLD_QUARTER - 1);
-    assign index_d[lane].sin_clip = !index_d[lane].sin_negate &&
-        index_d[lane].sin_index >= ROTATE_INDEX_W'(FOLD_QUARTER - 1);
+    assign index_d[lane] = rotate_fold(
+        ROTATE_STEP_W'(phase_t'($signed(coarse_d[lane])) >> (PHASE_W - ROTATE_STEP_W))
+    );
   end
 
   always_ff @(posedge clk_i) begin
     coarse_q <= coarse_d;
-    index_q  <= index_d;
+    for (int lane = 0; lane < LANES; lane++) begin
+      sign_q[lane] <= '{
+          cos_negate: index_d[lane].cos_negate,
+          sin_negate: index_d[lane].sin_negate,
+          cos_clip: index_d[lane].cos_clip,
+          sin_clip: index_d[lane].sin_clip
+      };
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -183,20 +171,26 @@ module tdr_cpe_coarse
   logic [LANES-1:0] valid_late_q;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_table
-    tdr_rotate_table u_cos (
-        .index_i(index_q[lane].cos_index),
+    tdr_rotate_table #(
+        .INPUT_REGISTER(1'b1)
+    ) u_cos (
+        .clk_i  (clk_i),
+        .index_i(index_d[lane].cos_index),
         .value_o(value_d[lane].cos_value)
     );
 
-    tdr_rotate_table u_sin (
-        .index_i(index_q[lane].sin_index),
+    tdr_rotate_table #(
+        .INPUT_REGISTER(1'b1)
+    ) u_sin (
+        .clk_i  (clk_i),
+        .index_i(index_d[lane].sin_index),
         .value_o(value_d[lane].sin_value)
     );
 
-    assign value_d[lane].cos_negate = index_q[lane].cos_negate;
-    assign value_d[lane].sin_negate = index_q[lane].sin_negate;
-    assign value_d[lane].cos_clip   = index_q[lane].cos_clip;
-    assign value_d[lane].sin_clip   = index_q[lane].sin_clip;
+    assign value_d[lane].cos_negate = sign_q[lane].cos_negate;
+    assign value_d[lane].sin_negate = sign_q[lane].sin_negate;
+    assign value_d[lane].cos_clip   = sign_q[lane].cos_clip;
+    assign value_d[lane].sin_clip   = sign_q[lane].sin_clip;
   end
 
   always_ff @(posedge clk_i) begin

@@ -49,16 +49,13 @@ module tdr_cpe_fine
   localparam int TURN_SIN = 983;
   localparam int TURN_W = SYM_W + 11;
 
-  // Table step of the fold and a quarter wave in table entries
-  localparam int FOLD_STEP_W = 10;
-  localparam int FOLD_QUARTER = 1 << (ROTATE_INDEX_W - 1);
-
   // The coarse estimates come straight from the coarse stage, a rotator's
   // latency and its input register ahead of data_i, and the turned power is
   // ready 9 clocks after data_i. The table step of the back rotation waits
-  // for the difference, less the input register and the table read.
+  // for the difference, less the input register, the table's index register
+  // and the register of the values read.
   localparam int TURN_LATENCY = 9;
-  localparam int STEP_STAGES = ROTATE_LATENCY + 1 + TURN_LATENCY - 2;
+  localparam int STEP_STAGES = ROTATE_LATENCY + 1 + TURN_LATENCY - 3;
 
   // Copies of the stage-on flag, one per group of lanes
   localparam int GROUP = 8;
@@ -194,8 +191,8 @@ module tdr_cpe_fine
   // its low six bits cleared, because the table reads only the top ten bits
   // of a phase. We turn back by four times that same angle, a whole number of
   // table steps, so that no second truncation biases the sum.
-  localparam int APPLIED_W = FOLD_STEP_W - 2;
-  logic [STEP_STAGES-1:0][LANES-1:0][FOLD_STEP_W-1:0] step_q;
+  localparam int APPLIED_W = ROTATE_STEP_W - 2;
+  logic [STEP_STAGES-1:0][LANES-1:0][ROTATE_STEP_W-1:0] step_q;
 
   always_ff @(posedge clk_i) begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -206,45 +203,48 @@ module tdr_cpe_fine
     end
   end
 
-  // Table read in the clock before the turned power reaches the rotator
+  // Fold of the step into the tables, which register the addresses, so the
+  // fold ends on a flop right behind their border. The values read are
+  // registered in the clock before the turned power reaches the rotator.
+  rotate_index_t [LANES-1:0] fold;
+  rotate_sign_t  [LANES-1:0] sign_q;
   rotate_value_t [LANES-1:0] back_d;
   rotate_value_t [LANES-1:0] back_q;
 
+  always_ff @(posedge clk_i) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      sign_q[lane] <= '{
+          cos_negate: fold[lane].cos_negate,
+          sin_negate: fold[lane].sin_negate,
+          cos_clip: fold[lane].cos_clip,
+          sin_clip: fold[lane].sin_clip
+      };
+    end
+  end
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_back
-    logic [FOLD_STEP_W-1:0] step;
-    logic [1:0] quadrant;
-    logic [ROTATE_INDEX_W-1:0] near_index;
-    logic [ROTATE_INDEX_W-1:0] far_index;
-    rotate_index_t index;
+    assign fold[lane] = rotate_fold(step_q[STEP_STAGES-1][lane]);
 
-    assign step = step_q[STEP_STAGES-1][lane];
-    assign quadrant = step[FOLD_STEP_W-1-:2];
-    assign near_index = {1'b0, step[ROTATE_INDEX_W-2:0]};
-    assign far_index = ROTATE_INDEX_W'(FOLD_QUARTER) - near_index;
-
-    assign index.cos_index = quadrant[0] ? near_index : far_index;
-    assign index.sin_index = quadrant[0] ? far_index : near_index;
-    assign index.cos_negate = quadrant[1] ^ quadrant[0];
-    assign index.sin_negate = quadrant[1];
-    assign index.cos_clip = !index.cos_negate &&
-        index.cos_index >= ROTATE_INDEX_W'(FOLD_QUARTER - 1);
-    assign index.sin_clip = !index.sin_negate &&
-        index.sin_index >= ROTATE_INDEX_W'(FOLD_QUARTER - 1);
-
-    tdr_rotate_table u_cos (
-        .index_i(index.cos_index),
+    tdr_rotate_table #(
+        .INPUT_REGISTER(1'b1)
+    ) u_cos (
+        .clk_i  (clk_i),
+        .index_i(fold[lane].cos_index),
         .value_o(back_d[lane].cos_value)
     );
 
-    tdr_rotate_table u_sin (
-        .index_i(index.sin_index),
+    tdr_rotate_table #(
+        .INPUT_REGISTER(1'b1)
+    ) u_sin (
+        .clk_i  (clk_i),
+        .index_i(fold[lane].sin_index),
         .value_o(back_d[lane].sin_value)
     );
 
-    assign back_d[lane].cos_negate = index.cos_negate;
-    assign back_d[lane].sin_negate = index.sin_negate;
-    assign back_d[lane].cos_clip   = index.cos_clip;
-    assign back_d[lane].sin_clip   = index.sin_clip;
+    assign back_d[lane].cos_negate = sign_q[lane].cos_negate;
+    assign back_d[lane].sin_negate = sign_q[lane].sin_negate;
+    assign back_d[lane].cos_clip   = sign_q[lane].cos_clip;
+    assign back_d[lane].sin_clip   = sign_q[lane].sin_clip;
   end
 
   always_ff @(posedge clk_i) begin

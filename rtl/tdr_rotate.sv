@@ -3,9 +3,9 @@
 // Each phase is folded into quarter-wave table addresses and read from the
 // table, and the rotation itself runs in tdr_rotate_core: signs, products,
 // then rounding and saturation, one register each. With TABLE_REGISTERS the
-// phase and the addresses are registered, and the core registers the values
-// read, so that the fold, the table and the signs each sit alone between two
-// registers of one module. The data then take three clocks longer.
+// phase is registered, the tables register the addresses, and the core
+// registers the values read, so that the fold, the table and the signs each
+// sit alone between two registers. The data then take three clocks longer.
 module tdr_rotate
   import tdr_pkg::*;
   import tdr_rotate_pkg::*;
@@ -36,36 +36,49 @@ phase_t [LANES-1:0] phase;
 
   if (TABLE_REGISTERS) begin : g_table_registers
     phase_t [LANES-1:0] phase_q;
-    rotate_index_t [LANES-1:0] index_q;
+    rotate_sign_t [LANES-1:0] sign_q;
     sym_t [1:0][LANES-1:0] data_q;
 
     // Data pipeline, no reset: the sideband travels beside it
     always_ff @(posedge clk_i) begin
       phase_q <= phase_i;
-      index_q <= index;
       data_q  <= {data_q[0], data_i};
+      for (int lane = 0; lane < LANES; lane++) begin
+        sign_q[lane] <= '{
+            cos_negate: index[lane].cos_negate,
+            sin_negate: index[lane].sin_negate,
+            cos_clip: index[lane].cos_clip,
+            sin_clip: index[lane].sin_clip
+        };
+      end
     end
 
     assign phase = phase_q;
     assign data_core = data_q[1];
 
-    // The tables alone, without the read wrapper, so that the addresses
-    // reach them through one border
+    // The tables register the addresses themselves, so that the fold ends on
+    // a flop right behind their border and the decode starts from one
     for (genvar lane = 0; lane < LANES; lane++) begin : g_table
-      tdr_rotate_table u_cos (
-          .index_i(index_q[lane].cos_index),
+      tdr_rotate_table #(
+          .INPUT_REGISTER(1'b1)
+      ) u_cos (
+          .clk_i  (clk_i),
+          .index_i(index[lane].cos_index),
           .value_o(value[lane].cos_value)
       );
 
-      tdr_rotate_table u_sin (
-          .index_i(index_q[lane].sin_index),
+      tdr_rotate_table #(
+          .INPUT_REGISTER(1'b1)
+      ) u_sin (
+          .clk_i  (clk_i),
+          .index_i(index[lane].sin_index),
           .value_o(value[lane].sin_value)
       );
 
-      assign value[lane].cos_negate = index_q[lane].cos_negate;
-      assign value[lane].sin_negate = index_q[lane].sin_negate;
-      assign value[lane].cos_clip   = index_q[lane].cos_clip;
-      assign value[lane].sin_clip   = index_q[lane].sin_clip;
+      assign value[lane].cos_negate = sign_q[lane].cos_negate;
+      assign value[lane].sin_negate = sign_q[lane].sin_negate;
+      assign value[lane].cos_clip   = sign_q[lane].cos_clip;
+      assign value[lane].sin_clip   = sign_q[lane].sin_clip;
     end
   end else begin : g_table_wires
     assign phase = phase_i;

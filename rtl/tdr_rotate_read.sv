@@ -6,12 +6,15 @@ module tdr_rotate_read
     output rotate_value_t value_o
 );
 
+  // Tables without their index register, which leaves the clock unused
   tdr_rotate_table u_cos (
+      .clk_i  (1'b0),
       .index_i(index_i.cos_index),
       .value_o(value_o.cos_value)
   );
 
   tdr_rotate_table u_sin (
+      .clk_i  (1'b0),
       .index_i(index_i.sin_index),
       .value_o(value_o.sin_value)
   );
