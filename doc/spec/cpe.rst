@@ -507,39 +507,44 @@ Storage
 -------
 
 Each stage keeps the prefix sums of its window input for the two window edges,
-21 bits per component for v and for r. The data, erase mask, ramps and
-four lane flags (fine stage, joint lock, the 16-QAM grid of the lock and
-PS-QPSK for the return) wait in a first delay up to the coarse derotation, and
-the same without the fine-stage flag in a second delay up to the final
-derotation. The coarse estimates (14 bits and a valid bit per polarization)
-wait for the fine estimate in a third delay, and the derotated symbols and
-erase mask wait for the joint lock in a fourth. Each store is built from
-ping-pong pairs of one-port RAMs through ``tdr_ram_sp``. In a window history
-one pair is written in the clock the beat arrives and the other one clock
-later, so that every clock one RAM of each parity is free and any two
-neighbouring beats can be read. A fixed delay needs one pair. Every history
-and delay registers its input before the RAMs, writes and addresses the RAMs
-from registers of the same store, and registers the read data of every RAM
-before it selects between them. The parity counts of the joint lock (two 6-bit
-running counts per lane over at most ten beats) are kept in registers, and so
-is the table step of the fine stage's rotation by -4*e (the top 10 bits of -e
-per lane and polarization), which waits eleven clocks from the coarse
-estimate to its r.
+21 bits per component for v and for r. The data, erase mask, ramps and four
+lane flags (fine stage, joint lock, the 16-QAM grid of the lock and PS-QPSK
+for the return) wait in a first delay up to the coarse derotation, and the
+same without the fine-stage flag in a second delay up to the final derotation.
+The coarse estimates (14 bits and a valid bit per polarization) wait for the
+fine estimate in a third delay, and the derotated symbols and erase mask wait
+for the joint lock in a fourth. Each store is built from ping-pong pairs of
+one-port RAMs through ``tdr_ram_sp``, except a fixed delay small enough for
+flops (below). In a window history one pair is written in the clock the beat
+arrives and the other one clock later, so that every clock one RAM of each
+parity is free and any two neighbouring beats can be read. A fixed delay needs
+one pair. Every history and delay registers its input before the RAMs, writes
+and addresses the RAMs from registers of the same store, and registers the
+read data of every RAM before it selects between them. The parity counts of
+the joint lock (two 6-bit running counts per lane over at most ten beats) are
+kept in registers, and so is the table step of the fine stage's rotation by
+-4*e (the top 10 bits of -e per lane and polarization). It passes eleven
+registers from the coarse estimate to its r, and the last of them is the
+address register of the table behind the fold.
 
 =====  ============  ============  ============  ============  ============  ============  ============  ==========  ========
 N      coarse lead   coarse trail  fine lead     fine trail    first delay   second delay  estimates     lock        total
 =====  ============  ============  ============  ============  ============  ============  ============  ==========  ========
-4      4x17x336      4x34x336      4x17x336      4x34x336      2x31x340      2x38x336      2x36x120      2x2x196     193 kbit
-8      4x9x672       4x18x672      4x9x672       4x18x672      2x24x680      2x31x672      2x28x240      2x2x392     234 kbit
-16     4x5x1344      4x10x1344     4x5x1344      4x10x1344     2x20x1360     2x27x1344     2x24x480      2x2x784     314 kbit
-32     4x3x2688      4x6x2688      4x3x2688      4x6x2688      2x18x2720     2x25x2688     2x23x960      2x2x1568    476 kbit
-64     4x2x5376      4x4x5376      4x2x5376      4x4x5376      2x17x5440     2x24x5376     2x22x1920     2x2x3136    798 kbit
+4      4x17x336      4x34x336      4x17x336      4x34x336      2x31x340      2x38x336      2x36x120      7x196       194 kbit
+8      4x9x672       4x18x672      4x9x672       4x18x672      2x24x680      2x31x672      2x28x240      6x392       235 kbit
+16     4x5x1344      4x10x1344     4x5x1344      4x10x1344     2x20x1360     2x27x1344     2x24x480      5x784       315 kbit
+32     4x3x2688      4x6x2688      4x3x2688      4x6x2688      2x18x2720     2x25x2688     2x23x960      6x1568      479 kbit
+64     4x2x5376      4x4x5376      4x2x5376      4x4x5376      2x17x5440     2x24x5376     2x22x1920     6x3136      804 kbit
 =====  ============  ============  ============  ============  ============  ============  ============  ==========  ========
 
-Each entry is RAMs x rows x bits. A fixed delay whose RAM is small enough
-(4,096 bits or less) to be built from flops gets a power-of-two number of
-rows. A lead or trail row holds the four prefix sums of every lane. Per lane,
-a first-delay row holds both symbols, both ramps, the erase bit and the four
-flags (85 bits), a second-delay row the same without the fine-stage flag (84
-bits), an estimate row both coarse estimates with their valid bits (30 bits),
-and a lock row both derotated symbols and the erase bit (49 bits).
+Each entry is RAMs x rows x bits. A fixed delay whose two RAMs would each hold
+4,096 bits or less, so that the RAM wrapper would build them from flops, is a
+register pipeline with one row per clock of delay instead, given as rows x
+bits. That is two rows fewer than a ping-pong pair with its input, read and
+select registers, and it needs no address decode or read select. At every N
+this applies only to the lock delay. A lead or trail row holds the four prefix
+sums of every lane. Per lane, a first-delay row holds both symbols, both
+ramps, the erase bit and the four flags (85 bits), a second-delay row the same
+without the fine-stage flag (84 bits), an estimate row both coarse estimates
+with their valid bits (30 bits), and a lock row both derotated symbols and the
+erase bit (49 bits).
