@@ -226,7 +226,7 @@ are timed from register to register:
 | eq | 3,905,498 | -0.4 (missed, Known issues) | +44.8 | `make synth-full-eq`, `make synth-unit-eq` |
 | pal | 65,463 | +9.9 | | `make synth-full-pal` |
 | foe | 750,896 | +4.4 | +4.5 | `make synth-full-foe`, `make synth-unit-foe` |
-| cpe | 4,324,835 | -8.2 (missed, Known issues) | not run on this version | `make synth-full-cpe`, `make synth-unit-cpe` |
+| cpe | 4,351,250 | +1.4 | not run on this version | `make synth-full-cpe`, `make synth-unit-cpe` |
 | det | 251,318 | +3.0 | | `make synth-full-det` |
 | dif | 10,201 | +2.8 | | `make synth-full-dif` |
 | ctl | 9,211 | +1.7 | +50.0 | `make synth-full-ctl`, `make synth-unit-ctl` |
@@ -252,8 +252,11 @@ a minimum and a maximum delay. The run ends with `syn/pnr_summary.py`, which
 fails on a missing report or a line it cannot read, an unrouted net, a
 router DRC violation, negative slack at either corner or an equivalence
 verdict other than proved. Every row below has every net routed and no
-router DRC violation. cpe and csr were laid out on this version. The other
-nine rows are release 1.0's layouts and were not run again. fe, tr, foe, pal,
+router DRC violation. csr and cpe were laid out on this version, cpe before
+its rotate tables took their address registers and its lock delay became a
+register pipeline, which are the two ways its RTL now differs from its
+layout. The other nine rows are release 1.0's layouts and were not run
+again. fe, tr, foe, pal,
 det, dif and mon have the same RTL in this version (the rotator modules that
 tr and foe share gained options whose defaults keep the old structure). eq's
 RTL differs from its layout by the deeper history, and ctl's by the latency
@@ -326,27 +329,25 @@ an Es/N0 at or above that of the BER target. Each entry says why.
 ### Missed target
 
 - Timing at 400 MHz at N = 64 rests on the synthesis estimate, which moves
-  by several picoseconds from run to run. cpe misses it by 8.2 ps
-  (`make synth-full-cpe`) and eq by 0.4 ps (`make synth-full-eq`). Every
-  module of cpe takes its inputs into registers and drives its outputs from
-  registers, which removed the earlier misses on a window's lane-valid
-  register, the window length through the coarse stage and the coarse table
-  values into the rotator's signs. The remaining miss is in the fine stage's
-  back rotation, from the registered table step through its fold into a
-  table's index input (`g_back[...].u_sin/index_i`), where the estimate
-  leaves the fold only about 123 ps before the kept table's border. Two
-  earlier runs on the RTL before its last change missed by 17.5 and
-  20.4 ps. The second registered the fold and then missed on that register
-  driving the table, whose inputs carry the table's whole decode. The fix
-  that remains is a register inside the table at its input. The full-size
-  cpe is therefore not ready for tape-out at 400 MHz. The layout at N = 4
-  meets the clock on this version, and the logic behaves the same at any
-  clock. eq's miss is on a register of the last beat (`last_y_q`) into a
+  by several picoseconds from run to run. eq misses it by 0.4 ps
+  (`make synth-full-eq`), on a register of the last beat (`last_y_q`) into a
   butterfly lane's regressor input port, within the estimate's run-to-run
-  spread. tr and foe meet the clock by only 0.1 and 4.4 ps, also within
-  that spread. tr's margin is on a Farrow weight register into its
-  products and foe's on its rounded pair sums into the beat-sum register.
-- cpe's full-size run peaks at 12.2 GB with every module kept, more than the
+  spread. cpe meets it by 1.4 ps (`make synth-full-cpe`), which is inside
+  the same spread, so its margin is not settled either. Every module of cpe
+  takes its inputs into registers and drives its outputs from registers,
+  and the rotate tables that cpe reads register their own addresses, so the
+  fold in front of a table ends on a flop just behind the table's border.
+  That removed the last miss of 8.2 ps, in the fine stage's back rotation,
+  where the estimate had left the fold only about 123 ps before the border
+  of a combinational table. cpe's worst path is now the wire from the first
+  look-ahead delay to the second (`u_early_delay/data_o` into
+  `u_data_delay/data_i`), which crosses two kept borders. The layout at
+  N = 4 meets the clock on the RTL before the table registers, and the
+  logic behaves the same at any clock. tr and foe meet the clock by only
+  0.1 and 4.4 ps, also within that spread. tr's margin is on a Farrow weight
+  register into its products and foe's on its rounded pair sums into the
+  beat-sum register.
+- cpe's full-size run peaks at 10.3 GB with every module kept, more than the
   8 GB budget of a unit run. This limits the flow, not the design.
 
 ### Limits of the design
