@@ -246,9 +246,9 @@ since, and it has not been synthesized at N = 8 on this version.
 routed netlist equal to its RTL. det, dif, pal, mon and ctl are laid out at
 N = 8 (csr has no N). eq, cpe, fe, tr and foe are laid out at N = 4, because
 at N = 8 each passes 40,000 cells by far (their layouts at N = 4 already
-place 60,000 to 613,000 cells). Timing is read at the slow (WC) and the
-fast (BC) corner on the routed design, and every input and output port has
-a minimum and a maximum delay. The run ends with `syn/pnr_summary.py`, which
+place 60,000 to 613,000 cells). Timing is read at the slow (WC) and the fast
+(BC) corner on the routed design, and every input and output port has a
+minimum and a maximum delay. The run ends with `syn/pnr_summary.py`, which
 fails on a missing report or a line it cannot read, an unrouted net, a
 router DRC violation, negative slack at either corner or an equivalence
 verdict other than proved. Every row below has every net routed and no
@@ -256,11 +256,10 @@ router DRC violation. csr and cpe were laid out on this version, cpe before
 its rotate tables took their address registers and its lock delay became a
 register pipeline, which are the two ways its RTL now differs from its
 layout. The other nine rows are release 1.0's layouts and were not run
-again. fe, tr, foe, pal,
-det, dif and mon have the same RTL in this version (the rotator modules that
-tr and foe share gained options whose defaults keep the old structure). eq's
-RTL differs from its layout by the deeper history, and ctl's by the latency
-constants it takes from the package.
+again. fe, tr, foe, pal, det, dif and mon have the same RTL in this version
+(the rotator modules that tr and foe share gained options whose defaults
+keep the old structure). eq's RTL differs from its layout by the deeper
+history, and ctl's by the latency constants it takes from the package.
 
 | unit | N | placed cells | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) | equivalence | make target |
 |---|---|---|---|---|---|---|---|---|
