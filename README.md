@@ -226,7 +226,7 @@ are timed from register to register:
 | eq | 3,940,316 | +4.5 | +44.8 | `make synth-full-eq`, `make synth-unit-eq` |
 | pal | 65,463 | +9.9 | | `make synth-full-pal` |
 | foe | 750,896 | +4.4 | +4.5 | `make synth-full-foe`, `make synth-unit-foe` |
-| cpe | 4,324,835 | -8.2 (missed, Known issues) | not run on this version | `make synth-full-cpe`, `make synth-unit-cpe` |
+| cpe | 4,351,250 | +1.4 | not run on this version | `make synth-full-cpe`, `make synth-unit-cpe` |
 | det | 251,318 | +3.0 | | `make synth-full-det` |
 | dif | 10,201 | +2.8 | | `make synth-full-dif` |
 | ctl | 9,211 | +1.7 | +50.0 | `make synth-full-ctl`, `make synth-unit-ctl` |
@@ -246,18 +246,21 @@ since, and it has not been synthesized at N = 8 on this version.
 routed netlist equal to its RTL. det, dif, pal, mon and ctl are laid out at
 N = 8 (csr has no N). eq, cpe, fe, tr and foe are laid out at N = 4, because
 at N = 8 each passes 40,000 cells by far (their layouts at N = 4 already
-place 60,000 to 613,000 cells). Timing is read at the slow (WC) and the
-fast (BC) corner on the routed design, and every input and output port has
-a minimum and a maximum delay. The run ends with `syn/pnr_summary.py`, which
+place 60,000 to 613,000 cells). Timing is read at the slow (WC) and the fast
+(BC) corner on the routed design, and every input and output port has a
+minimum and a maximum delay. The run ends with `syn/pnr_summary.py`, which
 fails on a missing report or a line it cannot read, an unrouted net, a
 router DRC violation, negative slack at either corner or an equivalence
 verdict other than proved. Every row below has every net routed and no
-router DRC violation. cpe and csr were laid out on this version. The other
-nine rows are release 1.0's layouts and were not run again. fe, tr, foe, pal,
-det, dif and mon have the same RTL in this version (the rotator modules that
-tr and foe share gained options whose defaults keep the old structure). eq's
-RTL differs from its layout by the deeper history and the lane spans, and
-ctl's by the latency constants it takes from the package.
+router DRC violation. csr and cpe were laid out on this version, cpe before
+its rotate tables took their address registers and its lock delay became a
+register pipeline, which are the two ways its RTL now differs from its
+layout. The other nine rows are release 1.0's layouts and were not run
+again. fe, tr, foe, pal, det, dif and mon have the same RTL in this version
+(the rotator modules that tr and foe share gained options whose defaults
+keep the old structure). eq's RTL differs from its layout by the deeper
+history and the lane spans, and ctl's by the latency constants it takes
+from the package.
 
 | unit | N | placed cells | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) | equivalence | make target |
 |---|---|---|---|---|---|---|---|---|
@@ -297,10 +300,9 @@ on. Both ran on this version. The netlist stays in `build/`.
 
 The chain has every feature of the specification except the dispersion
 equalizer, which is built as a unit but not yet in the chain. The list below
-holds that feature, the one missed target, the limits of the design, the
+holds that feature, the thin timing margins, the limits of the design, the
 runs that fail and the checks that were not run. None of them hands wrong or
-lost data to the FEC
-without a flag, or stalls the link, while the input stays inside the
+lost data to the FEC without a flag, or stalls the link, while the input stays inside the
 operating range of the specification: a symbol-rate offset of at most
 50 ppm that moves like the use case's Doppler ramp (about 1e-4 ppm per
 symbol), a carrier offset within 2.5 GHz that drifts rather than steps, and
@@ -323,32 +325,28 @@ an Es/N0 at or above that of the BER target. Each entry says why.
   reach (`link_reach` in `make test`, model) keep 30.1 to 31.4 dB. The
   fractions hold for a roll-off of 0.2, and were not computed for others.
 
-### Missed target
+### Timing margin
 
 - Timing at 400 MHz at N = 64 rests on the synthesis estimate, which moves
-  by several picoseconds from run to run. cpe misses it by 8.2 ps
-  (`make synth-full-cpe`). Every module of cpe takes its inputs into
-  registers and drives its outputs from registers, which removed the earlier
-  misses on a window's lane-valid register, the window length through the
-  coarse stage and the coarse table values into the rotator's signs. The
-  remaining miss is in the fine stage's back rotation, from the registered
-  table step through its fold into a table's index input
-  (`g_back[...].u_sin/index_i`), where the estimate leaves the fold only
-  about 123 ps before the kept table's border. Two earlier runs on the RTL
-  before its last change missed by 17.5 and 20.4 ps. The second registered
-  the fold and then missed on that register driving the table, whose inputs
-  carry the table's whole decode. The fix that remains is a register inside
-  the table at its input. The full-size cpe is therefore not ready for
-  tape-out at 400 MHz. The layout at N = 4 meets the clock on this version,
-  and the logic behaves the same at any clock. eq, tr and foe meet the clock
-  by only 4.5, 0.1 and 4.4 ps, which is within the estimate's run-to-run
-  spread. eq's butterfly lanes read the last beat from a span register per
-  group of four lanes, which took the path into a lane's regressor input
-  from a miss of 0.4 ps on `last_y_q` to +22.1 ps. eq's margin is left on a
-  history row into an error lane's row register (`row_i` to `row_in_q`).
-  tr's margin is on a Farrow weight register into its products and foe's on
-  its rounded pair sums into the beat-sum register.
-- cpe's full-size run peaks at 12.2 GB with every module kept, more than the
+  by several picoseconds from run to run. Every unit meets it at N = 64,
+  but cpe by only 1.4 ps (`make synth-full-cpe`), and eq, tr and foe by
+  4.5, 0.1 and 4.4 ps, all within that spread, so these margins are not
+  settled. Every module of cpe takes its inputs into registers and drives
+  its outputs from registers, and the rotate tables that cpe reads register
+  their own addresses, so the fold in front of a table ends on a flop just
+  behind the table's border. That removed the last miss of 8.2 ps, in the
+  fine stage's back rotation, where the estimate had left the fold only
+  about 123 ps before the border of a combinational table. cpe's worst path
+  is now the wire from the first look-ahead delay to the second
+  (`u_early_delay/data_o` into `u_data_delay/data_i`), which crosses two
+  kept borders. eq's butterfly lanes read the last beat from a span
+  register per group of four lanes, which took the path into a lane's
+  regressor input from a miss of 0.4 ps on `last_y_q` to +22.1 ps, and
+  eq's margin is left on a history row into an error lane's row register
+  (`row_i` to `row_in_q`, `make synth-full-eq`). tr's margin is on a Farrow
+  weight register into its products and foe's on its rounded pair sums
+  into the beat-sum register.
+- cpe's full-size run peaks at 10.3 GB with every module kept, more than the
   8 GB budget of a unit run. This limits the flow, not the design.
 
 ### Limits of the design
