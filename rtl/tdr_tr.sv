@@ -166,23 +166,6 @@ module tdr_tr
     end
   end
 
-  // Stages 2 to 6: interpolation at the current phase
-  logic signed [TAU_W-1:0] tau_q;
-  block_t farrow_out;
-
-  tdr_tr_farrow #(
-      .SYM_PER_CLK(N),
-      .PARTS      (PARTS),
-      .TAU_W      (TAU_W)
-  ) u_farrow (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(clear_i),
-      .block_i(in_q),
-      .tau_i  (tau_q),
-      .block_o(farrow_out)
-  );
-
   // Valid marks travel with the beats
   logic [LOCK_STAGE-1:0] mark_q;
   logic loop_valid;
@@ -204,9 +187,27 @@ module tdr_tr
 
   // An invalid beat leaves the interpolator as zeros, for the ports and for
   // the detectors, which read its last samples with the next beat
-  block_t out_block;
+  logic farrow_zero;
 
-  assign out_block = valid_o ? farrow_out : '0;
+  assign farrow_zero = !mark_q[OUT_STAGE-2];
+
+  // Stages 2 to 6: interpolation at the current phase
+  logic signed [TAU_W-1:0] tau_q;
+  block_t farrow_out;
+
+  tdr_tr_farrow #(
+      .SYM_PER_CLK(N),
+      .PARTS      (PARTS),
+      .TAU_W      (TAU_W)
+  ) u_farrow (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(clear_i),
+      .zero_i (farrow_zero),
+      .block_i(in_q),
+      .tau_i  (tau_q),
+      .block_o(farrow_out)
+  );
 
   // Slip flags travel with the beat that first uses the wrapped phase
   logic tau_insert_q;
@@ -258,7 +259,7 @@ module tdr_tr
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clear_i     (clear_i),
-      .block_i     (out_block),
+      .block_i     (farrow_out),
       .mask_first_i(gardner_mask),
       .error_o     (timing_error)
   );
@@ -408,7 +409,7 @@ module tdr_tr
       .held_i   (loop_held),
       .locked_i (locked_q),
       .lost_i   (lost_q),
-      .block_i  (out_block),
+      .block_i  (farrow_out),
       .slide_o  (slide),
       .drop_o   (slide_drop),
       .armed_o  (armed)
@@ -797,10 +798,10 @@ module tdr_tr
   assign slip_drop   = valid_o && (out_drop || (slide_report && slide_report_drop));
 
   for (genvar j = 0; j < SAMPLES; j++) begin : g_out
-    assign x_o[j].re = out_block[PART_X_RE][j];
-    assign x_o[j].im = out_block[PART_X_IM][j];
-    assign y_o[j].re = out_block[PART_Y_RE][j];
-    assign y_o[j].im = out_block[PART_Y_IM][j];
+    assign x_o[j].re = farrow_out[PART_X_RE][j];
+    assign x_o[j].im = farrow_out[PART_X_IM][j];
+    assign y_o[j].re = farrow_out[PART_Y_RE][j];
+    assign y_o[j].im = farrow_out[PART_Y_IM][j];
   end
 
   assign erase_o = N'(slip_insert);

@@ -17,6 +17,7 @@ module tdr_tr_farrow
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     input logic clear_i,
+    input logic zero_i,
     input logic [PARTS-1:0][2*SYM_PER_CLK-1:0][SMP_W-1:0] block_i,
     input logic signed [TAU_W-1:0] tau_i,
     output logic [PARTS-1:0][2*SYM_PER_CLK-1:0][SMP_W-1:0] block_o
@@ -166,7 +167,7 @@ module tdr_tr_farrow
           pair_q[c][j][1] <= PAIR_W'(product_q[c][j][2]) + PAIR_W'(product_q[c][j][3]);
         end
       end
-      out_q <= out_d;
+      out_q <= zero_i ? '0 : out_d;
     end
   end
 
