@@ -978,8 +978,9 @@ in place are measured by ``make -f dv/dv.mk accept-timing``, which runs
 outside CI, against the specification's limits: lock within 16,384
 symbols, an RMS sampling error of at most 0.02 symbol and no slip in
 10^6 symbols. On this version its three runs at 9.3 dB (seeds 1 to 3)
-locked from symbol 9,024, the first readout after pull-in, with an RMS
-error of 0.0141, 0.0121 and 0.0154 symbol and no slip in 10^6 symbols.
+all locked from symbol 9,024 (the readouts come about 1,300 symbols
+apart), with an RMS error of 0.0141, 0.0121 and 0.0154 symbol and no slip
+in 10^6 symbols.
 
 The Farrow travel is the problem at N = 64. While the integrator follows a
 frequency change dw (in word LSB), the phase moves by ``(g_p / k_i) * dw``
