@@ -256,8 +256,9 @@ Checks in every run
        mark, in the transmitter's format
    * - soft restart
      - procedural
-     - after every soft restart the output is invalid for exactly the total
-       latency L, and the first new beat is not locked and not searching
+     - after every soft restart the output is invalid for the total latency
+       L and one clock more, and the first new beat is not locked and not
+       searching
    * - watchdog
      - procedural
      - a run that passes ``+max_cycles`` fails, and so does an APB transfer
@@ -265,9 +266,12 @@ Checks in every run
 
 The soft restart check counts from the CTRL write. csr hands the command to
 ctl in the second access clock t, ctl raises ``clear`` in t + 1, and every
-beat inside the datapath at that edge is dropped. fe and tr then refill, so
-the first valid output beat must appear in clock t + L + 2, where
-L = ``total_latency(N)`` (197 clocks at N = 8). That beat was tagged while the
+beat inside the datapath at that edge is dropped. cdc keeps its samples, but
+the beats it held reach tr marked not valid, and cdc marks a beat valid only
+when both beats of its block came from the restarted fe. fe, cdc and tr then
+refill, so the first valid output beat must appear in clock t + L + 3, where
+L = ``total_latency(N)`` (197 clocks at N = 8). After it the stream must stay
+valid, which AxisSteady checks from that beat on. That beat was tagged while the
 state was still ACQ_RESET, so its TUSER has the not-locked flag set and the
 search flag clear. Every test that brings up a link does a soft restart
 during bring-up, where the output has not been valid yet and the same clock
@@ -1060,10 +1064,10 @@ A test runs on a fiber link when ``+dispersion`` (ps/nm) or ``+reach`` is
 given. The line then applies that dispersion, and ``start_link`` writes the
 table of ``sw/tdr_cdc_table.c`` for it over APB between the reset and the
 soft restart of the bring-up, swaps it in and reads both tables back. The
-reach runs take 0.6 of the reach that ``tdr_cdc_reach_ps_nm`` gives for the line's roll-off of 0.2
-(655 ps/nm at N = 8, 5,237 ps/nm at N = 64), because the present formula leaves no margin and 0.6 of it
-keeps the wrap 30 dB down at N = 8. The fraction is the one constant
-``CDC_REACH_FRACTION`` in ``dv/tb/test_cdc.svh``.
+reach runs take the whole reach that ``tdr_cdc_reach_ps_nm`` gives for the
+line's roll-off of 0.2, which keeps 30 dB of signal over the wrapped residue
+in every lane (785 ps/nm at N = 8, 8,292 ps/nm at N = 64). The share of it
+is the one constant ``CDC_REACH_FRACTION`` in ``dv/tb/test_cdc.svh``.
 
 .. list-table::
    :header-rows: 1
@@ -1077,12 +1081,16 @@ keeps the wrap 30 dB down at N = 8. The fraction is the one constant
      - PM-QPSK with the use-case impairments at 12 dB on a 150 ps/nm fiber
        (``+swap_ps_nm``), up on the reset table, whose residual eq takes
        up. The 150 ps/nm table is loaded and swapped in, then the
-       zero-dispersion table, each on the live link
+       zero-dispersion table, each on the live link. With
+       ``+fiber_switch`` the link starts without dispersion and the fiber
+       changes with each swap, from the ADC beat one before the first input
+       beat whose block uses the new table (T - F - fe_latency for a swap
+       that reaches cdc in clock T)
      - BER within the target before and after each swap, the link up
        throughout, no slip mark, every sent symbol accounted for with the
        settled distance back within half a symbol, frame marks, both tables
        read back, CDC_SWAP_COUNT and SWAP_DONE, model match
-     - CI
+     - CI, seed 1 on the fixed fiber and seed 2 with ``+fiber_switch``
    * - cdc_contention
      - PM-QPSK at 14 dB on a 100 ps/nm fiber. A swap, a read and a write
        each in the first clock after a reset, then on the live link with
@@ -1105,14 +1113,18 @@ keeps the wrap 30 dB down at N = 8. The fraction is the one constant
      - CI with one sign per format, the other signs and PM-QPSK at N = 64
        in ``test-long``
    * - cdc_carrier_step
-     - PM-2-PPM-QPSK at the reach with the LO loop on and FOE_LO_SLEW from
-       the dispersion as foe's specification chooses it. A switch to PM-QPSK
-       is armed four frames ahead, then the far-end carrier steps from 0.02
-       to 0.098 Rs
+     - PM-2-PPM-QPSK at the reach with the LO loop on, FOE_LO_SLEW from
+       the dispersion as foe's specification chooses it and FOE_LO_SHIFT 1,
+       so that the word pulls in within a few thousand clocks. A switch to
+       PM-QPSK is armed four frames ahead, then the far-end carrier steps
+       from 0.02 to 0.098 Rs. The word counts as settled once it stays
+       within 64 LSB for 2,000 clocks
      - the commit on the first symbol of its frame with the commit record,
-       the link up, every sent symbol accounted for by the slip marks with
-       the settled distance moved by the dispersion times the LO travel
-       (B times the word change over 65,536 symbols, within half a symbol),
+       the link up, every sent symbol accounted for by the slip marks, with
+       the settled distance within half a symbol of the range from 0 to the
+       link delay's own move (B times the word change over 65,536, in
+       symbols), since tr's recentring takes the sampling phase back
+       slowly,
        BER within the target after the pull-in, model match
      - CI
    * - cdc_restart
@@ -1126,7 +1138,8 @@ keeps the wrap 30 dB down at N = 8. The fraction is the one constant
      - CI, and at N = 64 in ``test-long``
    * - cdc_saturate
      - PM-QPSK at 14 dB, then the zero-dispersion table times 1.9 for 500
-       clocks and the unit table back
+       clocks, the unit table back and a soft restart, because the clipped
+       blocks can leave eq and cpe anywhere while the link stays up
      - CNT_CDC_SATURATED 0 before, equal to the model's count after and 0
        after CNT_CLEAR, the link back on the unit table with BER within the
        target, model match

@@ -298,6 +298,7 @@ module tb;
   int passed;
   int failed;
   int restart_quiet;
+  bit restart_gap;
   longint command_cycle;
   int reset_hold;
   longint link_timeout;
@@ -314,8 +315,10 @@ module tb;
   real cdc_active_ps_nm;
   real cdc_active_gain;
 
-  // LO loop with this slew limit from the start, or off where negative
+  // LO loop with this slew limit and integrator shift from the start, or off
+  // where the limit is negative
   int start_lo_slew;
+  int start_lo_shift;
 
   // Output stream statistics
   longint beats_valid;
@@ -417,6 +420,14 @@ module tb;
       end
     end
 
+    // Once the stream is valid again after a reset or soft restart it must
+    // stay valid, so the quiet time ends there
+    if (restart_quiet == 0) restart_gap = 1'b0;
+    if (restart_quiet > 0 && rst_n && !m_axis_tvalid) restart_gap = 1'b1;
+    if (restart_quiet > 0 && restart_gap && rst_n && m_axis_tvalid) begin
+      restart_quiet = 0;
+      restart_gap   = 1'b0;
+    end
     if (restart_quiet > 0) restart_quiet--;
     if (max_cycles > 0 && cycle >= max_cycles) begin
       $error("%s: watchdog, no end after %0d cycles", test_name, cycle);
@@ -538,7 +549,7 @@ module tb;
     int waited;
     longint expected;
     // A table read and a swap reach cdc in the first access clock
-    expected = tb_reg_first(int'(write), addr, wdata, int'(write ? strobe : '0));
+    expected = tb_reg_first(int'(write), addr, wdata, write ? int'(strobe) : 0);
     psel <= 1'b1;
     penable <= 1'b0;
     pwrite <= write;
@@ -635,6 +646,7 @@ module tb;
     if (cdc_dispersion != 0.0) cdc_table_in(cdc_dispersion);
     if (start_lo_slew >= 0) begin
       reg_write("FOE_LO_SLEW", start_lo_slew);
+      reg_write("FOE_LO_SHIFT", start_lo_shift);
       reg_write("FOE_LO_ENABLE", 1);
     end
     program_link();
@@ -655,7 +667,7 @@ module tb;
   endtask
 
   // Every beat inside the datapath at the clear is dropped, so the output is
-  // invalid for exactly the total latency, and the first new beat was tagged
+  // invalid for the total latency and one clock more, and the first new beat was tagged
   // in ACQ_RESET. Returning there keeps a later wait for the link from seeing
   // older beats.
   task automatic soft_restart();
@@ -709,11 +721,13 @@ module tb;
       @(clock_done);
       if (m_axis_tvalid) first_valid = cycle;
     end
-    check(first_valid - clear_cycle == LATENCY + 1, $sformatf(
+    // cdc marks a beat valid only when both beats of its block are, which
+    // adds one clock to the pipeline latency
+    check(first_valid - clear_cycle == LATENCY + 2, $sformatf(
           "first valid beat %0d clocks after the clear in cycle %0d, expected %0d",
           first_valid - clear_cycle,
           clear_cycle,
-          LATENCY + 1
+          LATENCY + 2
           ));
     check(m_axis_tvalid && m_axis_tuser[USER_NOT_LOCKED] && !m_axis_tuser[USER_SEARCH], $sformatf(
           "the first beat after a soft restart is not locked and not searching, tuser 0x%02x",

@@ -7,11 +7,9 @@
   );
   import "DPI-C" function real tb_cdc_reach_ps_nm();
 
-  // Share of the coefficient function's reach that the reach runs take. The
-  // present formula leaves no margin, so we stay at the share that keeps the
-  // wrap 30 dB down at N = 8. Once the reach is restated with its margin,
-  // this becomes 1.0.
-  localparam real CDC_REACH_FRACTION = 0.6;
+  // Share of the coefficient function's reach that the reach runs take,
+  // the one place to change when the reach moves
+  localparam real CDC_REACH_FRACTION = 1.0;
 
   // Largest carrier offset either way, in symbol rates (2.5 GHz at 25.6 GBd)
   localparam real CDC_OFFSET_EDGE = 0.098;
@@ -106,19 +104,55 @@
     cdc_active_gain  = gain;
   endtask
 
+  // A swap whose new table first filters the ADC beat on which the fiber
+  // changes to the given dispersion. The swap reaches cdc in clock T, the
+  // block of cdc's input beat T - F + 1 is the first to use the new table,
+  // and that beat left the ADC fe_latency clocks before. The fiber changes
+  // one beat earlier, so every output sample of that block comes from the
+  // new fiber.
+  task automatic cdc_swap_with_fiber(input real fiber);
+    longint at;
+    longint first;
+    // Only the mirror's verdict on the write matters
+    /* verilator lint_off UNUSEDSIGNAL */
+    int rdata;
+    /* verilator lint_on UNUSEDSIGNAL */
+    bit error;
+    bit expected;
+    at = cycle + 64;
+    first = at - longint'(cdc_transform_stages(N)) + 1 - longint'(fe_latency(N)) - 1;
+    while (cycle < first - 1) @(clock_done);
+    set("dispersion", fiber);
+    while (cycle < at - 1) @(clock_done);
+    fork
+      apb_transfer(1'b1, tb_reg_addr("CDC_CTRL"), 1, 4'hf, rdata, error);
+      begin
+        @(clock_done);
+        expected = bit'(tb_reg_write(tb_reg_addr("CDC_CTRL"), 1, 15));
+      end
+    join
+    check(!error && !expected, "the swap with the fiber change ends without PSLVERR");
+    $display("%s: fiber to %0.0f ps/nm from the ADC beat of cycle %0d, swap in cycle %0d",
+             test_name, fiber, first, at);
+  endtask
+
   // A live PM-QPSK link on a fiber of a small dispersion, where the reset
   // table leaves a residual that eq takes up. The matching table goes in and
-  // the zero-dispersion table comes back, each by a swap in traffic. Every
-  // symbol must be accounted for, the link must stay up, and each frame
-  // keep its mark.
+  // the zero-dispersion table comes back, each by a swap in traffic. With
+  // +fiber_switch the link starts without dispersion, and the fiber changes
+  // with each swap at the beat where the new table takes over. Every symbol
+  // must be accounted for, the link must stay up, and each frame keep its
+  // mark.
   task automatic test_cdc_swap();
     real dispersion;
     real ber;
     real bits;
     longint unlocked;
+    bit fiber_switch;
     if (!$value$plusargs("swap_ps_nm=%f", dispersion)) dispersion = 150.0;
+    fiber_switch = $test$plusargs("fiber_switch");
     use_case_impairments(esn0_or(12.0));
-    set("dispersion", dispersion);
+    if (!fiber_switch) set("dispersion", dispersion);
     start_link();
     bring_up(link_timeout);
     wait_cycles(4 * frame_len / N);
@@ -126,13 +160,20 @@
     unlocked = beats_valid - beats_locked;
     measure(measure_symbols / 2, ber, bits);
     $display("%s: BER %0.3e over %0.0f bits with the zero-dispersion table on %0.0f ps/nm",
-             test_name, ber, bits, dispersion);
+             test_name, ber, bits, fiber_switch ? 0.0 : dispersion);
     check(ber <= BER_TARGET, $sformatf("BER %0.3e with the reset table", ber));
 
     for (int round = 0; round < 2; round++) begin
       real table_ps_nm;
       table_ps_nm = round == 0 ? dispersion : 0.0;
-      cdc_table_in(table_ps_nm);
+      if (fiber_switch) begin
+        cdc_load(table_ps_nm);
+        cdc_swap_with_fiber(table_ps_nm);
+        cdc_verify(1'b0, table_ps_nm, 1.0, "the active table after the swap with the fiber");
+        cdc_active_ps_nm = table_ps_nm;
+      end else begin
+        cdc_table_in(table_ps_nm);
+      end
       wait_cycles(2 * frame_len / N);
       measure(measure_symbols / 2, ber, bits);
       $display("%s: BER %0.3e over %0.0f bits after the swap to the table of %0.0f ps/nm",
@@ -260,7 +301,8 @@
   // A table of gain 1.9 (the zero-dispersion table scaled) drives cdc into
   // saturation in PM-QPSK traffic. CNT_CDC_SATURATED must count the beats
   // the model flags, hold once the unit table is back, and clear with
-  // CNT_CLEAR, and the link must come back on the unit table.
+  // CNT_CLEAR, and the link must come back on the unit table after a soft
+  // restart.
   task automatic test_cdc_saturate();
     int count;
     real gain;
@@ -286,6 +328,10 @@
     reg_write("CNT_CLEAR", 1);
     reg_read("CNT_CDC_SATURATED", count);
     check(count == 0, $sformatf("CNT_CLEAR clears CNT_CDC_SATURATED, reads %0d", count));
+
+    // The clipped blocks can leave eq and cpe anywhere while the link stays
+    // in ACQ_UP, so software restarts it
+    soft_restart();
     bring_up(link_timeout);
     wait_cycles(2 * frame_len / N);
     tb_link_reset_counts();
@@ -540,6 +586,9 @@
     check_model();
   endtask
 
+  // A settled LO word stays within this many LSB (0.001 Rs)
+  localparam int LO_TOLERANCE = 64;
+
   // Slew limit of the LO word for the fiber of the link, as foe's
   // specification chooses it
   function automatic int cdc_lo_slew(input real dispersion_symbols);
@@ -549,9 +598,10 @@
     return limit >= 65535.0 ? 65535 : int'($floor(limit));
   endfunction
 
-  // Waits until the LO word has held still for a number of clocks; returns
-  // the clocks it took, or -1
-  task automatic lo_settle(input longint still, input longint timeout, output longint took);
+  // Waits until the LO word has stayed within a tolerance for a number of
+  // clocks; returns the clocks it took, or -1
+  task automatic lo_settle(input longint still, input int tolerance, input longint timeout,
+                           output longint took);
     longint start;
     longint since;
     int word;
@@ -561,7 +611,7 @@
     took  = -1;
     while (cycle - start < timeout) begin
       @(clock_done);
-      if (int'(lo_offset) != word) begin
+      if (int'(lo_offset) > word + tolerance || int'(lo_offset) < word - tolerance) begin
         word  = int'(lo_offset);
         since = cycle;
       end
@@ -573,7 +623,9 @@
   endtask
 
   // PM-2-PPM-QPSK at the reach with the LO loop on, at the slew limit that
-  // foe's specification derives from the dispersion. A switch to PM-QPSK is
+  // foe's specification derives from the dispersion. FOE_LO_SHIFT is 1
+  // (+lo_shift) rather than its reset value of 8, whose integrator would
+  // take some 65,000 clocks to pull in at N = 8. A switch to PM-QPSK is
   // armed four frames ahead, and then the far-end carrier steps from 0.02 to
   // 0.098 Rs. foe's estimate follows at once and the LO word only at the
   // limit, which moves the link delay by the dispersion times the LO travel.
@@ -600,13 +652,14 @@
     set("dispersion", cdc_dispersion);
     dispersion_symbols = tb_link_stat("dispersion_symbols");
     start_lo_slew = cdc_lo_slew(dispersion_symbols);
+    if (!$value$plusargs("lo_shift=%d", start_lo_shift)) start_lo_shift = 1;
     $display("%s: %0.1f ps/nm (B %0.3f), FOE_LO_SLEW %0d, carrier step %0.3f to %0.3f Rs",
              test_name, cdc_dispersion, dispersion_symbols, start_lo_slew, sign * 0.02,
              sign * CDC_OFFSET_EDGE);
     start_link();
     bring_up(link_timeout);
     wait_cycles(4 * frame_len / N);
-    lo_settle(1000, 40000, took);
+    lo_settle(1000, LO_TOLERANCE, 40000, took);
     check(took >= 0, "the LO word settles before the step");
     lo_before = int'(lo_offset);
     account_start();
@@ -630,7 +683,7 @@
     check(data[3], "the link stays up through the step and the switch");
 
     // The LO pull-in to its end
-    lo_settle(2000, 80000, took);
+    lo_settle(2000, LO_TOLERANCE, 80000, took);
     lo_after = int'(lo_offset);
     $display("%s: LO word %0d to %0d, settled %0d clocks after the step", test_name, lo_before,
              lo_after, took);
