@@ -49,7 +49,7 @@ module tdr_ctl
 
   localparam int N = SYM_PER_CLK;
   localparam int FLIP_W = $bits(link_i.flip_timeout);
-  localparam int IN_LATENCY = fe_latency(N) + tr_latency(N) + ctl_latency(N);
+  localparam int IN_LATENCY = fe_latency(N) + cdc_latency(N) + tr_latency(N) + ctl_latency(N);
   localparam int TO_DET = total_latency(N) - IN_LATENCY - dif_latency(N);
   localparam logic signed [TRACK_W-1:0] LATE_LIMIT = TRACK_W'(N * total_latency(N));
   // Two of cpe's pair-test blocks after the flipped pairs reach it

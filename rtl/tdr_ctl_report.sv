@@ -44,7 +44,7 @@ module tdr_ctl_report
   localparam int N = SYM_PER_CLK;
   localparam int LANE_BITS = $clog2(SYM_PER_CLK);
   // Clocks from side_o to the output stream
-  localparam int IN_LATENCY = fe_latency(N) + tr_latency(N) + ctl_latency(N);
+  localparam int IN_LATENCY = fe_latency(N) + cdc_latency(N) + tr_latency(N) + ctl_latency(N);
   localparam int OUT_LATENCY = total_latency(N) - IN_LATENCY;
   localparam int CORR_W = 5;
   localparam logic signed [TRACK_W-1:0] BEAT = TRACK_W'(N);
