@@ -298,8 +298,8 @@ Dispersion equalizer
 --------------------
 
 The plan's section on the dispersion equalizer was reviewed in the same way
-once the rest of the receiver ran. DR-21 came from the unit's own model
-runs at the reach that the plan first stated.
+once the rest of the receiver ran, and found DR-16 to DR-20. DR-21 came
+from the unit's own model runs at the reach that the plan first stated.
 
 .. list-table::
    :header-rows: 1
@@ -310,6 +310,75 @@ runs at the reach that the plan first stated.
      - severity
      - fix
      - covered by
+   * - DR-16
+     - cdc's latency lies in the synthesizer path of the timing loop, which
+       grows from 30 to about 62 clocks at N = 64. A loop slowed down to
+       stay stable with that delay leaves a quarter of a +50 ppm offset
+       after 256 clocks, and the Farrow phase leaves its window, so lock
+       and the no-slip run fail on every link.
+     - high
+     - tr adds to its Farrow phase the phase of the words that are still
+       inside cdc (a Smith predictor over cdc_latency(N) + 1 words, in
+       ``tdr_tr_predict``), so the integral path sees the 30 clocks that the
+       gains were chosen for. The specification gives the window, the
+       arithmetic and the loop analysis.
+     - ``make -f dv/dv.mk accept-timing`` (N = 64, three seeds, cdc in
+       place with its zero-dispersion table), tr's unit runs with the
+       synthesizer path closed through the full delay, and the model's
+       ``predictor_frozen_word`` (a known failure for the residue of the
+       side samples, see the README)
+   * - DR-17
+     - The reach counted the symbol rate alone. At N = 64 and 700 km with a
+       +2 GHz offset the top of the band needs more delay than the overlap
+       holds and wraps into the last lanes of every beat, and a double
+       model with the same overlap-save hides it.
+     - high
+     - The reach counts the roll-off and twice the largest carrier offset
+       (and, after DR-21, a margin of 30 dB). The channel applies
+       dispersion by linear convolution, independent of the block.
+     - ``cdc_reach`` (``make test``, cdc) in all five formats at the reach
+       and +/-0.098 Rs with every use-case impairment, bit exact and below
+       the BER target at each format's traffic Es/N0. The BER crossing
+       sweep at the reach is not run yet.
+   * - DR-18
+     - After compensation the link delay moves with the LO frequency. An
+       LO step of 0.3 GHz jumps the timing by 0.73 symbol at the reach for
+       N = 64, tr settles a whole symbol off without a slip mark, and a
+       commit lands late.
+     - medium
+     - foe's LO word moves at a programmable slew limit (FOE_LO_SLEW),
+       derived in the specification from the dispersion so that the delay
+       moves well within tr's follow rate. foe's digital estimate still
+       follows a carrier step at once.
+     - ``cdc_carrier_step`` (``make test``, cdc), a far-end carrier step and
+       the LO pull-in at the reach with PPM running and a switch armed,
+       every symbol accounted for by the marks and the commit exact
+   * - DR-19
+     - A soft restart that flushes cdc feeds tr at least 30 beats of zeros
+       and a half-zero block, so tr's preset is taken on no signal, and
+       clearing about 0.8 million flops at N = 64 needs a reset tree.
+     - medium
+     - cdc keeps its data and tables through a soft restart. fe marks its
+       beats valid, cdc passes the mark on, and tr takes no beat before
+       fe_latency(N) + cdc_latency(N) + 1 clocks after a reset or clear and
+       then only marked beats, so its preset, loop and lock timer start on
+       whole blocks of new input.
+     - ``cdc_restart`` (``make test``, cdc, N = 8, and
+       ``make -f dv/dv.mk test-long`` at N = 64), reset and soft restart in
+       traffic with the lock time measured and a table access in the first
+       clock after each, and the model's ``tr_restart_valid`` with clears
+       at many distances from a reset
+   * - DR-20
+     - The budgets were low: both tables are read whole every clock, so
+       they cannot sit behind the one-port RAM wrapper, the radix-2 squared
+       transform needs about 9,900 multipliers at N = 64, and about 0.8
+       million flops were not counted.
+     - medium
+     - Both tables are flop arrays, exempt from the RAM rule for that
+       reason. The budgets are restated per N in cdc's specification, and
+       the unit is laid out at N = 4.
+     - cdc's specification (Storage and multipliers). ``make
+       synth-full-cdc`` and ``make pnr-cdc`` were not run on this version.
    * - DR-21
      - At the reach first stated (N symbols of delay spread over
        Rs(1 + rho) + 2 * 0.098 Rs) the band edges of a signal at the largest
