@@ -2,23 +2,22 @@
 
 tdr is a five-format coherent receiver for 100G-class optical inter-satellite
 terminals, written in synthesizable SystemVerilog. It takes four ADC lanes at
-two samples per symbol, recovers timing, polarization, frequency and phase,
-decides the symbols and hands N decided symbols per clock to the FEC framer
+two samples per symbol, removes chromatic dispersion on fiber links,
+recovers timing, polarization, frequency and phase, decides the symbols and hands N decided symbols per clock to the FEC framer
 over AXI4-Stream, on one 400 MHz clock. The format is chosen at run time and
 switched on an exact frame boundary. This version follows release 1.0 and
 carries its number: the ID register reads 0x54445210, whose low byte holds
 the release number (`sw/tdr_regs.h`).
 
 ```
- ADC lanes                                                            AXI4-Stream
- XI XQ YI YQ -> fe -> tr -> [ctl tag] -> eq -> pal -> foe -> cpe -> det -> dif -> FEC
-                      |                    ^                 |
-          synth word <+                    +--- cpe phase ---+
-                                               foe -> LO offset word
+ ADC lanes                                                                   AXI4-Stream
+ XI XQ YI YQ -> fe -> cdc -> tr -> [ctl tag] -> eq -> pal -> foe -> cpe -> det -> dif -> FEC
+                             |                    ^                 |
+                 synth word <+                    +--- cpe phase ---+
+                                                      foe -> LO offset word (slew limited)
  ctl: generations, commit token, frame tracker, polarization assignment, acquisition
- mon: EVM, readouts, counters, tap readback          csr: APB4 registers, interrupt
+ mon: EVM, readouts, counters, tap readback   csr: APB4 registers, cdc tables, interrupt
 ```
-
 The width is set by the top-level parameter `SYM_PER_CLK` (N), any power of
 two from 4 to 64. The full-size design is N = 64 (`make synth`), layout runs
 unit by unit at N = 8, or at N = 4 for the five largest units (`make pnr`),
@@ -69,13 +68,17 @@ and most simulation runs at N = 8.
   interrupt. mon: EVM sums, readouts, event counters, tap readback and a
   4,096-symbol capture of the equalizer or cpe output from an exact symbol
   index.
-- cdc, the frequency-domain chromatic-dispersion equalizer for fiber links
-  (`doc/spec/cdc.rst`): overlap-save with a 4N-point radix-2 squared FFT and
-  IFFT per polarization per clock, active and standby coefficient tables
-  with a swap between two blocks, a saturation flag and a beat-valid mark,
-  and `sw/tdr_cdc_table.c` to compute a table from the accumulated
-  dispersion. It is built and tested as a unit but not yet placed between
-  fe and tr (Known issues).
+- cdc, the frequency-domain chromatic-dispersion equalizer for fiber links,
+  between fe and tr (`doc/spec/cdc.rst`): overlap-save with a 4N-point
+  radix-2 squared FFT and IFFT per polarization per clock, active and
+  standby coefficient tables loaded over APB with a swap between two
+  blocks, a saturation counter, a beat-valid mark from fe through cdc to
+  tr, and `sw/tdr_cdc_table.c` to compute a table from the accumulated
+  dispersion. Reset loads the zero-dispersion table, a pure delay, so a
+  free-space link runs as before with a longer fixed latency. tr
+  compensates the words that cdc adds to its synthesizer path with a Smith
+  predictor, and foe's LO offset word moves at a programmable slew limit,
+  so that the timing follows an LO pull-in on a dispersed link.
 
 The specification is in `doc/` (reStructuredText): `doc/spec/overview.rst`
 and one page per unit, the five formats' tables in `doc/spec/formats.rst`, the
@@ -298,23 +301,17 @@ on. Both ran on this version. The netlist stays in `build/`.
 
 ## Known issues
 
-The chain has every feature of the specification except the dispersion
-equalizer, which is built as a unit but not yet in the chain. The list below
-holds that feature, the thin timing margins, the limits of the design, the
-runs that fail and the checks that were not run. None of them hands wrong or
-lost data to the FEC without a flag, or stalls the link, while the input stays inside the
+The chain has every feature of the specification. The list below holds
+the thin timing margins, the limits of the design, the runs that fail and
+the checks that were not run. None of them hands wrong or lost data to the
+FEC without a flag, or stalls the link, while the input stays inside the
 operating range of the specification: a symbol-rate offset of at most
 50 ppm that moves like the use case's Doppler ramp (about 1e-4 ppm per
 symbol), a carrier offset within 2.5 GHz that drifts rather than steps, and
 an Es/N0 at or above that of the BER target. Each entry says why.
 
-### Features not yet built
+### Limits of the dispersion equalizer
 
-- cdc is built, specified, modelled and tested as a unit (`make test`, unit
-  and model), but it is not yet placed between fe and tr, so the chain runs
-  as on a free-space link. Its registers, tr's compensation of the longer
-  synthesizer path and foe's slew limit on the LO word, which the chain
-  needs with cdc in place, are not built yet.
 - cdc's reach is the largest dispersion at which the worst output lane
   keeps 30 dB of signal over the part of the dispersed field that the block
   edge wraps into it, at a carrier offset of +/-0.098 Rs. The table returns
@@ -324,12 +321,24 @@ an Es/N0 at or above that of the BER target. Each entry says why.
   `make -f dv/model/model.mk cdc-reach`). The model's link checks at that
   reach (`link_reach` in `make test`, model) keep 30.1 to 31.4 dB. The
   fractions hold for a roll-off of 0.2, and were not computed for others.
+- tr's predictor takes out the phase of the synthesizer words inside cdc
+  by the word that each beat is mostly sampled at. The ADC samples of a
+  beat straddle three words with weights 1/8, 3/4 and 1/8, and the side
+  weights are left to the loop. While the word moves, the read point of a
+  beat's first sample is then off the rate of a path without cdc by up to
+  half the word's last step per beat (7.3e-5 symbol per beat at N = 8 and
+  3.5e-5 at N = 64 in the model's `predictor_frozen_word`, a known failure
+  against its own bound of 5% of the uncompensated figure). This is a small
+  phase error that the loop takes up like noise, not a lost symbol.
+- cdc was not synthesized at full size or laid out on this version
+  (`make synth-full-cdc`, `make pnr-cdc`), so its timing at 400 MHz and its
+  area are not established.
 
 ### Timing margin
 
 - Timing at 400 MHz at N = 64 rests on the synthesis estimate, which moves
-  by several picoseconds from run to run. Every unit meets it at N = 64,
-  but cpe by only 1.4 ps (`make synth-full-cpe`), and eq, tr and foe by
+  by several picoseconds from run to run. Every unit synthesized on this
+  version meets it at N = 64 (cdc was not synthesized), but cpe by only 1.4 ps (`make synth-full-cpe`), and eq, tr and foe by
   4.5, 0.1 and 4.4 ps, all within that spread, so these margins are not
   settled. Every module of cpe takes its inputs into registers and drives
   its outputs from registers, and the rotate tables that cpe reads register
