@@ -172,7 +172,7 @@ Simulation figures come from the fixed seeds of that target.
 
 | figure | result | target | make target |
 |---|---|---|---|
-| timing at N = 64, random sampling phase, rate ramping across +/-50 ppm, 9.3 dB, 3 seeds | within 0.15 symbol from the first readout (symbol 7,040) on, RMS error 0.0158, 0.0135 and 0.0118 symbol, no slip in 10^6 symbols (release 1.0's run, not run on this version, whose tr and units before it are unchanged) | 16,384 symbols, 0.02 symbol, no slip | `make -f dv/dv.mk accept-timing` |
+| timing at N = 64 with cdc in place (zero-dispersion table), random sampling phase, rate ramping across +/-50 ppm, 9.3 dB, 3 seeds | within 0.15 symbol from symbol 9,024 on (readouts come about 1,300 symbols apart), RMS error 0.0141, 0.0121 and 0.0154 symbol, no slip in 10^6 symbols. Not run at the reach | 16,384 symbols, 0.02 symbol, no slip | `make -f dv/dv.mk accept-timing` |
 | PM-2-PPM-QPSK held up for 10^6 symbols near the threshold (7.8 dB, D = 0, use-case impairments), N = 8, seeds 1 and 7 | no slip counted or marked in 125,012 clocks with the link up, TR_TRACK_LOST clear and STATUS in ACQ_UP in all 15,625 reads, distance 0 to +1 symbol (settled -0.045 and +0.006), BER 3.46e-3 and 3.58e-3 over 3,000,288 bits, bit exact | no slip and no track loss | `make test` (link, threshold_track) |
 | rate ramp of 0.05 ppm per symbol to 1,500 ppm at N = 64, ten times steeper than tr's loop follows, 18 dB | 23 drops marked, every sent symbol accounted for by the marks (distance -1 to +1 symbol, settled distance +0.005 symbol from its start), TR_TRACK_LOST and its interrupt, state back to ACQ_TIMING only, link back 1,227 clocks after, no bit error, bit exact | every symbol counted, link back | `make test` (link, track_ramp) |
 | the same ramp scaled by (64/N)^2 at N = 16, 8 and 4 (0.8, 3.2 and 12.8 ppm per symbol), 18 dB | 5, 2 and 1 drops marked, distance -1 to +1, 0 to +3 and 0 to +1 symbols, settled distance +0.006, +1.014 and +0.031 symbols from its start, no bit error after, bit exact; TR_TRACK_LOST at every N. At N = 8 one of three slides at the onset goes unreported (known failure) | every symbol counted, link back | `make test` (link, track_ramp) |
