@@ -449,8 +449,9 @@ an Es/N0 at or above that of the BER target. Each entry says why.
 - Three cover points cannot be reached: ARM_REFUSED, ARM_LATE and
   LOAD_DONE can never meet a clear from the bus, because ctl raises them in
   the clock after the CTRL write reaches it.
-- The timing lock time is resolved only to the first readout (7,040
-  symbols).
+- The timing lock time is resolved only to the first readout after which
+  every readout stays in bounds (symbol 9,024 at N = 64 with cdc in place,
+  readouts about 1,300 symbols apart).
 
 ### Checks outside CI
 
