@@ -136,9 +136,9 @@ A soft restart clears fe and tr but not cdc, which holds no adaptive state
 and keeps its data and tables. The ``cdc_latency(N)`` beats that leave cdc
 in the clocks after the clear still come from input taken before it, and
 the 12 beats after them are not valid because their block holds a beat that
-fe marked not valid. tr takes every beat as not valid after a reset or a
-clear until the first beat that arrives unmarked (tr.rst, Valid beats), so
-it drops the held beats. With the clear in cycle k, tr therefore takes
+fe marked not valid. tr takes no beat as valid until fe_latency(N) +
+cdc_latency(N) + 1 cycles after a reset or a clear (tr.rst, Valid beats),
+so it drops the held beats. With the clear in cycle k, tr therefore takes
 beats as valid from cycle k + ``cdc_latency(N)`` + 13 on, and the valid
 beats at tr's output stay contiguous, as ctl requires. At
 N = 8 the output stream is not valid from cycle k + 1 to k + 198 and is

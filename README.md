@@ -2,23 +2,22 @@
 
 tdr is a five-format coherent receiver for 100G-class optical inter-satellite
 terminals, written in synthesizable SystemVerilog. It takes four ADC lanes at
-two samples per symbol, recovers timing, polarization, frequency and phase,
-decides the symbols and hands N decided symbols per clock to the FEC framer
+two samples per symbol, removes chromatic dispersion on fiber links,
+recovers timing, polarization, frequency and phase, decides the symbols and hands N decided symbols per clock to the FEC framer
 over AXI4-Stream, on one 400 MHz clock. The format is chosen at run time and
 switched on an exact frame boundary. This version follows release 1.0 and
 carries its number: the ID register reads 0x54445210, whose low byte holds
 the release number (`sw/tdr_regs.h`).
 
 ```
- ADC lanes                                                            AXI4-Stream
- XI XQ YI YQ -> fe -> tr -> [ctl tag] -> eq -> pal -> foe -> cpe -> det -> dif -> FEC
-                      |                    ^                 |
-          synth word <+                    +--- cpe phase ---+
-                                               foe -> LO offset word
+ ADC lanes                                                                   AXI4-Stream
+ XI XQ YI YQ -> fe -> cdc -> tr -> [ctl tag] -> eq -> pal -> foe -> cpe -> det -> dif -> FEC
+                             |                    ^                 |
+                 synth word <+                    +--- cpe phase ---+
+                                                      foe -> LO offset word (slew limited)
  ctl: generations, commit token, frame tracker, polarization assignment, acquisition
- mon: EVM, readouts, counters, tap readback          csr: APB4 registers, interrupt
+ mon: EVM, readouts, counters, tap readback   csr: APB4 registers, cdc tables, interrupt
 ```
-
 The width is set by the top-level parameter `SYM_PER_CLK` (N), any power of
 two from 4 to 64. The full-size design is N = 64 (`make synth`), layout runs
 unit by unit at N = 8, or at N = 4 for the five largest units (`make pnr`),
@@ -69,13 +68,17 @@ and most simulation runs at N = 8.
   interrupt. mon: EVM sums, readouts, event counters, tap readback and a
   4,096-symbol capture of the equalizer or cpe output from an exact symbol
   index.
-- cdc, the frequency-domain chromatic-dispersion equalizer for fiber links
-  (`doc/spec/cdc.rst`): overlap-save with a 4N-point radix-2 squared FFT and
-  IFFT per polarization per clock, active and standby coefficient tables
-  with a swap between two blocks, a saturation flag and a beat-valid mark,
-  and `sw/tdr_cdc_table.c` to compute a table from the accumulated
-  dispersion. It is built and tested as a unit but not yet placed between
-  fe and tr (Known issues).
+- cdc, the frequency-domain chromatic-dispersion equalizer for fiber links,
+  between fe and tr (`doc/spec/cdc.rst`): overlap-save with a 4N-point
+  radix-2 squared FFT and IFFT per polarization per clock, active and
+  standby coefficient tables loaded over APB with a swap between two
+  blocks, a saturation counter, a beat-valid mark from fe through cdc to
+  tr, and `sw/tdr_cdc_table.c` to compute a table from the accumulated
+  dispersion. Reset loads the zero-dispersion table, a pure delay, so a
+  free-space link runs as before with a longer fixed latency. tr
+  compensates the words that cdc adds to its synthesizer path with a Smith
+  predictor, and foe's LO offset word moves at a programmable slew limit,
+  so that the timing follows an LO pull-in on a dispersed link.
 
 The specification is in `doc/` (reStructuredText): `doc/spec/overview.rst`
 and one page per unit, the five formats' tables in `doc/spec/formats.rst`, the
@@ -169,7 +172,7 @@ Simulation figures come from the fixed seeds of that target.
 
 | figure | result | target | make target |
 |---|---|---|---|
-| timing at N = 64, random sampling phase, rate ramping across +/-50 ppm, 9.3 dB, 3 seeds | within 0.15 symbol from the first readout (symbol 7,040) on, RMS error 0.0158, 0.0135 and 0.0118 symbol, no slip in 10^6 symbols (release 1.0's run, not run on this version, whose tr and units before it are unchanged) | 16,384 symbols, 0.02 symbol, no slip | `make -f dv/dv.mk accept-timing` |
+| timing at N = 64 with cdc in place (zero-dispersion table), random sampling phase, rate ramping across +/-50 ppm, 9.3 dB, 3 seeds | within 0.15 symbol from symbol 9,024 on (readouts come about 1,300 symbols apart), RMS error 0.0141, 0.0121 and 0.0154 symbol, no slip in 10^6 symbols. Not run at the reach | 16,384 symbols, 0.02 symbol, no slip | `make -f dv/dv.mk accept-timing` |
 | PM-2-PPM-QPSK held up for 10^6 symbols near the threshold (7.8 dB, D = 0, use-case impairments), N = 8, seeds 1 and 7 | no slip counted or marked in 125,012 clocks with the link up, TR_TRACK_LOST clear and STATUS in ACQ_UP in all 15,625 reads, distance 0 to +1 symbol (settled -0.045 and +0.006), BER 3.46e-3 and 3.58e-3 over 3,000,288 bits, bit exact | no slip and no track loss | `make test` (link, threshold_track) |
 | rate ramp of 0.05 ppm per symbol to 1,500 ppm at N = 64, ten times steeper than tr's loop follows, 18 dB | 23 drops marked, every sent symbol accounted for by the marks (distance -1 to +1 symbol, settled distance +0.005 symbol from its start), TR_TRACK_LOST and its interrupt, state back to ACQ_TIMING only, link back 1,227 clocks after, no bit error, bit exact | every symbol counted, link back | `make test` (link, track_ramp) |
 | the same ramp scaled by (64/N)^2 at N = 16, 8 and 4 (0.8, 3.2 and 12.8 ppm per symbol), 18 dB | 5, 2 and 1 drops marked, distance -1 to +1, 0 to +3 and 0 to +1 symbols, settled distance +0.006, +1.014 and +0.031 symbols from its start, no bit error after, bit exact; TR_TRACK_LOST at every N. At N = 8 one of three slides at the onset goes unreported (known failure) | every symbol counted, link back | `make test` (link, track_ramp) |
@@ -223,10 +226,10 @@ are timed from register to register:
 |---|---|---|---|---|
 | fe | 1,495,928 | +9.0 | +24.0 | `make synth-full-fe`, `make synth-unit-fe` |
 | tr | 1,096,753 | +0.1 | +13.0 | `make synth-full-tr`, `make synth-unit-tr` |
-| eq | 3,905,498 | -0.4 (missed, Known issues) | +44.8 | `make synth-full-eq`, `make synth-unit-eq` |
+| eq | 3,940,316 | +4.5 | +44.8 | `make synth-full-eq`, `make synth-unit-eq` |
 | pal | 65,463 | +9.9 | | `make synth-full-pal` |
 | foe | 750,896 | +4.4 | +4.5 | `make synth-full-foe`, `make synth-unit-foe` |
-| cpe | 4,324,835 | -8.2 (missed, Known issues) | not run on this version | `make synth-full-cpe`, `make synth-unit-cpe` |
+| cpe | 4,351,250 | +1.4 | not run on this version | `make synth-full-cpe`, `make synth-unit-cpe` |
 | det | 251,318 | +3.0 | | `make synth-full-det` |
 | dif | 10,201 | +2.8 | | `make synth-full-dif` |
 | ctl | 9,211 | +1.7 | +50.0 | `make synth-full-ctl`, `make synth-unit-ctl` |
@@ -236,8 +239,8 @@ are timed from register to register:
 
 Every N = 64 figure comes from a run on this version. The N = 8 column was
 not run again, so its figures are release 1.0's. Those units have the same
-RTL in this version, apart from eq's deeper history and the latency
-constants that ctl takes from the package. cpe's RTL has changed
+RTL in this version, apart from eq's deeper history and lane spans and the
+latency constants that ctl takes from the package. cpe's RTL has changed
 since, and it has not been synthesized at N = 8 on this version.
 
 `make pnr` lays out all eleven units one at a time from one configuration
@@ -246,18 +249,21 @@ since, and it has not been synthesized at N = 8 on this version.
 routed netlist equal to its RTL. det, dif, pal, mon and ctl are laid out at
 N = 8 (csr has no N). eq, cpe, fe, tr and foe are laid out at N = 4, because
 at N = 8 each passes 40,000 cells by far (their layouts at N = 4 already
-place 60,000 to 613,000 cells). Timing is read at the slow (WC) and the
-fast (BC) corner on the routed design, and every input and output port has
-a minimum and a maximum delay. The run ends with `syn/pnr_summary.py`, which
+place 60,000 to 613,000 cells). Timing is read at the slow (WC) and the fast
+(BC) corner on the routed design, and every input and output port has a
+minimum and a maximum delay. The run ends with `syn/pnr_summary.py`, which
 fails on a missing report or a line it cannot read, an unrouted net, a
 router DRC violation, negative slack at either corner or an equivalence
 verdict other than proved. Every row below has every net routed and no
-router DRC violation. cpe and csr were laid out on this version. The other
-nine rows are release 1.0's layouts and were not run again. fe, tr, foe, pal,
-det, dif and mon have the same RTL in this version (the rotator modules that
-tr and foe share gained options whose defaults keep the old structure). eq's
-RTL differs from its layout by the deeper history, and ctl's by the latency
-constants it takes from the package.
+router DRC violation. csr and cpe were laid out on this version, cpe before
+its rotate tables took their address registers and its lock delay became a
+register pipeline, which are the two ways its RTL now differs from its
+layout. The other nine rows are release 1.0's layouts and were not run
+again. fe, tr, foe, pal, det, dif and mon have the same RTL in this version
+(the rotator modules that tr and foe share gained options whose defaults
+keep the old structure). eq's RTL differs from its layout by the deeper
+history and the lane spans, and ctl's by the latency constants it takes
+from the package.
 
 | unit | N | placed cells | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) | equivalence | make target |
 |---|---|---|---|---|---|---|---|---|
@@ -295,58 +301,61 @@ on. Both ran on this version. The netlist stays in `build/`.
 
 ## Known issues
 
-The chain has every feature of the specification except the dispersion
-equalizer, which is built as a unit but not yet in the chain. The list below
-holds that feature, the one missed target, the limits of the design, the
-runs that fail and the checks that were not run. None of them hands wrong or
-lost data to the FEC
-without a flag, or stalls the link, while the input stays inside the
+The chain has every feature of the specification. The list below holds
+the thin timing margins, the limits of the design, the runs that fail and
+the checks that were not run. None of them hands wrong or lost data to the
+FEC without a flag, or stalls the link, while the input stays inside the
 operating range of the specification: a symbol-rate offset of at most
 50 ppm that moves like the use case's Doppler ramp (about 1e-4 ppm per
 symbol), a carrier offset within 2.5 GHz that drifts rather than steps, and
 an Es/N0 at or above that of the BER target. Each entry says why.
 
-### Features not yet built
+### Limits of the dispersion equalizer
 
-- cdc is built, specified, modelled and tested as a unit (`make test`, unit
-  and model), but it is not yet placed between fe and tr, so the chain runs
-  as on a free-space link. Its registers, tr's compensation of the longer
-  synthesizer path and foe's slew limit on the LO word, which the chain
-  needs with cdc in place, are not built yet.
-- At the reach that cdc's specification gives (Reach), the block edge wraps
-  part of the dispersed field into the first or last lanes of a beat. The
-  model's link checks at the reach (`link_reach` in `make test`, model) find
-  14 to 16 dB of signal over that residue against the 30 dB that a BER
-  crossing within 0.3 dB of PM-16-QAM's needs, with the specified table and
-  with an independent double-precision reference alike. About 0.6 of the
-  stated reach holds 30 dB at N = 8 and 0.9 holds 33 dB at N = 64. The six
-  runs are known failures. The reach, or the overlap, has to change before
-  cdc goes into the chain.
+- cdc's reach is the largest dispersion at which the worst output lane
+  keeps 30 dB of signal over the part of the dispersed field that the block
+  edge wraps into it, at a carrier offset of +/-0.098 Rs. The table returns
+  its delay to the centre outside the band, which gives 0.58, 0.72, 0.83,
+  0.90 and 0.95 of the spread-only figure at N = 4 to 64 (316, 786, 1,811,
+  3,928 and 8,293 ps/nm at 25.6 GBd, roll-off 0.2,
+  `make -f dv/model/model.mk cdc-reach`). The model's link checks at that
+  reach (`link_reach` in `make test`, model) keep 30.1 to 31.4 dB. The
+  fractions hold for a roll-off of 0.2, and were not computed for others.
+- tr's predictor takes out the phase of the synthesizer words inside cdc
+  by the word that each beat is mostly sampled at. The ADC samples of a
+  beat straddle three words with weights 1/8, 3/4 and 1/8, and the side
+  weights are left to the loop. While the word moves, the read point of a
+  beat's first sample is then off the rate of a path without cdc by up to
+  half the word's last step per beat (7.3e-5 symbol per beat at N = 8 and
+  3.5e-5 at N = 64 in the model's `predictor_frozen_word`, a known failure
+  against its own bound of 5% of the uncompensated figure). This is a small
+  phase error that the loop takes up like noise, not a lost symbol.
+- cdc was not synthesized at full size or laid out on this version
+  (`make synth-full-cdc`, `make pnr-cdc`), so its timing at 400 MHz and its
+  area are not established.
 
-### Missed target
+### Timing margin
 
 - Timing at 400 MHz at N = 64 rests on the synthesis estimate, which moves
-  by several picoseconds from run to run. cpe misses it by 8.2 ps
-  (`make synth-full-cpe`) and eq by 0.4 ps (`make synth-full-eq`). Every
-  module of cpe takes its inputs into registers and drives its outputs from
-  registers, which removed the earlier misses on a window's lane-valid
-  register, the window length through the coarse stage and the coarse table
-  values into the rotator's signs. The remaining miss is in the fine stage's
-  back rotation, from the registered table step through its fold into a
-  table's index input (`g_back[...].u_sin/index_i`), where the estimate
-  leaves the fold only about 123 ps before the kept table's border. Two
-  earlier runs on the RTL before its last change missed by 17.5 and
-  20.4 ps. The second registered the fold and then missed on that register
-  driving the table, whose inputs carry the table's whole decode. The fix
-  that remains is a register inside the table at its input. The full-size
-  cpe is therefore not ready for tape-out at 400 MHz. The layout at N = 4
-  meets the clock on this version, and the logic behaves the same at any
-  clock. eq's miss is on a register of the last beat (`last_y_q`) into a
-  butterfly lane's regressor input port, within the estimate's run-to-run
-  spread. tr and foe meet the clock by only 0.1 and 4.4 ps, also within
-  that spread. tr's margin is on a Farrow weight register into its
-  products and foe's on its rounded pair sums into the beat-sum register.
-- cpe's full-size run peaks at 12.2 GB with every module kept, more than the
+  by several picoseconds from run to run. Every unit synthesized on this
+  version meets it at N = 64 (cdc was not synthesized), but cpe by only 1.4 ps (`make synth-full-cpe`), and eq, tr and foe by
+  4.5, 0.1 and 4.4 ps, all within that spread, so these margins are not
+  settled. Every module of cpe takes its inputs into registers and drives
+  its outputs from registers, and the rotate tables that cpe reads register
+  their own addresses, so the fold in front of a table ends on a flop just
+  behind the table's border. That removed the last miss of 8.2 ps, in the
+  fine stage's back rotation, where the estimate had left the fold only
+  about 123 ps before the border of a combinational table. cpe's worst path
+  is now the wire from the first look-ahead delay to the second
+  (`u_early_delay/data_o` into `u_data_delay/data_i`), which crosses two
+  kept borders. eq's butterfly lanes read the last beat from a span
+  register per group of four lanes, which took the path into a lane's
+  regressor input from a miss of 0.4 ps on `last_y_q` to +22.1 ps, and
+  eq's margin is left on a history row into an error lane's row register
+  (`row_i` to `row_in_q`, `make synth-full-eq`). tr's margin is on a Farrow
+  weight register into its products and foe's on its rounded pair sums
+  into the beat-sum register.
+- cpe's full-size run peaks at 10.3 GB with every module kept, more than the
   8 GB budget of a unit run. This limits the flow, not the design.
 
 ### Limits of the design
@@ -440,8 +449,9 @@ an Es/N0 at or above that of the BER target. Each entry says why.
 - Three cover points cannot be reached: ARM_REFUSED, ARM_LATE and
   LOAD_DONE can never meet a clear from the bus, because ctl raises them in
   the clock after the CTRL write reaches it.
-- The timing lock time is resolved only to the first readout (7,040
-  symbols).
+- The timing lock time is resolved only to the first readout after which
+  every readout stays in bounds (symbol 9,024 at N = 64 with cdc in place,
+  readouts about 1,300 symbols apart).
 
 ### Checks outside CI
 
