@@ -1569,7 +1569,14 @@ module tb;
       frame = (data + 2) & 'hffff;
       lane = int'((tb_link_stat("last_frame_lane") +
                    real'((frame - int'(tb_link_stat("last_frame"))) & 'hffff) * length)) % N;
-      for (int tries = 0; tries < N && lane != target && lane != (target + 1) % N; tries++) begin
+      // An odd length reaches every lane, so an exact aim takes no neighbour.
+      // Which of the two comes first depends on the link's latency.
+      for (
+          int tries = 0;
+          tries < N && lane != target &&
+          (lane != (target + 1) % N || ($test$plusargs("exact_lane") && length % 2 == 1));
+          tries++
+      ) begin
         frame = (frame + 1) & 'hffff;
         lane  = (lane + length) % N;
       end
