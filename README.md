@@ -107,11 +107,12 @@ the test plan in `doc/test_plan.rst`.
 `make lint test elab coverage formal mutants` is the check that CI runs.
 `.ci/run` installs what it needs first and runs the six targets side by
 side, with each target's jobs sized from the machine's cores and coverage,
-the longest chain, started first. On this version it took 13.3 minutes on
-the eight cores of the development machine with nothing else running. On
-two of them (`taskset -c 0,1`) release 1.0 took 35.5 minutes, and this
-version was not timed there. `lint` lints the design at N = 4,
-8 and 64 and the testbench, `test` runs the self-checking tests
+the longest chain, started first. Before cdc joined the chain, this
+version took 13.3 minutes on the eight cores of the development machine
+with nothing else running. With cdc in the chain the time has not been
+measured. On two of the cores (`taskset -c 0,1`) release 1.0 took
+35.5 minutes, and this version was not timed there. `lint` lints the
+design at N = 4, 8 and 64 and the testbench, `test` runs the self-checking tests
 (`dv/dv.mk`), `elab` reads the design for latches, loops and undriven or
 multiply driven nets, `coverage` measures line and branch coverage and the
 cover points, `formal` runs the D4 decision proofs and the exhaustive
@@ -129,9 +130,12 @@ versions, is in `tools/` (`tools/README.rst`).
 
 ## Results
 
-Every figure below was measured on this version and names the make target
-that measured it, unless its row or paragraph gives it as release 1.0's.
-Simulation figures come from the fixed seeds of that target.
+Every figure below names the make target that measured it. The `make test`
+figures were measured on this version with cdc in the chain, at N = 8
+unless the row says otherwise. A row or paragraph whose figures come from an
+earlier run says so: some are release 1.0's, and some come from this
+version before cdc joined the chain and were not run again. Simulation
+figures come from the fixed seeds of that target.
 
 ### Traffic, switching and acquisition
 
@@ -139,54 +143,54 @@ Simulation figures come from the fixed seeds of that target.
 |---|---|---|---|
 | double-precision model against closed-form AWGN BER at 3.8e-3, PM-QPSK | 9.33 against 9.23 dB | within 0.2 dB | `make test` (model, awgn ber) |
 | the same, PM-16-QAM | 15.80 against 15.75 dB | within 0.2 dB | `make test` (model, awgn ber) |
-| BER crossing of 3.8e-3 with every use-case impairment, fixed-point against double chain, N = 8: PM-QPSK, PM-16-QAM, PS-QPSK (D = 16), 128-SP-QAM, PM-2-PPM-QPSK | 10.13/10.13, 17.16/17.12, 8.05/8.04, 15.23/15.23 and 7.72/7.73 dB, every sweep point with the link up, and the RTL bit exact at each crossing rounded to 0.1 dB (BER 3.96e-3, 3.67e-3, 3.66e-3, 4.05e-3 and 3.88e-3) | within 0.3 dB | `make -f dv/dv.mk accept-ber` |
-| PM-QPSK at N = 8 with every use-case impairment, 12 dB | BER 3.4e-4, every output beat equal to the bit-exact model | bit exact | `make test` (top, traffic) |
-| the same at N = 64 | BER 3.4e-4, bit exact | bit exact | `make test` (smoke) |
+| BER crossing of 3.8e-3 with every use-case impairment, fixed-point against double chain, N = 8: PM-QPSK, PM-16-QAM, PS-QPSK (D = 16), 128-SP-QAM, PM-2-PPM-QPSK | 10.13/10.13, 17.16/17.12, 8.05/8.04, 15.23/15.23 and 7.72/7.73 dB, every sweep point with the link up, and the RTL bit exact at each crossing rounded to 0.1 dB (BER 3.96e-3, 3.67e-3, 3.66e-3, 4.05e-3 and 3.88e-3), this version's run before cdc joined the chain, not run again with cdc | within 0.3 dB | `make -f dv/dv.mk accept-ber` |
+| PM-QPSK at N = 8 with every use-case impairment, 12 dB | BER 3.5e-4, every output beat equal to the bit-exact model | bit exact | `make test` (top, traffic) |
+| the same at N = 64 | BER 3.3e-4, bit exact | bit exact | `make test` (smoke) |
 | PM-16-QAM at N = 8, use-case impairments, 18 dB | BER 2.0e-3, bit exact | bit exact, below 3.8e-3 | `make test` (qam16) |
 | PS-QPSK at N = 8, use-case impairments, 12 dB, D = 16 and D = 9 | no bit error in 150,000 bits each, bit exact | bit exact | `make test` (formats) |
-| 128-SP-QAM at N = 8, use-case impairments, 18 dB, D = 0 and D = 16 | BER 1.0e-4 and 6.3e-5, bit exact | bit exact | `make test` (formats) |
+| 128-SP-QAM at N = 8, use-case impairments, 18 dB, D = 0 and D = 16 | BER 1.0e-4 and 4.3e-5, bit exact | bit exact | `make test` (formats) |
 | PM-2-PPM-QPSK at N = 8, use-case impairments, 12 dB, D = 0, 9 and 16 | no bit error in 150,000 bits each, bit exact | bit exact | `make test` (formats) |
-| N = 64 traffic, PM-16-QAM (18 dB), PS-QPSK (12 dB), 128-SP-QAM (18 dB), PPM (12 dB) | BER 1.6e-3, no error in 150,144 bits, 4.3e-5 and no error in 150,144 bits, bit exact | bit exact | `make -f dv/dv.mk test-long` |
-| PM-16-QAM decision-directed tracking at 2 GHz on a D = 32 link, 18 dB | BER 1.9e-3 over 1.6 million bits, bit exact | below 3.8e-3 | `make -f dv/dv.mk test-long` |
-| phase error of the PM-16-QAM two-stage estimator, RTL against the double model, windows of 20 and 200 symbols, 6 to 20 dB | every one of 16 points within 0.5% (0.48% at most), and the two-stage estimate better than the coarse stage alone at 16 dB (0.04529 against 0.06592 rad at W = 20, 0.03485 against 0.03637 rad at W = 200) | within 10%, fine better | `make -f dv/dv.mk accept-phase` |
-| pi/2 rotation of one polarization: PM-QPSK, PM-16-QAM, PS-QPSK, 128-SP-QAM, PPM | 1, 1, 2, 0 and 1 symbol errors, counted as a y slip in PS-QPSK and 128-SP-QAM | at most 4, counted where visible | `make test` (top, qam16, cases) |
-| two forced drops and two inserts: PM-QPSK D = 16, PS-QPSK D = 8 and 32, 128-SP-QAM D = 0 and 8 (24 dB) | 3, 3, 1, 2 and 4 symbol errors over the run against a background of 0, at most 2 in any slip's window, every frame mark kept, bit exact; the other format and D combinations within the target too, PM-16-QAM on D = 0, 8, 16 and 32 with 6, 5, 7 and 9 | at most 8 per slip above the background, in each slip's window and over the run | `make test` (top, formats) |
-| PM-16-QAM slip links without the forcing, D = 0, 8, 16 and 32 (24 dB) | no symbol error in 205,760 symbols each | background | `make -f dv/dv.mk test-long` |
+| N = 64 traffic, PM-16-QAM (18 dB), PS-QPSK (12 dB), 128-SP-QAM (18 dB), PPM (12 dB) | BER 1.6e-3, no error in 150,144 bits, 4.3e-5 and no error in 150,144 bits, bit exact (this version's run before cdc joined the chain, not run again with cdc) | bit exact | `make -f dv/dv.mk test-long` |
+| PM-16-QAM decision-directed tracking at 2 GHz on a D = 32 link, 18 dB | BER 1.9e-3 over 1.6 million bits, bit exact (this version's run before cdc joined the chain, not run again with cdc) | below 3.8e-3 | `make -f dv/dv.mk test-long` |
+| phase error of the PM-16-QAM two-stage estimator, RTL against the double model, windows of 20 and 200 symbols, 6 to 20 dB | every one of 16 points within 0.5% (0.48% at most), and the two-stage estimate better than the coarse stage alone at 16 dB (0.04529 against 0.06592 rad at W = 20, 0.03485 against 0.03637 rad at W = 200), this version's run before cdc joined the chain, not run again with cdc | within 10%, fine better | `make -f dv/dv.mk accept-phase` |
+| pi/2 rotation of one polarization: PM-QPSK, PM-16-QAM, PS-QPSK, 128-SP-QAM, PPM | 1, 1, 0, 2 and 1 symbol errors, counted as a y slip in PS-QPSK and 128-SP-QAM | at most 4, counted where visible | `make test` (top, qam16, cases) |
+| two forced drops and two inserts: PM-QPSK D = 16, PS-QPSK D = 8 and 32, 128-SP-QAM D = 0 and 8 (24 dB) | 3, 2, 3, 3 and 5 symbol errors over the run against a background of 0, at most 3 in any slip's window, every frame mark kept, bit exact; the other format and D combinations within the target too, PM-16-QAM on D = 0, 8, 16 and 32 with 7, 14, 6 and 3 (2, 5, 0 and 1 of them outside the slip windows, at most 6 in a window) | at most 8 per slip above the background, in each slip's window and over the run | `make test` (top, formats) |
+| PM-16-QAM slip links without the forcing, D = 0, 8, 16 and 32 (24 dB) | no symbol error in 205,760 symbols each (this version's run before cdc joined the chain, not run again with cdc) | background | `make -f dv/dv.mk test-long` |
 | four forced slips in PPM on a D = 9 link | pair phase right without a correction, no bit error after | bounded, counted | `make test` (cases, ppm_slips) |
-| PS-QPSK start at the CMA singularity, seeds 1 to 3 | one rebuild of y in each, link up 288, 368 and 248 clocks after the loss ends, no bit error in 600,000 bits after | link up | `make test` (cases, singularity) |
-| polarization-dependent loss of 30 dB stepped in on a live PM-QPSK link, 16 dB | one rebuild of y, ACQ_UP left 12,508 clocks after the step through one clock of ACQ_CARRIER to ACQ_SEARCH, link up again 632 clocks after the loss ends, no bit error in 800,000 bits after, bit exact | link back | `make test` (cases, pdl_step) |
+| PS-QPSK start at the CMA singularity, seeds 1 to 3 | one rebuild of y in each, link up 288, 368 and 408 clocks after the loss ends, no bit error in 600,000 bits after | link up | `make test` (cases, singularity) |
+| polarization-dependent loss of 30 dB stepped in on a live PM-QPSK link, 16 dB | fails with cdc in the chain, a known failure: no singularity rebuild, and the link leaves ACQ_UP straight for ACQ_TIMING 5,276 clocks after the step with one slip mark, where the run expects one rebuild of y and an exit through ACQ_CARRIER. Link up again 2,232 clocks after the loss ends, no bit error in 800,000 bits after, bit exact | link back | `make test` (cases, pdl_step) |
 | acquisition near a polarization swap, every format on D = 0 and D = 16, and PPM from a 45 degree mix | link up in every case, bit exact | link up | `make test` (swap) |
 | a drop mark with no symbol dropped, forced in ACQ_SEARCH, PM-2-PPM-QPSK at 7.8 dB on a D = 0 link, seeds 8, 12 and 14 | one pair phase correction in each, link up 620, 620 and 2,412 clocks after the mark with 0, 0 and 1 assignment flips, bit exact | correction counted, link up by the second assignment flip | `make test` (cases, ppm_false_mark) |
 | switch into PS-QPSK after a carrier step to 2 GHz | no bit error in the frame after the switch | within target | `make test` (cases, offset_switch) |
-| carrier offset drifting at 1e-6 Rs per symbol through the Rs/8 edge, N = 8 and N = 64 | every FREQ read within 644 and 816 units of the true offset (half the alias spacing is 8,192), BER 2.5e-5 at N = 64 | no alias | `make test` (top, offset_edge; readouts, offset_drift) |
-| configuration commit at N = 8 on every start lane | first symbol of the armed frame, latency 174.996 to 175.003 clocks | exact, latency unchanged | `make test` (control, commit) |
-| switches among all five formats at N = 8 on a D = 9 link, into and out of PPM on odd lanes, and the ten pairs that complete the 20 | each on the first symbol of its frame, latency 174.999 to 175.002 clocks, no bit error in the frame after | exact | `make test` (qam16, cases) |
-| format switches at N = 64, all 20 ordered pairs, D = 8 and 32, four lane offsets together reaching 53 of the 64 lanes, and with a forced slip between every arm and commit | 20 of 20 exact in each of seeds 1 to 5, latency 145.000 clocks, and 144.994 to 145.006 with a slip between arm and commit, no bit error in the frame after | all 20 exact | `make -f dv/dv.mk accept-switch` |
+| carrier offset drifting at 1e-6 Rs per symbol through the Rs/8 edge, N = 8 and N = 64 | every FREQ read within 660 and 971 units of the true offset (half the alias spacing is 8,192), BER 1.5e-5 at N = 64 | no alias | `make test` (top, offset_edge; readouts, offset_drift) |
+| configuration commit at N = 8 on every start lane | first symbol of the armed frame, latency 197.497 to 197.504 clocks | exact, latency unchanged | `make test` (control, commit) |
+| switches among all five formats at N = 8 on a D = 9 link, into and out of PPM on odd lanes, and the ten pairs that complete the 20 | each on the first symbol of its frame, latency 197.498 to 197.502 clocks, no bit error in the frame after. In the exact-lane run of seed 1 two switches (PM-QPSK to PPM and PPM to PS-QPSK) committed on lanes 2 and 4 where lanes 1 and 3 were aimed at, so that run failed. The testbench has since changed that run's aim, and no run with the new aim is in these results | exact | `make test` (qam16, cases) |
+| format switches at N = 64, all 20 ordered pairs, D = 8 and 32, four lane offsets together reaching 53 of the 64 lanes, and with a forced slip between every arm and commit | 20 of 20 exact in each of seeds 1 to 5, latency 145.000 clocks, and 144.994 to 145.006 with a slip between arm and commit, no bit error in the frame after (this version's run before cdc joined the chain, not run again with cdc) | all 20 exact | `make -f dv/dv.mk accept-switch` |
 | a second arm whose command reaches ctl in the clock of the token's insertion, two switches (to PM-16-QAM and back) on a D = 16 link, 18 dB | ARM_REFUSED and COMMITTED without ARM_LATE in both switches, two commit marks, bit exact | refused, armed frame committed | `make test` (control, arm_insertion) |
-| exit from ACQ_UP while the token is on det's output or one or two clocks later, by a soft restart and by a loss of signal, three switches between PM-QPSK and PM-16-QAM on a D = 16 link, 18 dB | the flight ended with no token left and no COMMIT_DONE, link up again after 1,788 to 3,581 clocks (soft restart) and 1,765 to 3,558 clocks (loss of signal) in the new format, bit exact | COMMITTED without COMMIT_DONE, link back in the new format | `make test` (control, exit_in_dif) |
+| exit from ACQ_UP while the token is on det's output or one or two clocks later, by a soft restart and by a loss of signal, three switches between PM-QPSK and PM-16-QAM on a D = 16 link, 18 dB | the flight ended with no token left and no COMMIT_DONE, link up again after 2,021 to 3,558 clocks (soft restart) and 2,021 to 4,836 clocks (loss of signal) in the new format, bit exact | COMMITTED without COMMIT_DONE, link back in the new format | `make test` (control, exit_in_dif) |
 | switches armed across slips (drop and insert, before, in and after the boundary beat, inside D) | every commit exact | exact | `make test` (control, slip_switch) |
 | outage of 1,000 clocks, and restart or loss of signal with the token in flight | link back, BER target met after reacquisition | below 3.8e-3 | `make test` (control, top) |
-| two losses of signal of 1,500 clocks, the second ending with its last ACQ_TIMING beat in a foe block dropped for its zero average, PM-QPSK 14 dB and PM-16-QAM 20 dB | foe's lock falls and the link is back 1,800 and 3,593 clocks after the second loss, BER target met, bit exact | link back | `make test` (control, los_repeat) |
+| two losses of signal of 1,500 clocks, the second ending with its last ACQ_TIMING beat in a foe block dropped for its zero average, PM-QPSK 14 dB and PM-16-QAM 20 dB | link back 2,057 and 3,849 clocks after the second loss, BER target met, bit exact, with two slip marks before the PM-QPSK link came back. The gaps (21,839 and 22,095 clocks) were chosen on the chain without cdc, and the logs do not show whether the last ACQ_TIMING beat still falls in a dropped foe block | link back | `make test` (control, los_repeat) |
 
 ### Timing recovery, frame tracking and readouts
 
 | figure | result | target | make target |
 |---|---|---|---|
 | timing at N = 64 with cdc in place (zero-dispersion table), random sampling phase, rate ramping across +/-50 ppm, 9.3 dB, 3 seeds | within 0.15 symbol from symbol 9,024 on (readouts come about 1,300 symbols apart), RMS error 0.0141, 0.0121 and 0.0154 symbol, no slip in 10^6 symbols. Not run at the reach | 16,384 symbols, 0.02 symbol, no slip | `make -f dv/dv.mk accept-timing` |
-| PM-2-PPM-QPSK held up for 10^6 symbols near the threshold (7.8 dB, D = 0, use-case impairments), N = 8, seeds 1 and 7 | no slip counted or marked in 125,012 clocks with the link up, TR_TRACK_LOST clear and STATUS in ACQ_UP in all 15,625 reads, distance 0 to +1 symbol (settled -0.045 and +0.006), BER 3.46e-3 and 3.58e-3 over 3,000,288 bits, bit exact | no slip and no track loss | `make test` (link, threshold_track) |
-| rate ramp of 0.05 ppm per symbol to 1,500 ppm at N = 64, ten times steeper than tr's loop follows, 18 dB | 23 drops marked, every sent symbol accounted for by the marks (distance -1 to +1 symbol, settled distance +0.005 symbol from its start), TR_TRACK_LOST and its interrupt, state back to ACQ_TIMING only, link back 1,227 clocks after, no bit error, bit exact | every symbol counted, link back | `make test` (link, track_ramp) |
-| the same ramp scaled by (64/N)^2 at N = 16, 8 and 4 (0.8, 3.2 and 12.8 ppm per symbol), 18 dB | 5, 2 and 1 drops marked, distance -1 to +1, 0 to +3 and 0 to +1 symbols, settled distance +0.006, +1.014 and +0.031 symbols from its start, no bit error after, bit exact; TR_TRACK_LOST at every N. At N = 8 one of three slides at the onset goes unreported (known failure) | every symbol counted, link back | `make test` (link, track_ramp) |
-| forcing at 4,500 ppm at N = 64, 18 dB | 1,658 drops and 42 inserts marked, distance -2 to +1 symbols (settled -0.004), lock and track lost, link back after the forcing with BER 3.6e-4, bit exact | every symbol counted, link back | `make -f dv/dv.mk test-long` (track_force) |
-| forcing at 4,500 ppm at N = 16, 8 and 4 (0.05 ppm per symbol), 18 dB | 213 drops and 2 inserts, 170 drops and 150 drops marked, distance -1 to +1, 0 to +2 and 0 to +2 symbols (settled +0.007, +0.009 and +0.014), lock and track lost, no bit error after, bit exact | every symbol counted, link back | `make test` (link, track_force) |
-| slip accounting of the chain model beyond tr's follow range, N = 64, 18 dB, 12 dB and 9.3 dB, and the track tests' ramps and forcing at N = 4, 8 and 16, 18 dB | every symbol counted at 18 dB at every N and on the N = 64 ramp at 12 dB; at N = 64 up to 3 symbols missed on the ramp at 9.3 dB and up to 3 and 14 at 4,500 ppm at 12 and 9.3 dB (release 1.0's run, not run on this version) | every symbol counted (missed below 18 dB) | `make -f dv/model/model.mk track-study` |
-| the +/-50 ppm use case at 9.3 dB, N = 64 (3 seeds), 16, 8 and 4 | no slip and no track loss in 10^6 symbols (release 1.0's run, not run on this version) | no slip | `make -f dv/model/model.mk track-study` |
+| PM-2-PPM-QPSK held up for 10^6 symbols near the threshold (7.8 dB, D = 0, use-case impairments), N = 8, seeds 1 and 7 | no slip counted or marked in 125,012 clocks with the link up, TR_TRACK_LOST clear and STATUS in ACQ_UP in all 15,625 reads, distance 0 to +1 symbol (settled -0.037 and -0.001), BER 3.48e-3 and 3.61e-3 over 3,000,288 bits, bit exact | no slip and no track loss | `make test` (link, threshold_track) |
+| rate ramp of 0.05 ppm per symbol to 1,500 ppm at N = 64, ten times steeper than tr's loop follows, 18 dB | 26 drops marked, every sent symbol accounted for by the marks (distance 0 to +2 symbols, settled distance +0.006 symbol from its start), TR_TRACK_LOST and its interrupt, state back to ACQ_TIMING only, link back 1,372 clocks after, no bit error, bit exact | every symbol counted, link back | `make test` (link, track_ramp) |
+| the same ramp scaled by (64/N)^2 at N = 16, 8 and 4 (0.8, 3.2 and 12.8 ppm per symbol), 18 dB | 6, 3 and 1 drops marked, distance -1 to +1, 0 to +3 and 0 to +2 symbols, settled distance -0.001, +1.015 and +0.030 symbols from its start, no bit error after, bit exact; TR_TRACK_LOST at every N. At N = 8 the settled distance moves by 1.015 symbols, so one symbol at the onset is lost without a mark (known failure) | every symbol counted, link back | `make test` (link, track_ramp) |
+| forcing at 4,500 ppm at N = 64, 18 dB | 1,658 drops and 42 inserts marked, distance -2 to +1 symbols (settled -0.004), lock and track lost, link back after the forcing with BER 3.6e-4, bit exact (this version's run before cdc joined the chain, not run again with cdc) | every symbol counted, link back | `make -f dv/dv.mk test-long` (track_force) |
+| forcing at 4,500 ppm at N = 16, 8 and 4 (0.05 ppm per symbol), 18 dB | 215 drops and 4 inserts, 170 drops and 150 drops marked, distance -1 to +1, 0 to +2 and 0 to +2 symbols (settled +0.001, +0.006 and +0.014), lock and track lost, no bit error after, bit exact | every symbol counted, link back | `make test` (link, track_force) |
+| slip accounting of the chain model beyond tr's follow range, N = 64, 18 dB, 12 dB and 9.3 dB, and the track tests' ramps and forcing at N = 4, 8 and 16, 18 dB | every symbol counted at 18 dB at every N and on the N = 64 ramp at 12 dB; at N = 64 up to 3 symbols missed on the ramp at 9.3 dB and up to 3 and 14 at 4,500 ppm at 12 and 9.3 dB (release 1.0's run, before cdc joined the chain, not run on this version) | every symbol counted (missed below 18 dB) | `make -f dv/model/model.mk track-study` |
+| the +/-50 ppm use case at 9.3 dB, N = 64 (3 seeds), 16, 8 and 4 | no slip and no track loss in 10^6 symbols (release 1.0's run, before cdc joined the chain, not run on this version) | no slip | `make -f dv/model/model.mk track-study` |
 | wrong framer reports (single, paired, lasting) and re-anchoring on a link dropping at 3,000 ppm | one mismatch and no move for a single wrong report, two for a lasting shift, frames and beats equal to the model | as specified | `make test` (control, wrong_report; link, report_anchor) |
 | first framer report made ambiguous by a drop on the frame's first symbol | no link-up on it, link up on the next report, the next frame marked on its exact symbol | exact | `make test` (link, report_ambiguous) |
 | the rows of ctl's candidate table with an ambiguous report or candidate, on drops of a link at about 2,440 ppm: anchor on the candidate one symbol before the report's implied start, anchor on the implied start, two ambiguous reports, an ambiguous candidate met exactly, and an ambiguous report on the x prediction | the next frame marked on the start the table gives and on neither neighbour (no move for two ambiguous reports), one mismatch per report and none for the report that agrees with the prediction one symbol earlier, equal to the model, bit exact | as specified | `make test` (link, report_rows) |
-| tap snapshot read over APB against the model, every equalizer rule (PM-16-QAM, PS-QPSK D = 16, PPM D = 9), N = 8 and 64 | every one of the 36 words equal in 13 to 36 snapshots a run | equal | `make test` (readouts, tap_snapshot) |
-| capture of the equalizer and cpe outputs from a random lane with a random shift | 3 x 4,096 words equal to the model at N = 8, and two captures at N = 64 | equal | `make test` (readouts, capture_eq), `make -f dv/dv.mk test-long` |
-| interrupts: every cause set and cleared, and raised again in the clock of its clear where the bus can reach it | every cause set and cleared, ten of the 13 met by a clear in their event clock (the other three cannot be, see Known issues), irq_o equal to the register mirror in every one of 75,149 clocks, bit exact | equal | `make test` (readouts, interrupts) |
-| each of the ten causes that the link raises set, then raised again by an event in the first access clock of the W1C that clears it | the bit read back set and irq_o high after all ten meetings, irq_o equal to the register mirror in all 114,368 clocks, bit exact | bit stays set | `make test` (readouts, irq_again) |
+| tap snapshot read over APB against the model, every equalizer rule (PM-16-QAM, PS-QPSK D = 16, PPM D = 9), N = 8 and 64 | every one of the 36 words equal in 14 to 128 snapshots a run. The PM-16-QAM run at N = 8 fails with cdc in the chain, a known failure: none of its 128 snapshots shows a radius-directed step (14 CMA, 113 decision-directed), where the run wants all three rules. The N = 64 run shows all three (8, 3 and 17 snapshots) | equal | `make test` (readouts, tap_snapshot) |
+| capture of the equalizer and cpe outputs from a random lane with a random shift | 3 x 4,096 words equal to the model at N = 8, and two captures at N = 64 (`test-long`, this version's run before cdc joined the chain, not run again with cdc) | equal | `make test` (readouts, capture_eq), `make -f dv/dv.mk test-long` |
+| interrupts: every cause set and cleared, and raised again in the clock of its clear where the bus can reach it | every cause set and cleared, ten of the 13 met by a clear in their event clock (the other three cannot be, see Known issues), irq_o equal to the register mirror in every one of 85,158 clocks, bit exact | equal | `make test` (readouts, interrupts) |
+| each of the ten causes that the link raises set, then raised again by an event in the first access clock of the W1C that clears it | the bit read back set and irq_o high after all ten meetings, irq_o equal to the register mirror in all 285,603 clocks, bit exact. The run fails with cdc in the chain, a known failure: after the rate is driven to 4,500 ppm and back the link is not up again within 20,000 clocks (OVERRUN raised 4,037 times and TRACK_LOST 228 times by the end) | bit stays set | `make test` (readouts, irq_again) |
 | EVM windows, across a soft restart and under hold | equal to the model's sums | equal | `make test` (readouts, evm) |
 
 ### Verification
@@ -255,15 +259,17 @@ minimum and a maximum delay. The run ends with `syn/pnr_summary.py`, which
 fails on a missing report or a line it cannot read, an unrouted net, a
 router DRC violation, negative slack at either corner or an equivalence
 verdict other than proved. Every row below has every net routed and no
-router DRC violation. csr and cpe were laid out on this version, cpe before
-its rotate tables took their address registers and its lock delay became a
-register pipeline, which are the two ways its RTL now differs from its
-layout. The other nine rows are release 1.0's layouts and were not run
-again. fe, tr, foe, pal, det, dif and mon have the same RTL in this version
-(the rotator modules that tr and foe share gained options whose defaults
-keep the old structure). eq's RTL differs from its layout by the deeper
+router DRC violation. csr and cpe were laid out on this version before cdc
+joined the chain, cpe before its rotate tables took their address registers
+and its lock delay became a register pipeline, which are the two ways its
+RTL now differs from its layout. The other nine rows are release 1.0's
+layouts. None was run again with cdc in the chain, and cdc has no layout.
+pal, det and dif have the same RTL as their layouts. fe, tr, foe, csr and
+mon changed with cdc (fe's beat-valid mark, tr's valid input and Smith
+predictor, foe's LO slew limit, csr's cdc registers and table port, and
+mon's saturation counter). eq's RTL differs from its layout by the deeper
 history and the lane spans, and ctl's by the latency constants it takes
-from the package.
+from the package, cdc's latency among them.
 
 | unit | N | placed cells | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) | equivalence | make target |
 |---|---|---|---|---|---|---|---|---|
@@ -291,12 +297,13 @@ cells) and runs the top-level PM-QPSK traffic test on the netlist with the
 PDK's cell models, cut short to 7,463 clocks but past link-up, with every
 output beat checked against the model. `make gls-xstart` starts the same
 netlist with every flop unknown and checks the control outputs from reset
-on. Both ran on this version. The netlist stays in `build/`.
+on. Both ran on this version before cdc joined the chain and were not run
+again with cdc. The netlist stays in `build/`.
 
 | figure | result | target | make target |
 |---|---|---|---|
-| gate-level netlist of the whole design at N = 8, PM-QPSK traffic with every use-case impairment | link up after 3,725 cycles as in RTL simulation, BER 4.5e-4 over 80,000 bits, each of 7,262 output beats equal to the bit-exact model | bit exact | `make gls` |
-| the same netlist started with every flop unknown, reset, then an ID read in the first cycle after reset | every control output (TVALID, TUSER, PREADY, PSLVERR, the interrupt, the synthesizer and LO words) known from the first clock after reset for 400 clocks, ID read right | known | `make gls-xstart` |
+| gate-level netlist of the whole design at N = 8, PM-QPSK traffic with every use-case impairment | link up after 3,725 cycles as in RTL simulation, BER 4.5e-4 over 80,000 bits, each of 7,262 output beats equal to the bit-exact model (this version's run before cdc joined the chain, not run again with cdc) | bit exact | `make gls` |
+| the same netlist started with every flop unknown, reset, then an ID read in the first cycle after reset | every control output (TVALID, TUSER, PREADY, PSLVERR, the interrupt, the synthesizer and LO words) known from the first clock after reset for 400 clocks, ID read right (this version's run before cdc joined the chain, not run again with cdc) | known | `make gls-xstart` |
 
 
 ## Known issues
