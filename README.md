@@ -379,12 +379,13 @@ an Es/N0 at or above that of the BER target. Each entry says why.
   symbol without a report at N = 8, when the first slide is over within the
   span of the detector's average. `track_ramp` at N = 8 (3.2 ppm per symbol
   to 1,500 ppm, 64 times the steepest ramp the loop holds in its window)
-  settles one symbol from its start, with two of its three slides reported.
-  There the lost symbol leaves the block 139 beats before the first
-  reported slide, TR_TRACK_LOST and the first beat flagged not locked, so
-  about one and a half frames reach the FEC flagged as locked with one
-  symbol missing, and one frame mark lands two symbols late. A FEC decoder
-  sees those frames fail, and the link comes back by itself. The input is
+  settles one symbol from its start. With cdc in the chain three drops are
+  marked and the settled distance moves by 1.015 symbols, so one slide
+  goes unreported, and one frame is found without its mark before the
+  link comes back. Before cdc joined the chain the lost symbol left the
+  block 139 beats before the first reported slide, so about one and a half
+  frames reached the FEC flagged as locked with one symbol missing. A FEC
+  decoder sees such frames fail, and the link comes back by itself. The input is
   about 32,000 times steeper than the use case's ramp.
   Every case here lies far outside the operating range, and the use case
   has no slip and no track loss in 10^6 symbols at N = 4, 8, 16 and 64.
@@ -404,7 +405,7 @@ an Es/N0 at or above that of the BER target. Each entry says why.
   so ACQ_EQUALIZE also ends on a fresh foe lock. foe restarts its lock count
   at every block with an ACQ_TIMING beat, so a fresh lock always comes. All
   of this happens before link-up, with every beat flagged not locked.
-- After a carrier step to 2 GHz PM-QPSK runs at BER 4.1e-2 to 1.3e-1 for about
+- After a carrier step to 2 GHz PM-QPSK runs at BER 2.9e-2 to 1.3e-1 for about
   three frame lengths before foe follows, with the link up and the beats
   flagged locked (`make test`, cases, offset_switch). No symbol is lost and
   the frame after the switch that the test arms has no error. The
@@ -451,7 +452,7 @@ an Es/N0 at or above that of the BER target. Each entry says why.
   as described under the limits of tr above.
 - tr's drops cannot be placed from the ports, so `report_rows` sets the
   symbol rate for about one drop per frame and waits for a drop that falls
-  where a row needs it (within 400 drops, 2 to 17 reports on seed 1). A
+  where a row needs it (within 400 drops, 2 to 25 reports on seed 1). A
   different seed or a change of tr's loop may need more drops.
 - Three cover points cannot be reached: ARM_REFUSED, ARM_LATE and
   LOAD_DONE can never meet a clear from the bus, because ctl raises them in
@@ -472,9 +473,9 @@ an Es/N0 at or above that of the BER target. Each entry says why.
   but their proofs did not finish within 40 minutes.
 - The acceptance runs (`accept-ber`, `accept-phase`, `accept-timing`,
   `accept-switch`) and `test-long` run outside CI, on one seed per format
-  or link. `accept-ber`, `accept-phase`, `accept-switch` and `test-long`
-  ran once on this version. `accept-timing` last ran on release 1.0,
-  because tr and every unit before it are unchanged since.
+  or link. `accept-timing` ran on this version with cdc in the chain.
+  `accept-ber`, `accept-phase`, `accept-switch` and `test-long` last ran on
+  the version before cdc joined the chain and were not run again.
   The RTL run of `accept-ber` draws its own channel, so it shows bit
   exactness at the crossing, and the crossing itself comes from the
   fixed-point sweep.
