@@ -718,7 +718,10 @@
     set("rate_target_ppm", SLIP_RATE_PPM);
     set("rate_slew_ppm", SLIP_RAMP_PPM);
     irq_meet(1 << IRQ_OVERRUN, 2 * SLIP_TIMEOUT);
+    // The channel stops its ramp at a reached target, so the way back needs
+    // its own slew
     set("rate_target_ppm", 0.0);
+    set("rate_slew_ppm", SLIP_RAMP_PPM);
     start = cycle;
     while (tb_link_stat("rate_ppm") != 0.0 && cycle - start < 2 * SLIP_TIMEOUT) @(clock_done);
     wait_cycles(2000);
@@ -733,6 +736,7 @@
     irq_meet((1 << IRQ_TRACK_LOST) | (1 << IRQ_LINK_DOWN),
              longint'(TRACK_FORCE_PPM / TRACK_FORCE_RAMP_PPM / N + 8000.0));
     set("rate_target_ppm", 0.0);
+    set("rate_slew_ppm", TRACK_FORCE_RAMP_PPM);
     irq_meet((1 << IRQ_TRACK_LOST) | (1 << IRQ_LINK_DOWN),
              longint'(TRACK_FORCE_PPM / TRACK_FORCE_RAMP_PPM / N));
     start = cycle;
