@@ -158,7 +158,7 @@ figures come from the fixed seeds of that target.
 | PM-16-QAM slip links without the forcing, D = 0, 8, 16 and 32 (24 dB) | no symbol error in 205,760 symbols each (this version's run before cdc joined the chain, not run again with cdc) | background | `make -f dv/dv.mk test-long` |
 | four forced slips in PPM on a D = 9 link | pair phase right without a correction, no bit error after | bounded, counted | `make test` (cases, ppm_slips) |
 | PS-QPSK start at the CMA singularity, seeds 1 to 3 | one rebuild of y in each, link up 288, 368 and 408 clocks after the loss ends, no bit error in 600,000 bits after | link up | `make test` (cases, singularity) |
-| polarization-dependent loss of 30 dB stepped in on a live PM-QPSK link, 16 dB | fails with cdc in the chain, a known failure: no singularity rebuild, and the link leaves ACQ_UP straight for ACQ_TIMING 5,276 clocks after the step with one slip mark, where the run expects one rebuild of y and an exit through ACQ_CARRIER. Link up again 2,232 clocks after the loss ends, no bit error in 800,000 bits after, bit exact | link back | `make test` (cases, pdl_step) |
+| polarization-dependent loss of 30 dB stepped in on a live PM-QPSK link, 16 dB | fails, a known failure: no singularity rebuild, because tr's slide detector reports a false slide on the weakened vector 5,276 clocks after the step (Known issues) and the link leaves ACQ_UP straight for ACQ_TIMING with one slip mark, where the run expects one rebuild of y and an exit through ACQ_CARRIER. Link up again 2,232 clocks after the loss ends, no bit error in 800,000 bits after, bit exact | link back | `make test` (cases, pdl_step) |
 | acquisition near a polarization swap, every format on D = 0 and D = 16, and PPM from a 45 degree mix | link up in every case, bit exact | link up | `make test` (swap) |
 | a drop mark with no symbol dropped, forced in ACQ_SEARCH, PM-2-PPM-QPSK at 7.8 dB on a D = 0 link, seeds 8, 12 and 14 | one pair phase correction in each, link up 620, 620 and 2,412 clocks after the mark with 0, 0 and 1 assignment flips, bit exact | correction counted, link up by the second assignment flip | `make test` (cases, ppm_false_mark) |
 | switch into PS-QPSK after a carrier step to 2 GHz | no bit error in the frame after the switch | within target | `make test` (cases, offset_switch) |
@@ -187,10 +187,10 @@ figures come from the fixed seeds of that target.
 | wrong framer reports (single, paired, lasting) and re-anchoring on a link dropping at 3,000 ppm | one mismatch and no move for a single wrong report, two for a lasting shift, frames and beats equal to the model | as specified | `make test` (control, wrong_report; link, report_anchor) |
 | first framer report made ambiguous by a drop on the frame's first symbol | no link-up on it, link up on the next report, the next frame marked on its exact symbol | exact | `make test` (link, report_ambiguous) |
 | the rows of ctl's candidate table with an ambiguous report or candidate, on drops of a link at about 2,440 ppm: anchor on the candidate one symbol before the report's implied start, anchor on the implied start, two ambiguous reports, an ambiguous candidate met exactly, and an ambiguous report on the x prediction | the next frame marked on the start the table gives and on neither neighbour (no move for two ambiguous reports), one mismatch per report and none for the report that agrees with the prediction one symbol earlier, equal to the model, bit exact | as specified | `make test` (link, report_rows) |
-| tap snapshot read over APB against the model, every equalizer rule (PM-16-QAM, PS-QPSK D = 16, PPM D = 9), N = 8 and 64 | every one of the 36 words equal in 14 to 128 snapshots a run. The PM-16-QAM run at N = 8 fails with cdc in the chain, a known failure: none of its 128 snapshots shows a radius-directed step (14 CMA, 113 decision-directed), where the run wants all three rules. The N = 64 run shows all three (8, 3 and 17 snapshots) | equal | `make test` (readouts, tap_snapshot) |
+| tap snapshot read over APB against the model, every equalizer rule (PM-16-QAM, PS-QPSK D = 16, PPM D = 9), N = 8 and 64 | every one of the 36 words equal in 14 to 128 snapshots a run. The PM-16-QAM run at N = 8 fails, a known failure: none of its 128 snapshots shows a radius-directed step (14 CMA, 113 decision-directed), because the RDE phase lasts one clock at N = 8, where the run wants all three rules. The N = 64 run shows all three (8, 3 and 17 snapshots) | equal | `make test` (readouts, tap_snapshot) |
 | capture of the equalizer and cpe outputs from a random lane with a random shift | 3 x 4,096 words equal to the model at N = 8, and two captures at N = 64 (`test-long`, this version's run before cdc joined the chain, not run again with cdc) | equal | `make test` (readouts, capture_eq), `make -f dv/dv.mk test-long` |
 | interrupts: every cause set and cleared, and raised again in the clock of its clear where the bus can reach it | every cause set and cleared, ten of the 13 met by a clear in their event clock (the other three cannot be, see Known issues), irq_o equal to the register mirror in every one of 85,158 clocks, bit exact | equal | `make test` (readouts, interrupts) |
-| each of the ten causes that the link raises set, then raised again by an event in the first access clock of the W1C that clears it | the bit read back set and irq_o high after all ten meetings, irq_o equal to the register mirror in all 285,603 clocks, bit exact. The run fails with cdc in the chain, a known failure: after the rate is driven to 4,500 ppm and back the link is not up again within 20,000 clocks (OVERRUN raised 4,037 times and TRACK_LOST 228 times by the end) | bit stays set | `make test` (readouts, irq_again) |
+| each of the ten causes that the link raises set, then raised again by an event in the first access clock of the W1C that clears it | the bit read back set and irq_o high after all ten meetings, irq_o equal to the register mirror in all 45,448 clocks, bit exact | bit stays set | `make test` (readouts, irq_again) |
 | EVM windows, across a soft restart and under hold | equal to the model's sums | equal | `make test` (readouts, evm) |
 
 ### Verification
@@ -450,6 +450,23 @@ an Es/N0 at or above that of the BER target. Each entry says why.
 
 - `track_ramp` at N = 8 (known failure) loses one symbol without a report,
   as described under the limits of tr above.
+- `pdl_step` (known failure) steps a 30 dB loss into y on a live link. fe's
+  AGC then raises the y gains to their ceiling, y carries amplified noise
+  and the timing vectors weaken to 3.5 to 11 times their spread against the
+  slide rule's 4, so tr's slide detector can report a slide that did not
+  happen. In this run that comes 5,276 clocks after the step, before eq's
+  singularity guard acts, and the link falls to ACQ_TIMING instead of
+  leaving through ACQ_CARRIER. The slide is marked, the beats are flagged
+  not locked and the link comes back, so nothing reaches the FEC unflagged.
+  The weakness predates cdc: a closed-loop study of fe, cdc and tr lost the
+  track after such a step on 9 to 14 of 64 seeds with cdc and the predictor
+  and without them alike, and the version before cdc lost it after the
+  guard on 2 of 6 seeds of this run. A polarization that has lost its
+  signal is outside the operating range.
+- `tap_snapshot` of PM-16-QAM at N = 8 (known failure) wants a snapshot of
+  every equalizer rule, but the radius-directed rule runs only in
+  ACQ_CARRIER, which lasts one clock at N = 8, so snapshots 160 clocks apart
+  cannot see it. Every snapshot equals the model's taps.
 - tr's drops cannot be placed from the ports, so `report_rows` sets the
   symbol rate for about one drop per frame and waits for a drop that falls
   where a row needs it (within 400 drops, 2 to 25 reports on seed 1). A
