@@ -67,17 +67,24 @@ module tdr_cdc_fft
         .saturated_o(layer_saturated)
     );
 
-    // Saturation flag of the layer, aligned with the output
-    tdr_delay #(
-        .WIDTH(1),
-        .DEPTH(STAGES - PAIR_STAGES * (pair + 1)),
-        .RESET(1'b0)
-    ) u_saturated_delay (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .data_i(layer_saturated),
-        .data_o(saturated[pair])
-    );
+    // Saturation flag of the layer, one clock short of the output, because
+    // the OR of the layers is registered below
+    localparam int SATURATED_DEPTH = STAGES - PAIR_STAGES * (pair + 1) - 1;
+
+    if (SATURATED_DEPTH > 0) begin : g_saturated_delay
+      tdr_delay #(
+          .WIDTH(1),
+          .DEPTH(SATURATED_DEPTH),
+          .RESET(1'b0)
+      ) u_saturated_delay (
+          .clk_i (clk_i),
+          .rst_ni(rst_ni),
+          .data_i(layer_saturated),
+          .data_o(saturated[pair])
+      );
+    end else begin : g_saturated_wire
+      assign saturated[pair] = layer_saturated;
+    end
   end
 
   // Last pair, or the single last stage
@@ -115,6 +122,13 @@ module tdr_cdc_fft
     );
   end
 
-  assign saturated_o = |saturated;
+  // Saturation flag register
+  logic saturated_q;
+
+  always_ff @(posedge clk_i) begin
+    saturated_q <= |saturated;
+  end
+
+  assign saturated_o = saturated_q;
 
 endmodule
