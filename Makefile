@@ -153,6 +153,12 @@ SYNTH_KEEP_tr := tdr_tr_farrow tdr_sum_tree
 # register to the coefficient register.
 SYNTH_KEEP_foe := tdr_cpe_fourth tdr_foe_sum tdr_cpe_angle tdr_rotate_mult
 
+# cdc keeps its transforms and table products, built once for the four
+# transforms and the two polarizations, whose outputs are registers. The
+# butterflies, twiddle layers, delay lines and the coefficient tables are
+# flattened, so the wires between stages are timed from register to register.
+SYNTH_KEEP_cdc := tdr_cdc_fft tdr_cdc_product
+
 synth-full-%:
 	$(call run_synthesis,tdr_$*,$(call unit_params,$*,$(SYNTH_SIZE)),$(BUILD)/synth/$*,,0,$(if \
 	  $(SYNTH_KEEP_$*),0,1),,$(SYNTH_KEEP_$*))
