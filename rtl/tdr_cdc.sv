@@ -62,13 +62,14 @@ module tdr_cdc
 
   typedef smp_t [POLS-1:0][SAMPLES-1:0] beat_t;
 
-  // Coefficient tables
-  cdc_coef_t [POINTS-1:0] active;
+  // Coefficient tables, with an active copy for each polarization
+  cdc_coef_t [POLS-1:0][POINTS-1:0] active;
   logic swap_pending;
   logic swap_done;
 
   tdr_cdc_table #(
-      .POINTS(POINTS)
+      .POINTS(POINTS),
+      .COPIES(POLS)
   ) u_table (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -162,7 +163,7 @@ module tdr_cdc
     ) u_product (
         .clk_i      (clk_i),
         .data_i     (ordered),
-        .coef_i     (active),
+        .coef_i     (active[pol]),
         .data_o     (product),
         .saturated_o(product_saturated[pol])
     );

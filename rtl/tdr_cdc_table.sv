@@ -7,18 +7,19 @@
 module tdr_cdc_table
   import tdr_pkg::*;
 #(
-    parameter int POINTS = 32
+    parameter int POINTS = 32,
+    parameter int COPIES = 2
 ) (
-    input  logic                   clk_i,
+    input  logic                               clk_i,
     // The assertions' disable iff reads the reset as data, which is harmless
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                   rst_ni,
+    input  logic                               rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  cdc_req_t               req_i,
-    output cdc_coef_t [POINTS-1:0] active_o,
-    output cdc_coef_t              coef_o,
-    output logic                   swap_pending_o,
-    output logic                   swap_done_o
+    input  cdc_req_t                           req_i,
+    output cdc_coef_t [COPIES-1:0][POINTS-1:0] active_o,
+    output cdc_coef_t                          coef_o,
+    output logic                               swap_pending_o,
+    output logic                               swap_done_o
 );
 
   `include "tdr_assert.svh"
@@ -71,14 +72,15 @@ module tdr_cdc_table
   end
 
   // Tables. A write in the exchange clock lands in the new standby table.
-  table_t active_d;
-  table_t active_q;
+  // The active table has a copy for each polarization's product, because one
+  // flop per bit would drive both products. The copies are equal, so an
+  // attribute keeps them apart. The read port and the exchange use copy 0.
+  (* keep *) table_t [COPIES-1:0] active_q;
   table_t standby_d;
   table_t standby_q;
 
   always_comb begin
-    active_d  = pending_q ? standby_q : active_q;
-    standby_d = pending_q ? active_q : standby_q;
+    standby_d = pending_q ? active_q[0] : standby_q;
     if (req_i.write && in_range) begin
       standby_d[index] = req_i.data;
     end
@@ -86,10 +88,14 @@ module tdr_cdc_table
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q  <= ZERO_DISPERSION;
+      active_q  <= {COPIES{ZERO_DISPERSION}};
       standby_q <= ZERO_DISPERSION;
     end else begin
-      active_q  <= active_d;
+      for (int c = 0; c < COPIES; c++) begin
+        if (pending_q) begin
+          active_q[c] <= standby_q;
+        end
+      end
       standby_q <= standby_d;
     end
   end
@@ -105,7 +111,7 @@ module tdr_cdc_table
     end else if (req_i.read_standby) begin
       coef_q <= standby_q[index];
     end else begin
-      coef_q <= active_q[index];
+      coef_q <= active_q[0][index];
     end
   end
 
@@ -119,8 +125,9 @@ module tdr_cdc_table
   `TDR_ASSERT_KNOWN(a_coef_known, coef_o, clk_i, rst_ni)
   `TDR_ASSERT(a_pending_one_clock, pending_q |=> !pending_q, clk_i, rst_ni)
   `TDR_ASSERT(a_swap_accepted, (req_i.swap && !pending_q) |=> pending_q, clk_i, rst_ni)
-  `TDR_ASSERT(a_exchange, pending_q |=> (active_q == $past(standby_q)), clk_i, rst_ni)
-  `TDR_ASSERT(a_active_held, !pending_q |=> (active_q == $past(active_q)), clk_i, rst_ni)
+  `TDR_ASSERT(a_exchange, pending_q |=> (active_q[0] == $past(standby_q)), clk_i, rst_ni)
+  `TDR_ASSERT(a_active_held, !pending_q |=> (active_q[0] == $past(active_q[0])), clk_i, rst_ni)
+  `TDR_ASSERT(a_copies_equal, active_q == {COPIES{active_q[0]}}, clk_i, rst_ni)
   `TDR_ASSERT(a_done_after_exchange, pending_q |=> done_q, clk_i, rst_ni)
   `TDR_ASSERT(a_done_one_clock, done_q |=> !done_q, clk_i, rst_ni)
 
