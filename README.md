@@ -220,28 +220,34 @@ are timed from register to register:
 | tr | the Farrow interpolator and the adder trees | most of tr's cells; the Gardner detector, the preset with its CORDIC, the weight table and the slide detector pass the loop's sum, the preset's valid, the Farrow phase and the Farrow output between their ports without a register |
 | eq | the butterfly lanes and the error lanes | 83% of eq's cells, every output from a register; the rotators, the lead pick, the history, the adaptation and the delay lines have combinational ports |
 | foe | the fourth powers, the beat sums, the CORDIC and the rotator's multipliers | outputs from registers; the phase ramp reaches the table rotator's coefficient register through its fold, table read and signs |
+| cdc | the transforms and the table products | built once for the four transforms and the two polarizations, every output from a register; the butterflies, twiddle layers, delay lines and coefficient tables are flattened, so the wires between stages are timed from register to register |
 | every other unit | every module | |
 
 | unit | cells at N = 64 | worst estimated setup slack at 400 MHz, N = 64 (ps) | N = 8 (ps) | make target |
 |---|---|---|---|---|
-| fe | 1,495,928 | +9.0 | +24.0 | `make synth-full-fe`, `make synth-unit-fe` |
+| fe | 1,494,618 | +1.7 | +24.0 | `make synth-full-fe`, `make synth-unit-fe` |
+| cdc | 4,329,325 | -7.3 | not run | `make synth-full-cdc` |
 | tr | 1,096,753 | +0.1 | +13.0 | `make synth-full-tr`, `make synth-unit-tr` |
 | eq | 3,940,316 | +4.5 | +44.8 | `make synth-full-eq`, `make synth-unit-eq` |
 | pal | 65,463 | +9.9 | | `make synth-full-pal` |
-| foe | 750,896 | +4.4 | +4.5 | `make synth-full-foe`, `make synth-unit-foe` |
+| foe | 761,773 | +1.0 | +4.5 | `make synth-full-foe`, `make synth-unit-foe` |
 | cpe | 4,351,250 | +1.4 | not run on this version | `make synth-full-cpe`, `make synth-unit-cpe` |
 | det | 251,318 | +3.0 | | `make synth-full-det` |
 | dif | 10,201 | +2.8 | | `make synth-full-dif` |
 | ctl | 9,211 | +1.7 | +50.0 | `make synth-full-ctl`, `make synth-unit-ctl` |
-| mon | 59,844 | +12.0 | | `make synth-full-mon` |
-| csr | 1,889 | +560.7 | | `make synth-full-csr` |
+| mon | 59,844 | +11.8 | | `make synth-full-mon` |
+| csr | 2,395 | +2.4 | | `make synth-full-csr` |
 | top, units as black boxes | 10,386 | +349.0 | | `make synth-top` |
 
-Every N = 64 figure comes from a run on this version. The N = 8 column was
-not run again, so its figures are release 1.0's. Those units have the same
-RTL in this version, apart from eq's deeper history and lane spans and the
-latency constants that ctl takes from the package. cpe's RTL has changed
-since, and it has not been synthesized at N = 8 on this version.
+The N = 64 rows of fe, cdc, foe, mon and csr come from runs on this
+version, with cdc between fe and tr. The N = 64 rows of tr, eq, pal, cpe,
+det, dif, ctl and the top were not run again after cdc was put in the
+chain. Of those, tr (its predictor and valid rule), ctl (cdc's latency in
+its input latency) and the top (cdc in place) have RTL that has changed
+since their runs. The N = 8 column was not run again either, so its
+figures are release 1.0's. fe, tr, foe and ctl have changed since then, as
+has eq by its deeper history and lane spans, and cpe has not been
+synthesized at N = 8 on this version.
 
 `make pnr` lays out all eleven units one at a time from one configuration
 (`syn/config.mk`, with the few settings of a single unit in
@@ -330,16 +336,26 @@ an Es/N0 at or above that of the BER target. Each entry says why.
   3.5e-5 at N = 64 in the model's `predictor_frozen_word`, a known failure
   against its own bound of 5% of the uncompensated figure). This is a small
   phase error that the loop takes up like noise, not a lost symbol.
-- cdc was not synthesized at full size or laid out on this version
-  (`make synth-full-cdc`, `make pnr-cdc`), so its timing at 400 MHz and its
-  area are not established.
+- cdc misses 400 MHz at N = 64 by 7.3 ps in the synthesis estimate
+  (`make synth-full-cdc`, 4,329,325 cells). The worst path is a table
+  product's saturation register out to the product's border (`saturated_q`
+  to `saturated_o` in `tdr_cdc_product`), and the next misses by 6.0 ps on
+  the wire from a table product's output to the inverse transform's input
+  (`u_product/data_o` to `u_inverse/data_i`). Both run from a register to a
+  kept border with no logic between, so the miss comes from the share of
+  the period that the estimate gives each kept border rather than from
+  logic depth. cdc has not been laid out (`make pnr-cdc`),
+  which is where these paths would be settled. Its full-size run peaks at
+  11.8 GB.
 
 ### Timing margin
 
 - Timing at 400 MHz at N = 64 rests on the synthesis estimate, which moves
   by several picoseconds from run to run. Every unit synthesized on this
-  version meets it at N = 64 (cdc was not synthesized), but cpe by only 1.4 ps (`make synth-full-cpe`), and eq, tr and foe by
-  4.5, 0.1 and 4.4 ps, all within that spread, so these margins are not
+  version meets it at N = 64 except cdc, which misses it by 7.3 ps (see the
+  limits of the dispersion equalizer above). cpe meets it by only 1.4 ps
+  (`make synth-full-cpe`), and eq, tr, foe, fe and csr by 4.5, 0.1, 1.0,
+  1.7 and 2.4 ps, all within that spread, so these margins are not
   settled. Every module of cpe takes its inputs into registers and drives
   its outputs from registers, and the rotate tables that cpe reads register
   their own addresses, so the fold in front of a table ends on a flop just
@@ -353,8 +369,11 @@ an Es/N0 at or above that of the BER target. Each entry says why.
   regressor input from a miss of 0.4 ps on `last_y_q` to +22.1 ps, and
   eq's margin is left on a history row into an error lane's row register
   (`row_i` to `row_in_q`, `make synth-full-eq`). tr's margin is on a Farrow
-  weight register into its products and foe's on its rounded pair sums
-  into the beat-sum register.
+  weight register into its products. foe's is on a coefficient register of
+  the table rotator into its multipliers' border (`u_rotate/u_core/coef_q`
+  to `u_mult/sin_i`), fe's on a coefficient register into its projection
+  register and csr's on the coefficient word of its cdc registers (`coef_i`
+  to `coef_word_o` in `tdr_csr_cdc`).
 - cpe's full-size run peaks at 10.3 GB with every module kept, more than the
   8 GB budget of a unit run. This limits the flow, not the design.
 
