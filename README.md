@@ -231,7 +231,7 @@ are timed from register to register:
 |---|---|---|---|---|
 | fe | 1,494,618 | +1.7 | +24.0 | `make synth-full-fe`, `make synth-unit-fe` |
 | cdc | 4,329,325 | -7.3 | not run | `make synth-full-cdc` |
-| tr | 1,096,753 | +0.1 | +13.0 | `make synth-full-tr`, `make synth-unit-tr` |
+| tr | 1,100,373 | +0.1 | +13.0 | `make synth-full-tr`, `make synth-unit-tr` |
 | eq | 3,940,316 | +4.5 | +44.8 | `make synth-full-eq`, `make synth-unit-eq` |
 | pal | 65,463 | +9.9 | | `make synth-full-pal` |
 | foe | 761,773 | +1.0 | +4.5 | `make synth-full-foe`, `make synth-unit-foe` |
@@ -243,21 +243,20 @@ are timed from register to register:
 | csr | 2,395 | +2.4 | | `make synth-full-csr` |
 | top, units as black boxes | 10,386 | +349.0 | | `make synth-top` |
 
-The N = 64 rows of fe, cdc, foe, mon and csr come from runs on this
-version, with cdc between fe and tr. The N = 64 rows of tr, eq, pal, cpe,
-det, dif, ctl and the top were not run again after cdc was put in the
-chain. Of those, tr (its predictor and valid rule), ctl (cdc's latency in
-its input latency) and the top (cdc in place) have RTL that has changed
-since their runs. The N = 8 column was not run again either, so its
+The N = 64 rows of fe, cdc, tr, foe, mon and csr come from runs on this
+version, with cdc between fe and tr. The N = 64 rows of eq, pal, cpe, det,
+dif, ctl and the top were not run again after cdc was put in the chain. Of
+those, ctl (cdc's latency in its input latency) and the top (cdc in place)
+have RTL that has changed since their runs. The N = 8 column was not run again either, so its
 figures are release 1.0's. fe, tr, foe and ctl have changed since then, as
 has eq by its deeper history and lane spans, and cpe has not been
 synthesized at N = 8 on this version.
 
-`make pnr` lays out all eleven units one at a time from one configuration
+`make pnr` lays out the twelve units one at a time from one configuration
 (`syn/config.mk`, with the few settings of a single unit in
 `syn/units/<unit>.mk`) and one SDC (`syn/constraint.sdc`), then proves each
 routed netlist equal to its RTL. det, dif, pal, mon and ctl are laid out at
-N = 8 (csr has no N). eq, cpe, fe, tr and foe are laid out at N = 4, because
+N = 8 (csr has no N). eq, cpe, fe, tr, foe and cdc are laid out at N = 4, because
 at N = 8 each passes 40,000 cells by far (their layouts at N = 4 already
 place 60,000 to 613,000 cells). Timing is read at the slow (WC) and the fast
 (BC) corner on the routed design, and every input and output port has a
