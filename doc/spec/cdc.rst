@@ -20,8 +20,9 @@ latency, ``cdc_latency(N)`` in ``tdr_pkg``, for every table.
 
 In the receiver the unit sits between fe and tr. csr drives its table port,
 mon counts its events, and tr takes its valid mark and starts its preset,
-its loop and its lock timer only on valid beats. The ports below are the
-ones that integration uses, and tdr_top does not instantiate the unit yet.
+its loop and its lock timer only on valid beats. csr's registers CDC_CTRL,
+CDC_STATUS, CDC_INDEX, CDC_COEF and CDC_SWAP_COUNT give software the table
+port (the register map).
 
 All sums below are exact integer sums unless a rounding or a saturation is
 named. ``v >>> s`` is an arithmetic (floor) shift, ``rnd_s(v) = (v + 2^(s-1))
@@ -475,7 +476,9 @@ beat. While ``valid_o`` is low, ``x_o`` and ``y_o`` are zero and
 A soft restart does not reach cdc. The data, the valid marks, both tables
 and a pending swap stay as they are, because cdc holds no adaptive state and
 clearing its pipeline would feed tr blocks of zeros. Whatever fe marks
-after its own restart passes through cdc like any other beat.
+after its own restart passes through cdc like any other beat. The beats
+that cdc holds at the restart still come from input taken before it, and
+tr drops them (tr's specification, Valid beats).
 
 Status
 ------
