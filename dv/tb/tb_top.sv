@@ -298,6 +298,8 @@ module tb;
   int passed;
   int failed;
   int restart_quiet;
+  // PSLVERR that the mirror expects of a write that apb_transfer mirrors
+  bit mirror_error;
   bit restart_gap;
   longint command_cycle;
   int reset_hold;
@@ -545,7 +547,8 @@ module tb;
   // falling edge after PREADY, so a transfer started at once follows with no
   // idle clock between.
   task automatic apb_transfer(input bit write, input int addr, input int wdata,
-                              input strobe_t strobe, output int rdata, output bit error);
+                              input strobe_t strobe, output int rdata, output bit error,
+                              input bit mirror = 1'b0);
     int waited;
     longint expected;
     // A table read and a swap reach cdc in the first access clock
@@ -558,6 +561,8 @@ module tb;
     pstrb <= write ? strobe : '0;
     @(clock_done);
     penable <= 1'b1;
+    // The mirror takes a write in its second access clock, as csr does
+    if (mirror) mirror_error = bit'(tb_reg_write(addr, wdata, int'(strobe)));
     waited = 0;
     forever begin
       @(posedge clk);

@@ -283,6 +283,20 @@
     $display("%s: after the soft restart, link up %0d clocks after the CTRL write, tr locked at symbol %0d",
              test_name, cycles, lock);
     check(lock >= 0 && lock <= 16384, $sformatf("tr locks within 16384 symbols, took %0d", lock));
+
+    // A soft restart while tr is still acquiring timing. The first one is a
+    // plain CTRL write, so that STATUS is polled from its next transfer on.
+    restart_quiet = total_latency(N) + 64;
+    reg_write("CTRL", 32'h8);
+    start = cycle;
+    do begin
+      reg_read("STATUS", data);
+    end while (data[2:0] != 3'(ACQ_TIMING) && cycle - start < link_timeout);
+    check(data[2:0] == 3'(ACQ_TIMING), $sformatf("ACQ_TIMING reached after a soft restart, STATUS 0x%0x",
+                                                 data));
+    soft_restart();
+    wait_link_up(link_timeout, cycles);
+    check(cycles >= 0, "link up after a soft restart in ACQ_TIMING");
     wait_cycles(int'(2 * tb_link_stat("frame_len")) / N);
     tb_link_reset_counts();
     wait_cycles(3 * frame_len / N);
@@ -427,13 +441,10 @@
     @(clock_done);
     foreach (addrs[i]) begin
       if (writes[i]) begin
-        fork
-          apb_transfer(1'b1, addrs[i], words[i], 4'hf, data, error);
-          begin
-            @(clock_done);
-            expected = bit'(tb_reg_write(addrs[i], words[i], 15));
-          end
-        join
+        // One process drives the bus and steps the mirror, so that no
+        // transfer of the chain can start before the previous one ends
+        apb_transfer(1'b1, addrs[i], words[i], 4'hf, data, error, 1'b1);
+        expected = mirror_error;
         check(error == expected, $sformatf("PSLVERR %0d on write of 0x%03x in a chain", error,
                                            addrs[i]));
       end else begin
