@@ -1130,11 +1130,16 @@ is the one constant ``CDC_REACH_FRACTION`` in ``dv/tb/test_cdc.svh``.
    * - cdc_restart
      - PM-QPSK at 14 dB at the reach, a reset in traffic with CDC_COEF read
        in the first clock after it, the table loaded again, then a soft
-       restart with CDC_COEF read in the clock of the clear
+       restart with CDC_COEF read in the clock of the clear, and a second
+       soft restart while the state is ACQ_TIMING
      - the zero-dispersion table in both halves after reset and CDC_INDEX
        and CDC_SWAP_COUNT back to 0, both tables and the count kept by the
        soft restart, link up after each with the time printed and tr's lock
-       index within 16,384 symbols, BER within the target, model match
+       index within 16,384 symbols, BER within the target, model match. The
+       restart in ACQ_TIMING reaches the cover point
+       ``acquisition_cg.exit.timing_to_reset``, which the bring-up's own
+       restart no longer does because tr's first valid beat now comes after
+       it
      - CI, and at N = 64 in ``test-long``
    * - cdc_saturate
      - PM-QPSK at 14 dB, then the zero-dispersion table times 1.9 for 500
