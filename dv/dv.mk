@@ -377,10 +377,15 @@ ci-unit:
 COVERAGE_DIR := $(DV_BUILD)/coverage
 COVERAGE_BIN := $(COVERAGE_DIR)/obj/Vtb
 COVERAGE_LIB := $(COVERAGE_DIR)/libtb.a
-# The CI runs at the size of the coverage build
-COVERAGE_RUNS ?= $(foreach entry,$(TOP_RUNS) $(CONTROL_RUNS) $(QAM16_RUNS) $(FORMAT_RUNS) $(CASE_RUNS) $(SWAP_RUNS) \
-  $(SWITCH_CI_RUN) $(READOUT_RUNS) $(MONITOR_RUNS) $(CDC_RUNS),$(if \
-  $(filter $(TOP_SIZE),$(word 2,$(subst :, ,$(entry)))),$(entry)))
+# The CI runs at the size of the coverage build. cdc_contention is left
+# out: in the Verilator build its APB driver leaves PENABLE high without
+# PSEL from about clock 5,130 on (csr's enable_needs_select assertion), so
+# the transfers and the model part ways, while the same run passes in the
+# simulator of make test. The cause is not found yet (README, Known issues).
+COVERAGE_SKIP := cdc_contention:%
+COVERAGE_RUNS ?= $(filter-out $(COVERAGE_SKIP),$(foreach entry,$(TOP_RUNS) $(CONTROL_RUNS) $(QAM16_RUNS) \
+  $(FORMAT_RUNS) $(CASE_RUNS) $(SWAP_RUNS) $(SWITCH_CI_RUN) $(READOUT_RUNS) $(MONITOR_RUNS) $(CDC_RUNS),$(if \
+  $(filter $(TOP_SIZE),$(word 2,$(subst :, ,$(entry)))),$(entry))))
 VERILATOR_INCLUDE = $(shell verilator --getenv VERILATOR_ROOT)/include/vltstd
 COVERAGE_RUN_ARGS := +no_fatal +verilator+error+limit+1000000
 COVERAGE_REPORT := $(TDR_ROOT)/dv/coverage/report.py
