@@ -107,10 +107,10 @@ the test plan in `doc/test_plan.rst`.
 `make lint test elab coverage formal mutants` is the check that CI runs.
 `.ci/run` installs what it needs first and runs the six targets side by
 side, with each target's jobs sized from the machine's cores and coverage,
-the longest chain, started first. Before cdc joined the chain, this
-version took 13.3 minutes on the eight cores of the development machine
-with nothing else running. With cdc in the chain the time has not been
-measured. On two of the cores (`taskset -c 0,1`) release 1.0 took
+the longest chain, started first. With cdc in the chain it took
+35.5 minutes on the eight cores of the development machine, coverage
+being the longest at 35 minutes (13.3 minutes before cdc joined the
+chain). On two of the cores (`taskset -c 0,1`) release 1.0 took
 35.5 minutes, and this version was not timed there. `lint` lints the
 design at N = 4, 8 and 64 and the testbench, `test` runs the self-checking tests
 (`dv/dv.mk`), `elab` reads the design for latches, loops and undriven or
@@ -201,8 +201,8 @@ figures come from the fixed seeds of that target.
 | pal's pair phase on PM-2-PPM-QPSK slot pairs whose phase moves by one symbol without a mark, with slips 8 symbols apart, D = 8, N = 8, 4 and 64 | every beat equal to the model (1,658, 3,003 and 496 beats), 11, 18 and 4 pair phase corrections, no pair lost | bit exact, phase corrected | `make test` (unit, pal pair_phase) |
 | D4 decision: even parity and nearest point | proved at 3-bit components over all 256 points, parity and tie rule at 6 bits, bounded depth 3, which covers the two-stage pipeline | proved | `make formal` |
 | PS-QPSK decision against the rotated polarization rule | checked for every one of the 1,048,576 inputs at 5-bit components by exhaustive simulation, no error | no error | `make formal` |
-| line and branch coverage of the CI runs at N = 8 | 93.5% of lines (1,485 of 1,588) and 94.8% of branches (861 of 908), no exclusion. cdc is not in the chain yet, so its lines are not in these counts | 90% | `make coverage` |
-| cover points of the test plan | 256 of 259 reached in 100 runs. Not reached, with their reason in the known-failures list: the three causes that the bus cannot meet with a clear in their event clock (ARM_REFUSED, ARM_LATE, LOAD_DONE) | every point | `make coverage` |
+| line and branch coverage of the CI runs at N = 8 | 93.1% of lines (1,566 of 1,682) and 94.8% of branches (899 of 948), cdc included, no exclusion. cdc_contention is left out of the coverage runs (Known issues) | 90% | `make coverage` |
+| cover points of the test plan | 272 of 275 reached in 109 runs. Not reached, with their reason in the known-failures list: the three causes that the bus cannot meet with a clear in their event clock (ARM_REFUSED, ARM_LATE, LOAD_DONE) | every point | `make coverage` |
 | mutation table, 37 deliberate one-line test bugs, every one on a live line, 18 in control logic, six of them on cdc | 30 killed by their named tests, 5 equivalent (M39 on cdc proved on this version, M04, M08, M11 and M16 by earlier proofs on RTL that is the same or differs only in csr's reset value of the fine window), 2 waived | all caught | `make mutants`, and the proofs by `python3 dv/mutants/run_mutants.py run M39` (part of `make mutants-all`) |
 
 ### Synthesis and layout
@@ -485,6 +485,13 @@ an Es/N0 at or above that of the BER target. Each entry says why.
   every equalizer rule, but the radius-directed rule runs only in
   ACQ_CARRIER, which lasts one clock at N = 8, so snapshots 160 clocks apart
   cannot see it. Every snapshot equals the model's taps.
+- `cdc_contention` passes in `make test` but is left out of the coverage
+  runs. In the Verilator build its bus driver leaves PENABLE high without
+  PSEL from about clock 5,130 on, while the test loads a table after
+  link-up, so csr's APB assertion fires and the model and the design part
+  ways. A chain of writes driven from one process did not change it. The
+  cause was not found, and the cdc lines that only this run reaches are
+  counted as missed.
 - tr's drops cannot be placed from the ports, so `report_rows` sets the
   symbol rate for about one drop per frame and waits for a drop that falls
   where a row needs it (within 400 drops, 2 to 25 reports on seed 1). A
