@@ -203,9 +203,13 @@ Interrupt
 ~~~~~~~~~
 
 ``irq_o`` is a level that is high when, and only when, some bit is set in
-both IRQ_STATUS and IRQ_ENABLE. A cause sets its bit in the clock after the
-event. The interface specification (Where requests meet) gives the outcome
-when an event and a W1C write meet on one bit.
+both IRQ_STATUS and IRQ_ENABLE. A cause sets its bit in the clock after
+ctl's status pulse for it (or the edge of its status level), and the pulse
+comes a clock after its own cause (control unit specification, Status). An
+arm outcome therefore shows in IRQ_STATUS and on ``irq_o`` two clocks after
+the CTRL write's second access clock, and REPORT_MISMATCH six clocks after
+``frame_valid_i``. The interface specification (Where requests meet) gives
+the outcome when an event and a W1C write meet on one bit.
 
 .. list-table:: Interrupt causes
    :header-rows: 1
@@ -215,7 +219,7 @@ when an event and a W1C write meet on one bit.
      - set when
    * - 0
      - ARM_REFUSED
-     - an arm or a load-now is refused
+     - an arm or a load-now is refused for any reason but lateness
    * - 1
      - ARM_LATE
      - an arm is refused as late
@@ -239,7 +243,8 @@ when an event and a W1C write meet on one bit.
      - the state leaves ACQ_UP
    * - 8
      - LOS
-     - loss of signal rises
+     - loss of signal rises. STATUS.LOS follows fe's loss-of-signal flag by
+       one clock, and the cause is set one clock after that.
    * - 9
      - REPORT_MISMATCH
      - a framer report disagreed with the prediction
@@ -276,6 +281,11 @@ by more than the lock step from one block to the next near the Rs/8 edge.
 EQ_CONVERGE_THRESHOLD lies between the filtered modulus error of a converged
 PM-QPSK equalizer near the sensitivity limit (about 12,500) and that of two
 fully mixed polarizations (16,384).
+
+The link tests run the equalizer at the reset EQ_MU_SHIFT of 7 and
+EQ_BLOCK_LOG2 of 2. An EQ_BLOCK_LOG2 of 0 makes the step noisy and is not
+recommended. With it and the reset step, PM-QPSK at 20 dB shows symbol
+errors.
 
 .. list-table::
    :header-rows: 1
@@ -876,7 +886,9 @@ After reset the units run the reset values, and acquisition starts by itself.
 A typical bring-up on a different link:
 
 1. Write the link settings and the shadow set for the far end's format.
-2. Write CTRL.SOFT_RESTART, so the link settings take effect.
+2. Write CTRL.SOFT_RESTART, so the link settings take effect. A load-now
+   does not restart acquisition, so after the loops have run on other
+   settings this restart comes first, even when only the shadow set changes.
 3. Write CTRL.LOAD_NOW while STATUS.LINK_UP is low, and wait for LINK_UP.
 4. To switch format on the live link, write the new shadow set, read
    FRAME.NEXT_FRAME, write ARM_FRAME with a frame far enough ahead, and write

@@ -301,7 +301,7 @@ slips (index and direction, ``SLIP_HISTORY``) for it in a history that a soft
 restart or reset empties. At the specified rate offset of at most 50 ppm tr
 slips at most once in 20,000 symbols, so eight slips cover a report window of
 160,000 symbols. Software must keep N * K at or below that (report_delay up
-to 2,403 clocks at N = 64, where L_OUT is 96).
+to 2,372 clocks at N = 64, where L_OUT is 127).
 
 The report looks into the history in clock t + 1, where it holds the last
 eight slips of the beats processed up to and including clock t. The slips of
@@ -320,11 +320,11 @@ the second time since the entry was recorded. So an entry stays at least
 after P on a link that has not slipped for about an hour and a half at the
 full symbol rate.
 
-Example (N = 8, K = 159, frame length 16384): a report of frame 7 at lane 3
-arrives while ctl processes the beat with S = 80000, so P = 80000 - 1272 + 3 =
-78731. A drop at index 79600 and an insert at 79700 are in the history and
+Example (N = 8, K = 174, frame length 16384): a report of frame 7 at lane 3
+arrives while ctl processes the beat with S = 80000, so P = 80000 - 1392 + 3 =
+78611. A drop at index 79600 and an insert at 79700 are in the history and
 the beats of the next three clocks carry no slip, so frame 8 is expected at
-78731 + 16384 + 1 - 1 = 95115.
+78611 + 16384 + 1 - 1 = 94995.
 
 Ambiguous reports
 ~~~~~~~~~~~~~~~~~
@@ -376,8 +376,8 @@ start in the latency window. Software must therefore program
 
     frame_len >= N * (R + total_latency(N) + 4)
 
-For example, with R = 16 and the total latency of 175 clocks at N = 8 that
-is 1,560 symbols, and with 145 clocks at N = 64 it is 10,560 symbols. A
+For example, with R = 16 and the total latency of 197 clocks at N = 8 that
+is 1,736 symbols, and with 177 clocks at N = 64 it is 12,608 symbols. A
 shorter frame is not refused, but marks and commits after it are unspecified
 until two reports in a row agree with each other.
 

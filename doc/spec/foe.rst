@@ -48,7 +48,9 @@ Field             Bits  Meaning
 ``block_log2``    4     block length is 2^block_log2 valid beats (1 to 32768),
                         reset 11 - log2 N (2,048 symbols)
 ``lo_enable``     1     the LO integrator runs when set, and holds otherwise
-``lo_shift``      4     LO integrator gain is 2^-lo_shift
+``lo_shift``      4     LO integrator gain is 2^-lo_shift, reset 8. Use 4 to
+                        15, because smaller values let the word carry the
+                        offset past the Rs/8 edge.
 ``lo_slew``       16    slew limit of the LO word in 2^-14 word LSB per clock,
                         reset 0 (no limit)
 ================  ====  ========================================================

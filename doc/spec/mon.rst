@@ -258,7 +258,7 @@ count therefore equals ctl's index.
 
 Each tap lags the eq input by a fixed number of clocks: ``eq_latency(N)``
 for the eq tap, and the sum of the eq, pal, foe and cpe latencies for the
-cpe tap (120 clocks at N = 8). SYM_COUNT gives the index on the eq input, so
+cpe tap (151 clocks at N = 8). SYM_COUNT gives the index on the eq input, so
 an index up to N times that lag behind SYM_COUNT has not yet reached the
 tap and is still accepted.
 

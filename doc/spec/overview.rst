@@ -334,5 +334,11 @@ the low bits:
    * - 5:3
      - format of the last lane of the beat
 
+The equalizer may still be settling when the link comes up, because
+acquisition can leave ACQ_EQUALIZE on a fresh foe lock before eq has
+converged (control unit specification). For about 500 clocks after link-up
+the output can then carry more errors than the BER target with the not
+locked bit clear.
+
 ``m_axis_tvalid`` is high for each beat that carries data. There is no
 ``tready``, because the line cannot stall.

@@ -144,7 +144,11 @@ tr's repeat of that pair's x, so both decide to the quadrants the decoder
 already holds. A drop costs up to two errors. The y half of pair
 ``s - D + 1`` is decoded against the erased pair, which already holds that
 same y symbol, and the x half of pair s against the x symbol before the
-dropped one. With D = 0 only the second one remains.
+dropped one. With D = 0 only the second one remains. These counts assume
+that the symbols next to the slip are decided right. In PM-16-QAM and
+128-SP-QAM the equalizer's taps reach across the slip and distort the
+symbols within two positions of it, so a slip there can cost up to eight
+errors.
 
 For example, at D = 8 with a drop marked at s = 100, pairs 93 to 99 read y
 from 100 to 106 (one behind the normal 101 to 107), pair 92 is erased, and

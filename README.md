@@ -162,7 +162,7 @@ figures come from the fixed seeds of that target.
 | acquisition near a polarization swap, every format on D = 0 and D = 16, and PPM from a 45 degree mix | link up in every case, bit exact | link up | `make test` (swap) |
 | a drop mark with no symbol dropped, forced in ACQ_SEARCH, PM-2-PPM-QPSK at 7.8 dB on a D = 0 link, seeds 8, 12 and 14 | one pair phase correction in each, link up 620, 620 and 2,412 clocks after the mark with 0, 0 and 1 assignment flips, bit exact | correction counted, link up by the second assignment flip | `make test` (cases, ppm_false_mark) |
 | switch into PS-QPSK after a carrier step to 2 GHz | no bit error in the frame after the switch | within target | `make test` (cases, offset_switch) |
-| carrier offset drifting at 1e-6 Rs per symbol through the Rs/8 edge, N = 8 and N = 64 | every FREQ read within 660 and 971 units of the true offset (half the alias spacing is 8,192), BER 1.5e-5 at N = 64 | no alias | `make test` (top, offset_edge; readouts, offset_drift) |
+| carrier offset drifting at 1e-6 Rs per symbol through the Rs/8 edge, N = 8 and N = 64, outside the operating range at twice its drift (Known issues) | every FREQ read within 660 and 971 units of the true offset (half the alias spacing is 8,192), BER 1.5e-5 at N = 64 | no alias | `make test` (top, offset_edge; readouts, offset_drift) |
 | configuration commit at N = 8 on every start lane | first symbol of the armed frame, latency 197.497 to 197.504 clocks | exact, latency unchanged | `make test` (control, commit) |
 | switches among all five formats at N = 8 on a D = 9 link, into and out of PPM on odd lanes, and the ten pairs that complete the 20 | each on the first symbol of its frame, latency 197.498 to 197.502 clocks, no bit error in the frame after. In the exact-lane run of seed 1 two switches (PM-QPSK to PPM and PPM to PS-QPSK) committed on lanes 2 and 4 where lanes 1 and 3 were aimed at, so that run failed. The testbench has since changed that run's aim, and no run with the new aim is in these results | exact | `make test` (qam16, cases) |
 | format switches at N = 64, all 20 ordered pairs, D = 8 and 32, four lane offsets together reaching 53 of the 64 lanes, and with a forced slip between every arm and commit | 20 of 20 exact in each of seeds 1 to 5, latency 145.000 clocks, and 144.994 to 145.006 with a slip between arm and commit, no bit error in the frame after (this version's run before cdc joined the chain, not run again with cdc) | all 20 exact | `make -f dv/dv.mk accept-switch` |
@@ -178,7 +178,7 @@ figures come from the fixed seeds of that target.
 |---|---|---|---|
 | timing at N = 64 with cdc in place (zero-dispersion table), random sampling phase, rate ramping across +/-50 ppm, 9.3 dB, 3 seeds | within 0.15 symbol from symbol 9,024 on (readouts come about 1,300 symbols apart), RMS error 0.0141, 0.0121 and 0.0154 symbol, no slip in 10^6 symbols. Not run at the reach | 16,384 symbols, 0.02 symbol, no slip | `make -f dv/dv.mk accept-timing` |
 | PM-2-PPM-QPSK held up for 10^6 symbols near the threshold (7.8 dB, D = 0, use-case impairments), N = 8, seeds 1 and 7 | no slip counted or marked in 125,012 clocks with the link up, TR_TRACK_LOST clear and STATUS in ACQ_UP in all 15,625 reads, distance 0 to +1 symbol (settled -0.037 and -0.001), BER 3.48e-3 and 3.61e-3 over 3,000,288 bits, bit exact | no slip and no track loss | `make test` (link, threshold_track) |
-| rate ramp of 0.05 ppm per symbol to 1,500 ppm at N = 64, ten times steeper than tr's loop follows, 18 dB | 26 drops marked, every sent symbol accounted for by the marks (distance 0 to +2 symbols, settled distance +0.006 symbol from its start), TR_TRACK_LOST and its interrupt, state back to ACQ_TIMING only, link back 1,372 clocks after, no bit error, bit exact | every symbol counted, link back | `make test` (link, track_ramp) |
+| rate ramp of 0.05 ppm per symbol to 1,500 ppm at N = 64, ten times steeper than tr's loop follows, 18 dB | 26 drops marked, and on seed 1 every sent symbol accounted for by the marks (distance 0 to +2 symbols, settled distance +0.006 symbol from its start), TR_TRACK_LOST and its interrupt, state back to ACQ_TIMING only, link back 1,372 clocks after, no bit error, bit exact | every symbol counted, link back | `make test` (link, track_ramp) |
 | the same ramp scaled by (64/N)^2 at N = 16, 8 and 4 (0.8, 3.2 and 12.8 ppm per symbol), 18 dB | 6, 3 and 1 drops marked, distance -1 to +1, 0 to +3 and 0 to +2 symbols, settled distance -0.001, +1.015 and +0.030 symbols from its start, no bit error after, bit exact; TR_TRACK_LOST at every N. At N = 8 the settled distance moves by 1.015 symbols, so one symbol at the onset is lost without a mark (known failure) | every symbol counted, link back | `make test` (link, track_ramp) |
 | forcing at 4,500 ppm at N = 64, 18 dB | 1,658 drops and 42 inserts marked, distance -2 to +1 symbols (settled -0.004), lock and track lost, link back after the forcing with BER 3.6e-4, bit exact (this version's run before cdc joined the chain, not run again with cdc) | every symbol counted, link back | `make -f dv/dv.mk test-long` (track_force) |
 | forcing at 4,500 ppm at N = 16, 8 and 4 (0.05 ppm per symbol), 18 dB | 215 drops and 4 inserts, 170 drops and 150 drops marked, distance -1 to +1, 0 to +2 and 0 to +2 symbols (settled +0.001, +0.006 and +0.014), lock and track lost, no bit error after, bit exact | every symbol counted, link back | `make test` (link, track_force) |
@@ -319,8 +319,10 @@ the checks that were not run. None of them hands wrong or lost data to the
 FEC without a flag, or stalls the link, while the input stays inside the
 operating range of the specification: a symbol-rate offset of at most
 50 ppm that moves like the use case's Doppler ramp (about 1e-4 ppm per
-symbol), a carrier offset within 2.5 GHz that drifts rather than steps, and
-an Es/N0 at or above that of the BER target. Each entry says why.
+symbol), a carrier offset within 2.5 GHz that does not step and drifts by
+at most 5e-7 Rs per symbol (about 3.3e14 Hz/s at 25.6 GBd, far beyond any
+Doppler drift), and an Es/N0 at or above that of the BER target. Each entry
+says why.
 
 ### Limits of the dispersion equalizer
 
@@ -394,7 +396,7 @@ an Es/N0 at or above that of the BER target. Each entry says why.
   4,500 ppm at 12 dB and below and on the ramp at 9.3 dB, because they come
   one every few dozen beats (`make -f dv/model/model.mk track-study`).
   The onset of a ramp far steeper than the loop follows can still lose a
-  symbol without a report at N = 8, when the first slide is over within the
+  symbol without a report at every N, when the first slide is over within the
   span of the detector's average. `track_ramp` at N = 8 (3.2 ppm per symbol
   to 1,500 ppm, 64 times the steepest ramp the loop holds in its window)
   settles one symbol from its start. With cdc in the chain three drops are
