@@ -611,6 +611,23 @@ accept-timing:
 	$(call run_list,accept-timing,timing_lock:64:1:$(ACCEPT_TIMING_ARGS) \
 	  timing_lock:64:2:$(ACCEPT_TIMING_ARGS) timing_lock:64:3:$(ACCEPT_TIMING_ARGS))
 
+# The same at N = 8 on four seeds at 11 dB and 9.3 dB, outside CI. N = 8
+# misses the 0.02 symbol of the check, so the target fails while that limit
+# stands. Each run's RMS line is printed at the end.
+ACCEPT_TIMING_N8_DB ?= 11 9.3
+ACCEPT_TIMING_N8_SEEDS ?= 1 2 3 4
+ACCEPT_TIMING_N8_RUNS := $(foreach db,$(ACCEPT_TIMING_N8_DB),$(foreach seed,$(ACCEPT_TIMING_N8_SEEDS), \
+  timing_lock:8:$(seed):+esn0_db=$(db)))
+
+.PHONY: accept-timing-n8
+
+accept-timing-n8:
+	$(call run_list,accept-timing-n8,$(ACCEPT_TIMING_N8_RUNS)); status=$$?; \
+	for db in $(ACCEPT_TIMING_N8_DB); do for seed in $(ACCEPT_TIMING_N8_SEEDS); do \
+	  log=$(DV_BUILD)/logs/timing_lock_n8_s$${seed}esn0_db$$(echo $$db | tr -dc '0-9').log; \
+	  echo "seed $$seed, $$db dB: $$(grep -h 'RMS' $$log | grep -v 'check failed' || echo "no RMS line in $$log")"; \
+	done; done; exit $$status
+
 # Format switches on a live link at N = 64: all 20 ordered pairs in each run,
 # the four lane offsets together reach every lane, and D = 8 and 32 put the y
 # boundary in the same beat or the next depending on the lane. Then slips

@@ -121,9 +121,9 @@ test.
 The other targets are `make mutants-all` (the whole mutant table, equivalence
 proofs included), `make synth`, `make synth-units`, `make pnr`, the gate-level
 runs `make gls` and `make gls-xstart`, the long acceptance runs in `dv/dv.mk`
-(`accept-ber`, `accept-phase`, `accept-timing`, `accept-switch`,
-`test-long`), and two studies of the model, the PM-16-QAM loss study
-(`make -f dv/model/model.mk loss-study`) and the slip accounting beyond tr's
+(`accept-ber`, `accept-phase`, `accept-timing`, `accept-timing-n8`,
+`accept-switch`, `test-long`), and two studies of the model, the PM-16-QAM
+loss study (`make -f dv/model/model.mk loss-study`) and the slip accounting beyond tr's
 tracking range (`make -f dv/model/model.mk track-study`). Everything that
 names the synthesis, layout, simulation and equivalence tools, with their
 versions, is in `tools/` (`tools/README.rst`).
@@ -177,6 +177,7 @@ figures come from the fixed seeds of that target.
 | figure | result | target | make target |
 |---|---|---|---|
 | timing at N = 64 with cdc in place (zero-dispersion table), random sampling phase, rate ramping across +/-50 ppm, 9.3 dB, 3 seeds | within 0.15 symbol from symbol 9,024 on (readouts come about 1,300 symbols apart), RMS error 0.0141, 0.0121 and 0.0154 symbol, no slip in 10^6 symbols. Not run at the reach | 16,384 symbols, 0.02 symbol, no slip | `make -f dv/dv.mk accept-timing` |
+| timing at N = 8, the same test: random sampling phase, no carrier offset or phase noise, rate starting at random within +/-50 ppm and ramping between -50 and +50 ppm at 2e-4 ppm per symbol, 10^6 symbols, 4 seeds at 11 and 9.3 dB. TR_PHASE and its index are read every 20 clocks against the channel's sampling times, and the RMS is taken about the mean over the second half of the readouts | RMS error 0.0314, 0.0298, 0.0315 and 0.0299 symbol at 11 dB and 0.0385, 0.0361, 0.0384 and 0.0360 at 9.3 dB, so every run fails the RMS check (Known issues). Within 0.15 symbol from symbol 1,368 on, except seed 1 at 9.3 dB, where a readout leaves that bound until symbol 85,208. No slip in 10^6 symbols, bit exact | 16,384 symbols, 0.02 symbol, no slip | `make -f dv/dv.mk accept-timing-n8` |
 | PM-2-PPM-QPSK held up for 10^6 symbols near the threshold (7.8 dB, D = 0, use-case impairments), N = 8, seeds 1 and 7 | no slip counted or marked in 125,012 clocks with the link up, TR_TRACK_LOST clear and STATUS in ACQ_UP in all 15,625 reads, distance 0 to +1 symbol (settled -0.037 and -0.001), BER 3.48e-3 and 3.61e-3 over 3,000,288 bits, bit exact | no slip and no track loss | `make test` (link, threshold_track) |
 | rate ramp of 0.05 ppm per symbol to 1,500 ppm at N = 64, ten times steeper than tr's loop follows, 18 dB | 26 drops marked, and on seed 1 every sent symbol accounted for by the marks (distance 0 to +2 symbols, settled distance +0.006 symbol from its start), TR_TRACK_LOST and its interrupt, state back to ACQ_TIMING only, link back 1,372 clocks after, no bit error, bit exact | every symbol counted, link back | `make test` (link, track_ramp) |
 | the same ramp scaled by (64/N)^2 at N = 16, 8 and 4 (0.8, 3.2 and 12.8 ppm per symbol), 18 dB | 6, 3 and 1 drops marked, distance -1 to +1, 0 to +3 and 0 to +2 symbols, settled distance -0.001, +1.015 and +0.030 symbols from its start, no bit error after, bit exact; TR_TRACK_LOST at every N. At N = 8 the settled distance moves by 1.015 symbols, so one symbol at the onset is lost without a mark (known failure) | every symbol counted, link back | `make test` (link, track_ramp) |
@@ -415,12 +416,14 @@ says why.
   this adds grows as N falls. It affects only the preset at acquisition,
   while every output beat is flagged not locked, after which the loop pulls
   in. Its size was not measured.
-- At N = 8 the steady RMS timing error is 0.030 symbol at 11 dB (0.037 at
-  9.3 dB) against 0.02, which the use case sets at N = 64 and which is met
-  there. A lower tracking bandwidth meets 0.02 at N = 8 but no longer
-  follows the testbench's forced-slip ramp. This is a performance figure of
-  the layout size, and the BER crossings at N = 8 stay within 0.05 dB of
-  the double chain.
+- At N = 8 the steady RMS timing error is 0.0298 to 0.0315 symbol at 11 dB
+  and 0.0360 to 0.0385 at 9.3 dB on four seeds
+  (`make -f dv/dv.mk accept-timing-n8`, which fails on it). The target is
+  0.02, which the use case sets at N = 64 and which is met there. A lower
+  tracking bandwidth meets 0.02 at N = 8 but no longer follows the
+  testbench's forced-slip ramp. This is a performance figure of the layout
+  size, and the BER crossings at N = 8 stay within 0.05 dB of the double
+  chain.
 - eq's convergence flag is noise-bound in the 16-point formats near 16 dB,
   so ACQ_EQUALIZE also ends on a fresh foe lock. foe restarts its lock count
   at every block with an ACQ_TIMING beat, so a fresh lock always comes. All
@@ -517,7 +520,8 @@ says why.
   but their proofs did not finish within 40 minutes.
 - The acceptance runs (`accept-ber`, `accept-phase`, `accept-timing`,
   `accept-switch`) and `test-long` run outside CI, on one seed per format
-  or link. `accept-timing` ran on this version with cdc in the chain.
+  or link. `accept-timing` and `accept-timing-n8` ran on this version with
+  cdc in the chain.
   `accept-ber`, `accept-phase`, `accept-switch` and `test-long` last ran on
   the version before cdc joined the chain and were not run again.
   The RTL run of `accept-ber` draws its own channel, so it shows bit
