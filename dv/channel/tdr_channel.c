@@ -318,6 +318,7 @@ void chan_line_beat(chan_line_t *line, int sym_per_clk, uint32_t synth_word, int
   double sigma = sqrt(0.5 * noise_variance(line));
   double phase_sigma = sqrt(2.0 * M_PI * line->linewidth * sample_period);
   double pdl_gain = pow(10.0, -line->pdl_db / 20.0);
+  double tx_gain_y = pow(10.0, -line->tx_loss_y_db / 20.0);
   line->last_sample_period = sample_period;
 
   for (int n = 0; n < 2 * sym_per_clk; n++) {
@@ -371,6 +372,7 @@ void chan_line_beat(chan_line_t *line, int sym_per_clk, uint32_t synth_word, int
       }
     }
 
+    sy *= tx_gain_y;
     double complex rotation = cexp(I * (line->carrier_phase + line->noise_phase));
     double complex rx = rotation * (line->jones[0][0] * sx + line->jones[0][1] * sy);
     double complex ry = rotation * (line->jones[1][0] * sx + line->jones[1][1] * sy);

@@ -169,6 +169,8 @@ typedef struct {
   double pdl_db;
   double sop_rate;
   double sop_start;
+  /* Loss of the transmitted y field in dB, ahead of the Jones matrix */
+  double tx_loss_y_db;
   /* Accumulated chromatic dispersion in ps/nm, around the LO frequency of LO word 0 */
   double dispersion_ps_nm;
   double adc_rms;

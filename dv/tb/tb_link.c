@@ -177,6 +177,7 @@ int tb_link_set(const char *name, double value) {
   else if (!strcmp(name, "pdl_db")) line->pdl_db = value;
   else if (!strcmp(name, "sop_rate")) line->sop_rate = value;
   else if (!strcmp(name, "sop_start")) line->sop_start = value;
+  else if (!strcmp(name, "tx_loss_y_db")) line->tx_loss_y_db = value;
   else if (!strcmp(name, "dispersion")) line->dispersion_ps_nm = value;
   else if (!strcmp(name, "adc_rms")) line->adc_rms = value;
   else if (!strcmp(name, "start_phase")) line->start_phase = value;
