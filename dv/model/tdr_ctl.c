@@ -59,6 +59,10 @@ struct tdr_ctl {
   int foe_unlocked;
   /* Clocks with cpe locked in ACQ_CARRIER or ACQ_SEARCH since the last flip, up to H */
   uint32_t pair_timer;
+  /* Clocks in ACQ_EQUALIZE, ACQ_CARRIER and ACQ_SEARCH before this one, and
+     the initial set that eq takes at the next escape */
+  uint64_t acquire_timer;
+  int rotated;
 
   /* Generations */
   tdr_gen_cfg_t pending;
@@ -101,6 +105,8 @@ void tdr_ctl_reset(tdr_ctl_t *ctl, const tdr_gen_cfg_t *shadow)
   ctl->active_format = TDR_FMT_PM_QPSK;
   ctl->foe_unlocked = 0;
   ctl->pair_timer = 0;
+  ctl->acquire_timer = 0;
+  ctl->rotated = 0;
   memset(&ctl->pending, 0, sizeof(ctl->pending));
   memset(&ctl->active, 0, sizeof(ctl->active));
   ctl->arm_pending = 0;
@@ -318,12 +324,21 @@ void tdr_ctl_step(tdr_ctl_t *ctl, const tdr_ctl_in_t *in)
   int flip = 0;
   int track_state = state == TDR_ACQ_EQUALIZE || state == TDR_ACQ_CARRIER ||
                     state == TDR_ACQ_SEARCH || state == TDR_ACQ_UP;
+  int acquiring = state == TDR_ACQ_EQUALIZE || state == TDR_ACQ_CARRIER || state == TDR_ACQ_SEARCH;
+  /* An acquisition still down after 16 search timeouts restarts eq */
+  uint64_t escape_limit = (uint64_t)in->link.flip_timeout * 16u;
+  int escaped = 0;
+  int escape = acquiring && in->link.flip_timeout != 0 && ctl->acquire_timer + 1 == escape_limit &&
+               !search_anchor;
   if (restart) {
     acq = TDR_ACQ_RESET;
   } else if (in->fe_los && state != TDR_ACQ_RESET) {
     acq = TDR_ACQ_RESET;
   } else if (in->tr_track_lost && track_state) {
     acq = TDR_ACQ_TIMING;
+  } else if (escape) {
+    acq = TDR_ACQ_TIMING;
+    escaped = 1;
   } else if (in->eq_singular &&
              (state == TDR_ACQ_CARRIER || state == TDR_ACQ_SEARCH || state == TDR_ACQ_UP)) {
     acq = TDR_ACQ_CARRIER;
@@ -375,6 +390,16 @@ void tdr_ctl_step(tdr_ctl_t *ctl, const tdr_ctl_in_t *in)
   }
   ctl->search_timer =
       (state == TDR_ACQ_SEARCH && acq == TDR_ACQ_SEARCH && !report_seen) ? ctl->search_timer + 1 : 0;
+  int acquiring_next = acq == TDR_ACQ_EQUALIZE || acq == TDR_ACQ_CARRIER || acq == TDR_ACQ_SEARCH;
+  ctl->acquire_timer = acquiring && acquiring_next ? ctl->acquire_timer + 1 : 0;
+
+  /* The start bit goes beside the sideband of this beat, then moves */
+  next.start_rotated = restart ? 0 : ctl->rotated;
+  if (acq == TDR_ACQ_RESET) {
+    ctl->rotated = 0;
+  } else if (escaped) {
+    ctl->rotated ^= 1;
+  }
   int link_up = state == TDR_ACQ_UP && acq == TDR_ACQ_UP;
   int leaves_up = state == TDR_ACQ_UP && acq != TDR_ACQ_UP;
   int los_exit = in->fe_los && state != TDR_ACQ_RESET;

@@ -98,6 +98,10 @@ struct tdr_eq {
   unsigned counter;
   int step1_valid;
   int step1_shift;
+  /* The block of each step stage ended on a gradient, so its test counts */
+  int step1_counts;
+  int step2_counts;
+  int step3_counts;
   tap_acc_t step1_sum;
   int step2_valid;
   tap_acc_t step2_sum;
@@ -105,6 +109,7 @@ struct tdr_eq {
   int step3_valid;
   tap_acc_t step3_delta;
   int hold_q;
+  int rotated_q;
 
   /* Rules of the rows in the accumulator and in each step stage, one bit per rule */
   unsigned acc_rules;
@@ -157,6 +162,20 @@ static void eq_initial_taps(tap_acc_t master)
   }
 }
 
+/* The same lowpass over sqrt(2) through a 45-degree rotation, all real */
+static void eq_rotated_taps(tap_acc_t master)
+{
+  static const int32_t rotated[TDR_TAPS] = {117090, -316459, -124674, 974993, 1663919,
+                                            974993, -124674, -316459, 117090};
+  memset(master, 0, sizeof(tap_acc_t));
+  for (int j = 0; j < TDR_TAPS; j++) {
+    master[XX][j][0] = (tdr_acc_t)rotated[j];
+    master[XY][j][0] = (tdr_acc_t)rotated[j];
+    master[YX][j][0] = -(tdr_acc_t)rotated[j];
+    master[YY][j][0] = (tdr_acc_t)rotated[j];
+  }
+}
+
 static tdr_num_t eq_filter_tap(tdr_acc_t master)
 {
   return (tdr_num_t)TDR_SHR(master, EQ_MASTER_FRACTION);
@@ -202,6 +221,9 @@ void tdr_eq_reset(tdr_eq_t *eq)
   eq->step2_valid = 0;
   eq->step2_shift = 0;
   eq->step3_valid = 0;
+  eq->step1_counts = 0;
+  eq->step2_counts = 0;
+  eq->step3_counts = 0;
   eq->acc_rules = 0;
   eq->step1_rules = 0;
   eq->step2_rules = 0;
@@ -209,6 +231,7 @@ void tdr_eq_reset(tdr_eq_t *eq)
   eq->snapshot_rules = 0;
   /* Reset counts as a hold cycle, so the edge that ends cycle 0 restarts */
   eq->hold_q = 1;
+  eq->rotated_q = 0;
   memset(eq->test_valid, 0, sizeof(eq->test_valid));
   memset(eq->test_small, 0, sizeof(eq->test_small));
   eq->small_count = 0;
@@ -734,7 +757,9 @@ void tdr_eq_step(tdr_eq_t *eq, const tdr_eq_in_t *in, tdr_eq_out_t *out)
    */
   int hold_now = in->clear || in->side.acq == TDR_ACQ_RESET || in->side.acq == TDR_ACQ_TIMING;
   int hold = eq->hold_q;
+  int rotated = eq->rotated_q;
   eq->hold_q = hold_now;
+  eq->rotated_q = in->start_rotated;
   int slot = (int)(t % (EQ_TEST_DELAY + 2));
   int rebuild = 0;
   if (eq->test_valid[slot]) {
@@ -749,7 +774,10 @@ void tdr_eq_step(tdr_eq_t *eq, const tdr_eq_in_t *in, tdr_eq_out_t *out)
   unsigned written_rules = 0;
   eq->snapshot_pending |= in->snapshot;
 
-  if (hold) {
+  if (hold && rotated) {
+    eq_rotated_taps(eq->master);
+    rebuild = 0;
+  } else if (hold) {
     eq_initial_taps(eq->master);
     rebuild = 0;
   } else if (rebuild) {
@@ -783,13 +811,15 @@ void tdr_eq_step(tdr_eq_t *eq, const tdr_eq_in_t *in, tdr_eq_out_t *out)
       }
       wrote = 1;
       written_rules = eq->step3_rules;
+      /* A step of a block that added only zeros is not tested */
       int test_slot = (int)((t + 1 + EQ_TEST_DELAY) % (EQ_TEST_DELAY + 2));
-      eq->test_valid[test_slot] = 1;
+      eq->test_valid[test_slot] = eq->step3_counts;
       eq->test_small[test_slot] = eq_singular_test(eq->master);
     }
 
     /* Stage 2 shifts, stage 1 adds the rounding half */
     eq->step3_valid = eq->step2_valid;
+    eq->step3_counts = eq->step2_counts;
     eq->step3_rules = eq->step2_rules;
     eq->step2_rules = eq->step1_rules;
     if (eq->step2_valid) {
@@ -804,6 +834,7 @@ void tdr_eq_step(tdr_eq_t *eq, const tdr_eq_in_t *in, tdr_eq_out_t *out)
       }
     }
     eq->step2_valid = eq->step1_valid;
+    eq->step2_counts = eq->step1_counts;
     if (eq->step1_valid) {
       memcpy(eq->step2_sum, eq->step1_sum, sizeof(tap_acc_t));
       eq->step2_shift = eq->step1_shift;
@@ -821,6 +852,7 @@ void tdr_eq_step(tdr_eq_t *eq, const tdr_eq_in_t *in, tdr_eq_out_t *out)
     }
     eq->acc_rules |= row_rules;
     eq->step1_valid = block_end;
+    eq->step1_counts = block_end && c > eq->last_disrupt;
     if (block_end) {
       eq->step1_rules = eq->acc_rules;
       eq->acc_rules = 0;

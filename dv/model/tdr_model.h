@@ -313,6 +313,8 @@ typedef struct {
   uint16_t phase_y[TDR_UPDATE_LANES_MAX];
   int phase_valid;
   int snapshot;
+  /* The hold of this beat loads the rotated initial set */
+  int start_rotated;
 } tdr_eq_in_t;
 typedef struct {
   tdr_sym_beat_t data;

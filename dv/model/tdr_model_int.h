@@ -166,6 +166,8 @@ typedef struct {
   int clear;
   int acquire;
   int pol_swap;
+  /* eq's initial set for the beat on side, 1 for the rotated one */
+  int start_rotated;
   uint64_t sym_count;
   tdr_acq_t acq;
   int link_up;
