@@ -458,7 +458,9 @@ is always legal, and it is accepted when the strobed upper bytes are zero.
      - 16
    * - 0x2C8
      - LINK_FLIP_TIMEOUT
-     - ``link.flip_timeout``, clocks in ACQ_SEARCH before a flip (0 never)
+     - ``link.flip_timeout``, clocks in ACQ_SEARCH before a flip, and a
+       sixteenth of the time an acquisition may take before ctl restarts the
+       equalizer (0 never)
      - [23:0]
      - 65536
 

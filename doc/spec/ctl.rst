@@ -76,6 +76,10 @@ Ports
    * - ``pol_swap_o``
      - out
      - polarization assignment, 1 when eq output 1 carries transmitted x
+   * - ``start_rotated_o``
+     - out
+     - eq's initial set for the beat on ``side_o``, 1 for the rotated set
+       (see Acquisition escape)
    * - ``sym_count_o``
      - out
      - symbol index of lane 0 of the beat on ``side_o``
@@ -224,7 +228,7 @@ its implied start.
   before its compare clock, because the beat it names may then have been
   processed before the timing loop locked (see Track loss). An ambiguous or
   stale report anchors nothing and the state stays in ACQ_SEARCH, but the
-  search time of rule 5 (Acquisition sequencer) starts again from zero.
+  search time of rule 6 (Acquisition sequencer) starts again from zero.
 - In ACQ_UP a report that agrees with the x prediction changes nothing, and
   it drops the candidate (below) if one is held.
 - In ACQ_UP a report that does not agree with the x prediction pulses
@@ -575,10 +579,12 @@ acts:
 3. ``tr_stat.track_lost`` high in ACQ_EQUALIZE, ACQ_CARRIER, ACQ_SEARCH or
    ACQ_UP puts it in ACQ_TIMING (see Track loss). The datapath is not
    cleared and ``acquire_o`` does not pulse.
-4. ``eq_stat.singular`` in ACQ_CARRIER, ACQ_SEARCH or ACQ_UP puts it in
+4. An acquisition that has not come up within E clocks escapes to
+   ACQ_TIMING, which restarts the equalizer (see Acquisition escape).
+5. ``eq_stat.singular`` in ACQ_CARRIER, ACQ_SEARCH or ACQ_UP puts it in
    ACQ_CARRIER, so the assignment is trialled again. ``pol_swap_o`` keeps its
    value.
-5. The search time counts the clocks in ACQ_SEARCH. The clock in which the
+6. The search time counts the clocks in ACQ_SEARCH. The clock in which the
    state entered it is the first, and the count starts again at one in the
    clock after a report (ambiguous or stale) reaches the compare stage. If no
    report reaches the compare stage in the T-th clock, with
@@ -586,12 +592,12 @@ acts:
    clock, ``pol_swap_o`` toggles and ``assign_flip`` pulses. A timeout of
    0 never flips. A report in the T-th clock wins. The rule does not act while
    the active format is PS-QPSK and D is not 0, because pal's lead test
-   (rule 6) decides the assignment there, and the search then goes on until a
+   (rule 7) decides the assignment there, and the search then goes on until a
    report arrives.
-6. ``pal_stat.lead_swap`` in ACQ_CARRIER or ACQ_SEARCH toggles ``pol_swap_o``,
+7. ``pal_stat.lead_swap`` in ACQ_CARRIER or ACQ_SEARCH toggles ``pol_swap_o``,
    pulses ``assign_flip`` and puts the state in ACQ_CARRIER. It is ignored in
    the other states.
-7. ``cpe_stat.pair_random`` in ACQ_CARRIER or ACQ_SEARCH toggles
+8. ``cpe_stat.pair_random`` in ACQ_CARRIER or ACQ_SEARCH toggles
    ``pol_swap_o``, pulses ``assign_flip`` and puts the state in ACQ_CARRIER,
    when the active format is 128-SP-QAM, D is not 0 and the pair timer
    (below) has reached H = total_latency(N) + 512.
@@ -617,7 +623,7 @@ the pairs formed on the new assignment need total_latency(N) clocks to reach
 cpe and at most two blocks to fill a whole one. H keeps the cue from acting
 again on a block that still holds pairs of the old assignment, or pairs
 taken before the carrier was locked. A wrong first assignment then costs
-about H clocks plus cpe's lock time instead of the search timeout of rule 5,
+about H clocks plus cpe's lock time instead of the search timeout of rule 6,
 which still applies.
 
 ACQ_EQUALIZE also ends when foe locks, because the convergence flag alone
@@ -630,7 +636,9 @@ polarizations, so its lock marks the point where CMA has done its part and
 the radius-directed rule of ACQ_CARRIER can take over. Moving on earlier, on
 a fixed time, lets RDE pull the gain towards the inner ring. In PM-QPSK eq
 converges well before foe can complete its four blocks, so the flag decides
-there.
+there. A tone from one output is enough for foe, though, so foe can also lock
+when only one output has separated. The acquisition escape below catches the
+acquisitions that stall there.
 
 Loss of signal does not clear foe. During an outage the equalizer output
 shrinks to its rounding residue, which can hold a steady fourth-power tone,
@@ -647,6 +655,58 @@ state last left ACQ_TIMING (a clock in ACQ_EQUALIZE or later). This covers
 the clocks in which the old lock is still shown because the first block with
 such a beat has not yet been estimated. After a reset or soft restart foe
 starts unlocked, so every later lock is fresh.
+
+Acquisition escape
+~~~~~~~~~~~~~~~~~~
+
+The 16-QAM rules can settle on a solution in which one or both outputs carry
+a mix of the two transmitted polarizations, with a centre determinant that
+is not small enough for the singularity guard. The same can happen when a
+rebuild by the guard starts from x filters that are themselves a mix. None
+of the lock rules then leads anywhere. ACQ_EQUALIZE and ACQ_CARRIER wait on
+locks that do not come, and the search timeout flips the assignment on taps
+that it keeps. Near a 45-degree rotation about one PM-16-QAM acquisition in
+four stalls like this. ctl therefore gives every acquisition a time limit
+and restarts the equalizer when it is exceeded.
+
+The acquisition time A counts the clocks in ACQ_EQUALIZE, ACQ_CARRIER and
+ACQ_SEARCH. The clock in which the state enters one of them from any other
+state is the first, and the count goes on through every move among the three
+(the table, the singularity rule and every flip). A is zero in every other
+state. With T = ``link.flip_timeout`` and E = 16 T, rule 4 acts in the E-th
+clock, unless a report that is neither ambiguous nor stale reaches the
+compare stage in that clock and brings the link up. A timeout of 0 never
+escapes. E is kept well above a good acquisition, which can take a wrong
+first assignment and its search timeout. With the usual timeout of eight
+frames a PM-16-QAM acquisition at 18 dB takes about three search timeouts.
+
+An escape puts the state in ACQ_TIMING after that clock. It does not clear
+the datapath, ``acquire_o`` does not pulse and ``pol_swap_o`` keeps its
+value, so no ``assign_flip`` pulses. From there the link comes back by the
+normal sequence, as after a track loss. Usually tr is locked and the state
+spends one clock in ACQ_TIMING, so one beat is tagged ACQ_TIMING. eq takes
+the initial set that ``start_rotated_o`` names at the hold of that beat, and
+foe starts its lock count again. A report whose beat lies before the escape
+is stale in ACQ_SEARCH (see Reports), because the state
+was ACQ_TIMING within its reach.
+
+The start bit alternates, so a restart from the same set cannot fall into
+the same mixed solution again and again. ctl keeps one bit r. It toggles at
+the end of a clock in which rule 4 acts, and returns to 0 at the end of every
+clock whose next state is ACQ_RESET (reset, soft restart and loss of signal).
+A track loss keeps it. ``start_rotated_o`` is r registered beside ``side_o``.
+It shows in clock t + 1 the value of r in clock t, together with the state of
+clock t on ``side_o``, and it is 0 in the clock after a soft restart command.
+So every beat tagged ACQ_RESET carries 0, and the first escape of an
+acquisition restarts eq from its rotated set, the second from the first set,
+and so on.
+
+Example (N = 8, T = 1500, so E = 24,000): the state enters ACQ_EQUALIZE in
+clock 5,000 and moves among ACQ_CARRIER and ACQ_SEARCH without reaching
+ACQ_UP. Clock 28,999 is the 24,000th clock. Rule 4 acts there, the state is
+ACQ_TIMING in clock 29,000, ``side_o`` carries ACQ_TIMING with
+``start_rotated_o`` high in clock 29,001, and with tr locked the state is
+ACQ_EQUALIZE again from clock 29,001 on.
 
 Track loss
 ~~~~~~~~~~
@@ -671,10 +731,10 @@ timing preset:
   loss, because freshness counts only from the clock the state left
   ACQ_TIMING. Neither state can wait on a lock that cannot fall.
 - ACQ_SEARCH waits for the next report that is neither ambiguous nor stale,
-  with the search timeout of rule 5.
+  with the search timeout of rule 6.
 
 Only a soft restart and a loss of signal take precedence over rule 3, and
-no assignment flip acts in a clock in which rule 3 acts. A track loss that
+no escape and no assignment flip act in a clock in which rule 3 acts. A track loss that
 leaves ACQ_UP acts on the arm, the token and the trackers like any exit
 from ACQ_UP:
 

@@ -7,7 +7,8 @@ polarization from tr and gives N complex symbols per polarization. The taps
 adapt by block delayed LMS on a few update lanes of every beat, using the
 rule that the format and the acquisition state select. A singularity guard
 rebuilds the y filters from the x filters when both outputs lock onto the
-same source.
+same source. A hold restarts the taps from one of two initial sets, which ctl
+chooses.
 
 Outputs are not swapped here. ``x_o`` is output 0 and ``y_o`` is output 1,
 and pal maps them to the transmitted polarizations with the assignment bit.
@@ -51,6 +52,9 @@ Ports
    * - ``snapshot_i``
      - 1
      - request for an atomic tap snapshot
+   * - ``start_rotated_i``
+     - 1
+     - initial set of a hold, the rotated set when high (see Initial taps)
    * - ``x_o``, ``y_o``
      - N x sym_t
      - equalized symbols of output 0 and output 1
@@ -202,7 +206,8 @@ Initial taps
 The initial set puts a real, symmetric lowpass on the direct filters and
 zero on the cross filters. Master h_xx[j] and h_yy[j] have the real parts
 below and zero imaginary parts, and the taps of h_xy and h_yx are zero. Reset
-and every hold load the set.
+loads this set, and so does every hold unless ``start_rotated_i`` asks for
+the rotated set (see Hold).
 
 .. list-table::
    :header-rows: 1
@@ -234,6 +239,48 @@ the taps that shapes the noise between 0.6 and 1.0 Rs is driven by the noise
 alone. On a link without polarization mixing the taps hardly leave their
 start, and from a spike the out-of-band noise then costs about 0.8 dB in
 PM-16-QAM.
+
+The rotated set puts the same lowpass, divided by sqrt(2), through a
+polarization rotation of 45 degrees, so output 0 starts as (x + y)/sqrt(2)
+and output 1 as (y - x)/sqrt(2). All taps are real. Master h_xx[j], h_xy[j]
+and h_yy[j] are R[j] below, and master h_yx[j] is -R[j].
+
+.. list-table::
+   :header-rows: 1
+
+   * - tap j
+     - R[j] (master)
+     - filter tap of R[j]
+     - filter tap of -R[j]
+   * - 0 and 8
+     - 117090
+     - 457
+     - -458
+   * - 1 and 7
+     - -316459
+     - -1237
+     - 1236
+   * - 2 and 6
+     - -124674
+     - -488
+     - 487
+   * - 3 and 5
+     - 974993
+     - 3808
+     - -3809
+   * - 4
+     - 1663919
+     - 6499
+     - -6500
+
+R[j] is the master value of the first set times 1/sqrt(2), rounded to the
+nearest integer. The centre determinant of the rotated set is the same as
+that of the first one. ctl asks for it when it restarts an acquisition that
+has not come up, because a channel near a 45-degree rotation puts the first
+set on an equal mix of both polarizations, and the 16-QAM rules can settle
+from there on a solution that mixes the outputs (Control unit, Acquisition
+escape). From the rotated set such a channel looks close to no rotation or
+to a plain swap.
 
 Adaptation
 ----------
@@ -686,8 +733,13 @@ Hold
 A cycle c is a hold cycle when ``clear_i`` is high or ``side_i.acq`` is
 ACQ_RESET or ACQ_TIMING, whether or not the beat is valid. The flag is
 registered because it fans out to every tap and accumulator, and the hold
-acts at the edge that ends cycle c+1. That restart edge loads the initial
-set into the master taps, clears the accumulator, block counter, step stages
+acts at the edge that ends cycle c+1. That restart edge loads an initial
+set into the master taps, the rotated set when ``start_rotated_i`` was high
+in cycle c and the first set otherwise (``start_rotated_i`` is registered
+beside the flag). ctl keeps ``start_rotated_i`` low in a clear and with every
+beat tagged ACQ_RESET, so reset, a clear and a soft restart always start from
+the first set. The edge
+also clears the accumulator, block counter, step stages
 and singularity test, and loads 65535 into the filtered error. Beat c+1 is
 therefore the first one filtered with the initial taps, and the first
 gradient taken is that of beat c+2. A hold takes priority over a rebuild,
@@ -713,8 +765,17 @@ precision) is tested::
 The initial set gives det = 1.26 (10311), and a unitary channel keeps its
 magnitude, while two outputs locked to the same source drive it towards zero.
 If the step was written at the edge ending cycle p, the test of ``M(p+1)`` is
-counted in cycle p+5. The count rises for every small result and returns to
-zero on any other. When the eighth small result in a row is counted in cycle
+counted in cycle p+5, when the step counts. The count rises for every small
+result and returns to zero on any other.
+
+A step counts when its block sum holds a gradient, that is when the beat
+whose gradient reached the accumulator in cycle a, the last cycle of the
+block, arrived after the last restart edge. The blocks that end before that
+add only zeros, and their steps are neither counted nor do they clear the
+count. Without this rule a rebuild whose own centre determinant is small
+would be counted as small again by the empty blocks after its restart edge,
+which are much shorter than the gradient delay at small ``block_log2``, and
+the guard would rebuild the same taps for ever. When the eighth small result in a row is counted in cycle
 p+5, the y filters are rebuilt at the edge ending that cycle from the x
 filters of ``M(p+5)``, in master precision::
 
