@@ -5,7 +5,7 @@
 // per beat are written to a history that returns them together with the
 // carrier phase from cpe, and their gradients under the rule of the format
 // and acquisition state are accumulated over a block and stepped into the
-// master taps. A hold reloads the centre spike, and a singularity guard
+// master taps. A hold reloads the initial set that ctl picks, and a singularity guard
 // rebuilds the y filters. For PM-2-PPM-QPSK we keep the slot-pair phase of
 // transmitted x and toggle it when the other phase keeps the lower cost, and
 // for PS-CMA the rows also carry the leading output D symbols back.
@@ -34,6 +34,7 @@ module tdr_eq
     input  phase_t    [eq_update_lanes(SYM_PER_CLK)-1:0] phase_y_i,
     input  logic                                         phase_valid_i,
     input  logic                                         snapshot_i,
+    input  logic                                         start_rotated_i,
     output sym_t      [                 SYM_PER_CLK-1:0] x_o,
     output sym_t      [                 SYM_PER_CLK-1:0] y_o,
     output logic      [                 SYM_PER_CLK-1:0] erase_o,
@@ -156,6 +157,7 @@ module tdr_eq
 
   logic hold;
   logic hold_q;
+  logic hold_rotated_q;
 
   // Generations of the two outputs
   mark_t commit_0;
@@ -285,8 +287,10 @@ module tdr_eq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_q <= 1'b1;
+      hold_rotated_q <= 1'b0;
     end else begin
       hold_q <= hold;
+      hold_rotated_q <= start_rotated_i;
     end
   end
 
@@ -699,6 +703,7 @@ module tdr_eq
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .hold_i             (hold_q),
+      .hold_rotated_i     (hold_rotated_q),
       .grad_i             (beat_grad),
       .sample_i           (sample_q),
       .sample_valid_i     (sample_valid_q),

@@ -4,8 +4,8 @@
 // scaled by 2^-(mu_shift + block_log2) with rounding and added to the 24-bit
 // master taps three clocks after the block ends. After every step the
 // determinant of the centre taps is tested, and a run of small values rebuilds
-// the y filters from the x filters. A hold reloads the centre spike and drops
-// every gradient still in flight.
+// the y filters from the x filters. A hold reloads one of the two initial sets
+// and drops every gradient still in flight.
 module tdr_eq_adapt
   import tdr_pkg::*;
   import tdr_eq_pkg::*;
@@ -15,6 +15,7 @@ module tdr_eq_adapt
     input  logic                             clk_i,
     input  logic                             rst_ni,
     input  logic                             hold_i,
+    input  logic                             hold_rotated_i,
     input  beat_grad_set_t                   grad_i,
     input  logic           [ DISTANCE_W-1:0] sample_i,
     input  logic                             sample_valid_i,
@@ -189,6 +190,7 @@ module tdr_eq_adapt
   logic block_end;
   logic [BLOCK_W-1:0] count_d;
   logic write_step;
+  logic check_step;
   logic snapshot_pending;
   logic [BLOCK_W-1:0] block_mask;
   logic [SHIFT_W-1:0] shift;
@@ -202,13 +204,16 @@ module tdr_eq_adapt
   beat_grad_set_t grad_q;
   split_set_t acc_q;
   logic step_valid_q;
+  logic step_taken_q;
   split_set_t step_q;
   logic [SHIFT_W-1:0] shift_q;
   logic [ACC_W-1:0] half_q;
   logic round_valid_q;
+  logic round_taken_q;
   acc_set_t round_q;
   logic [SHIFT_W-1:0] round_shift_q;
   logic delta_valid_q;
+  logic delta_taken_q;
   delta_set_t delta_q;
   master_set_t master_q;
 
@@ -292,12 +297,15 @@ module tdr_eq_adapt
     if (!rst_ni) begin
       acc_q <= '0;
       step_valid_q <= 1'b0;
+      step_taken_q <= 1'b0;
     end else if (restart) begin
       acc_q <= '0;
       step_valid_q <= 1'b0;
+      step_taken_q <= 1'b0;
     end else begin
       acc_q <= block_end ? '0 : acc_sum;
       step_valid_q <= block_end;
+      step_taken_q <= block_end && gate_q;
     end
   end
 
@@ -311,14 +319,19 @@ module tdr_eq_adapt
     half_q  <= round_half(shift);
   end
 
-  // Step: round, then shift and clamp
+  // Step: round, then shift and clamp. A block that ended before the gate
+  // opened summed only zeros, and its step is kept out of the singularity run.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       round_valid_q <= 1'b0;
       delta_valid_q <= 1'b0;
+      round_taken_q <= 1'b0;
+      delta_taken_q <= 1'b0;
     end else begin
       round_valid_q <= step_valid_q && !restart;
       delta_valid_q <= round_valid_q && !restart;
+      round_taken_q <= step_taken_q && !restart;
+      delta_taken_q <= round_taken_q && !restart;
     end
   end
 
@@ -336,11 +349,12 @@ module tdr_eq_adapt
 
   // Master taps
   assign write_step = delta_valid_q && !restart;
+  assign check_step = write_step && delta_taken_q;
 
   always_comb begin
     master_d = master_q;
     if (hold_i) begin
-      master_d = initial_taps();
+      master_d = hold_rotated_i ? rotated_taps() : initial_taps();
     end else if (rebuild) begin
       master_d = rebuilt_taps(master_q);
     end else if (delta_valid_q) begin
@@ -395,7 +409,7 @@ module tdr_eq_adapt
         check_q <= '0;
         run_q   <= '0;
       end else begin
-        check_q <= {check_q[CHECK_DEPTH-2:0], write_step};
+        check_q <= {check_q[CHECK_DEPTH-2:0], check_step};
         if (check_q[CHECK_DEPTH-1]) begin
           run_q <= small_q ? run_q + 1'b1 : '0;
         end
@@ -443,7 +457,13 @@ module tdr_eq_adapt
   assign singular_o = singular_q;
   assign snapshot_done_o = snapshot_done_q;
 
-  `TDR_ASSERT(HoldLoadsInitial_A, hold_i |=> master_q == initial_taps(), clk_i, rst_ni)
+  `TDR_ASSERT(HoldLoadsInitial_A, hold_i && !hold_rotated_i |=> master_q == initial_taps(), clk_i,
+              rst_ni)
+  `TDR_ASSERT(HoldLoadsRotated_A, hold_i && hold_rotated_i |=> master_q == rotated_taps(), clk_i,
+              rst_ni)
+  // Only a block that summed a gradient enters the run
+  `TDR_ASSERT(TakenOnlyWithStep_A, delta_taken_q |-> delta_valid_q, clk_i, rst_ni)
+  `TDR_ASSERT(TakenAfterGate_A, step_taken_q |-> $past(gate_q && block_end), clk_i, rst_ni)
   `TDR_ASSERT(SingularPulse_A, singular_o |=> !singular_o, clk_i, rst_ni)
   `TDR_ASSERT(SnapshotPulse_A, snapshot_done_o |=> !snapshot_done_o || $past(snapshot_i), clk_i,
               rst_ni)

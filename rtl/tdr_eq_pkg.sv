@@ -24,6 +24,18 @@ package tdr_eq_pkg;
     -MASTER_W'(447541),
     MASTER_W'(165590)
   };
+  // The same lowpass over sqrt(2), for the start rotated by 45 degrees
+  localparam logic signed [TAPS-1:0][MASTER_W-1:0] INIT_ROTATED = {
+    MASTER_W'(117090),
+    -MASTER_W'(316459),
+    -MASTER_W'(124674),
+    MASTER_W'(974993),
+    MASTER_W'(1663919),
+    MASTER_W'(974993),
+    -MASTER_W'(124674),
+    -MASTER_W'(316459),
+    MASTER_W'(117090)
+  };
 
   // Filter arithmetic
   localparam int PRODUCT_W = SMP_W + TAP_W;
@@ -175,6 +187,18 @@ package tdr_eq_pkg;
     for (int j = 0; j < TAPS; j++) begin
       taps[FILTER_XX][j] = '{re: INIT_DIRECT[j], im: '0};
       taps[FILTER_YY][j] = '{re: INIT_DIRECT[j], im: '0};
+    end
+    return taps;
+  endfunction
+
+  // Output 0 starts as (x + y) / sqrt(2) and output 1 as (y - x) / sqrt(2)
+  function automatic master_set_t rotated_taps();
+    master_set_t taps;
+    for (int j = 0; j < TAPS; j++) begin
+      taps[FILTER_XX][j] = '{re: INIT_ROTATED[j], im: '0};
+      taps[FILTER_XY][j] = '{re: INIT_ROTATED[j], im: '0};
+      taps[FILTER_YX][j] = '{re: -INIT_ROTATED[j], im: '0};
+      taps[FILTER_YY][j] = '{re: INIT_ROTATED[j], im: '0};
     end
     return taps;
   endfunction
