@@ -41,6 +41,7 @@ module tdr_ctl
     output logic                          clear_o,
     output logic                          acquire_o,
     output logic                          pol_swap_o,
+    output logic                          start_rotated_o,
     output logic        [    COUNT_W-1:0] sym_count_o,
     output ctl_status_t                   status_o
 );
@@ -49,6 +50,9 @@ module tdr_ctl
 
   localparam int N = SYM_PER_CLK;
   localparam int FLIP_W = $bits(link_i.flip_timeout);
+  // An acquisition may take sixteen search timeouts before eq restarts
+  localparam int ESCAPE_SHIFT = 4;
+  localparam int ESCAPE_W = FLIP_W + ESCAPE_SHIFT;
   localparam int IN_LATENCY = fe_latency(N) + cdc_latency(N) + tr_latency(N) + ctl_latency(N);
   localparam int TO_DET = total_latency(N) - IN_LATENCY - dif_latency(N);
   localparam logic signed [TRACK_W-1:0] LATE_LIMIT = TRACK_W'(N * total_latency(N));
@@ -146,6 +150,13 @@ module tdr_ctl
   logic [PAIR_TIMER_W-1:0] pair_timer_q;
   logic pair_tested;
   logic singular;
+  logic escape;
+  logic escape_taken;
+  logic acquiring;
+  logic acquiring_next;
+  logic [ESCAPE_W-1:0] escape_timer_q;
+  logic [ESCAPE_W-1:0] escape_limit_q;
+  logic start_rotated_q;
   logic link_up;
   logic leaving_up;
   logic track_lost;
@@ -302,9 +313,18 @@ module tdr_ctl
   // A lost track sends every state past ACQ_TIMING back there, without a clear
   assign track_lost = tr_stat_i.track_lost && (acq_q != ACQ_RESET) && (acq_q != ACQ_TIMING);
 
+  // An acquisition that stays down too long goes back through ACQ_TIMING, which
+  // makes eq restart from an initial set and foe count its lock again
+  assign acquiring = (acq_q == ACQ_EQUALIZE) || (acq_q == ACQ_CARRIER) || (acq_q == ACQ_SEARCH);
+  assign acquiring_next = (acq_d == ACQ_EQUALIZE) || (acq_d == ACQ_CARRIER)
+                       || (acq_d == ACQ_SEARCH);
+  assign escape = acquiring && flip_enable_q && (escape_timer_q == escape_limit_q)
+               && !search_anchor;
+
   always_comb begin
     acq_d = acq_q;
     flip = 1'b0;
+    escape_taken = 1'b0;
     acquire_d = 1'b0;
     if (restart) begin
       acq_d = ACQ_RESET;
@@ -312,6 +332,9 @@ module tdr_ctl
       acq_d = ACQ_RESET;
     end else if (track_lost) begin
       acq_d = ACQ_TIMING;
+    end else if (escape) begin
+      acq_d = ACQ_TIMING;
+      escape_taken = 1'b1;
     end else if (singular) begin
       acq_d = ACQ_CARRIER;
     end else if (timeout || lead_swap || pair_swap) begin
@@ -363,6 +386,9 @@ module tdr_ctl
       pair_timer_q <= '0;
       flip_enable_q <= 1'b0;
       flip_limit_q <= '0;
+      escape_timer_q <= '0;
+      escape_limit_q <= '0;
+      start_rotated_q <= 1'b0;
       pol_swap_q <= 1'b0;
       acquire_q <= 1'b0;
       foe_unlocked_q <= 1'b0;
@@ -381,8 +407,19 @@ module tdr_ctl
       end else if (!foe_stat_i.locked) begin
         foe_unlocked_q <= 1'b1;
       end
-      flip_enable_q <= (link_i.flip_timeout != '0);
-      flip_limit_q <= link_i.flip_timeout - FLIP_W'(1);
+      flip_enable_q  <= (link_i.flip_timeout != '0);
+      flip_limit_q   <= link_i.flip_timeout - FLIP_W'(1);
+      escape_limit_q <= {link_i.flip_timeout, ESCAPE_SHIFT'(0)} - ESCAPE_W'(1);
+      if (acquiring && acquiring_next) begin
+        escape_timer_q <= escape_timer_q + ESCAPE_W'(1);
+      end else begin
+        escape_timer_q <= '0;
+      end
+      if (acq_d == ACQ_RESET) begin
+        start_rotated_q <= 1'b0;
+      end else if (escape_taken) begin
+        start_rotated_q <= !start_rotated_q;
+      end
       acq_q <= acq_d;
       acquire_q <= acquire_d;
       if (flip) begin
@@ -681,6 +718,7 @@ module tdr_ctl
   // Sideband of the beat
   side_t side_d;
   side_t side_q;
+  logic  start_side_q;
 
   always_comb begin
     side_d = SIDE_IDLE;
@@ -724,6 +762,7 @@ module tdr_ctl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       side_q <= SIDE_IDLE;
+      start_side_q <= 1'b0;
       clear_q <= 1'b0;
       force_q <= 1'b0;
       load_q <= 1'b0;
@@ -743,10 +782,11 @@ module tdr_ctl
       flip_q <= 1'b0;
       overrun_q <= 1'b0;
     end else begin
-      side_q  <= restart ? SIDE_IDLE : side_d;
+      side_q <= restart ? SIDE_IDLE : side_d;
+      start_side_q <= !restart && start_rotated_q;
       clear_q <= restart;
       force_q <= force_d;
-      load_q  <= insert;
+      load_q <= insert;
       if (insert) begin
         commit_index_q <= next_index_q | COUNT_W'(x_mark.lane);
         commit_lane_q  <= x_mark.lane;
@@ -774,6 +814,7 @@ module tdr_ctl
   assign clear_o = clear_q;
   assign acquire_o = acquire_q;
   assign pol_swap_o = pol_swap_q;
+  assign start_rotated_o = start_side_q;
   assign sym_count_o = count_q;
 
   always_comb begin
@@ -845,11 +886,22 @@ module tdr_ctl
       search_ends_on_anchor,
       ((acq_q == ACQ_SEARCH) && (acq_d == ACQ_UP)) |-> (anchor && report_current && !report_ambiguous),
       clk_i, rst_ni)
+  // An escape restarts eq through ACQ_TIMING with the other initial set
+  `TDR_ASSERT(escape_to_timing, escape_taken |=> (acq_q == ACQ_TIMING), clk_i, rst_ni)
+  `TDR_ASSERT(escape_toggles_start, escape_taken |=> (start_rotated_q != $past(start_rotated_q)),
+              clk_i, rst_ni)
+  `TDR_ASSERT(escape_keeps_assignment, escape_taken |-> !flip, clk_i, rst_ni)
+  `TDR_ASSERT(escape_only_acquiring, escape_taken |-> acquiring && !link_up, clk_i, rst_ni)
+  // Reset, a clear and every ACQ_RESET beat start eq from its first set
+  `TDR_ASSERT(reset_start_first, (clear_o || (side_o.acq == ACQ_RESET)) |-> !start_rotated_o,
+              clk_i, rst_ni)
+  `TDR_ASSERT(start_moves_on_escape, (start_rotated_q != $past(start_rotated_q)) |-> $past
+                                     (escape_taken || (acq_d == ACQ_RESET)), clk_i, rst_ni)
   `TDR_ASSERT(count_on_beats, side_o.valid |-> (sym_count_o[$clog2(N)-1:0] == '0), clk_i, rst_ni)
 
   `TDR_ASSERT_KNOWN(side_known, side_o, clk_i, rst_ni)
-  `TDR_ASSERT_KNOWN(control_known, {cfg_force_o, cfg_load_o, clear_o, acquire_o, pol_swap_o},
-                    clk_i, rst_ni)
+  `TDR_ASSERT_KNOWN(control_known, {cfg_force_o, cfg_load_o, clear_o, acquire_o, pol_swap_o,
+                                    start_rotated_o}, clk_i, rst_ni)
   `TDR_ASSERT_KNOWN(status_known, status_o, clk_i, rst_ni)
 
 `ifndef SYNTHESIS
