@@ -81,14 +81,17 @@ FORMAT_RUNS := traffic:$(TOP_SIZE):1:+format=4,+pol_delay=9,+measure_symbols=500
 # polarization-dependent loss step (10 s), a switch into PS-QPSK after an
 # offset step to 2 GHz, slips in PM-2-PPM-QPSK, a slip mark that moves no
 # symbol in PM-2-PPM-QPSK at 7.8 dB, and switches into and out of it on odd
-# lanes
+# lanes. Then repeated acquisitions: the singularity guard at a one-clock
+# gradient block near 45 degrees and after a loss of transmitted y near a
+# swap, PM-16-QAM at 45 degrees, and soft restarts with the LOS threshold at 0
 CASE_RUNS := rotation:$(TOP_SIZE):1:+format=2,+pol_delay=16 rotation:$(TOP_SIZE):1:+format=3,+esn0_db=24 \
   rotation:$(TOP_SIZE):1:+format=4,+pol_delay=9 $(foreach seed,1 2 3,singularity:$(TOP_SIZE):$(seed):) \
   pdl_step:$(TOP_SIZE):1: \
   offset_switch:$(TOP_SIZE):1: offset_switch:$(TOP_SIZE):2:+settle_frames=0 ppm_slips:$(TOP_SIZE):1: \
   ppm_false_mark:$(TOP_SIZE):8: ppm_false_mark:$(TOP_SIZE):12: ppm_false_mark:$(TOP_SIZE):14: \
   switch:$(TOP_SIZE):1:+pol_delay=9,+order=04240,+lane_offset=1,+lane_step=2,+exact_lane \
-  switch:$(TOP_SIZE):2:+pol_delay=9,+order=040,+lane_offset=3,+lane_step=2,+exact_lane
+  switch:$(TOP_SIZE):2:+pol_delay=9,+order=040,+lane_offset=3,+lane_step=2,+exact_lane \
+  guard_block:$(TOP_SIZE):1: guard_mixture:$(TOP_SIZE):1: qam16_diagonal:$(TOP_SIZE):1: los_zero:$(TOP_SIZE):1:
 
 # Acquisition near a polarization swap in every format that a D = 0 and a
 # D = 16 link allow, and PM-2-PPM-QPSK from an equal mix of the polarizations

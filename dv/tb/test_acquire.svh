@@ -51,6 +51,29 @@ task automatic acquire_watch(input int clocks, input string what);
   end
 endtask
 
+// With +trace, every change of the model's state until link-up or for a
+// number of clocks
+task automatic acquire_trace(input int attempt, input longint clocks);
+  fork
+    begin : trace_model
+      longint start;
+      int state;
+      int last;
+      start = cycle;
+      last = -1;
+      while (cycle - start < clocks && last != ACQ_UP_CODE) begin
+        @(clock_done);
+        state = int'(tb_link_stat("model_ctl_acq"));
+        if (state != last) begin
+          $display("%s: acquisition %0d, cycle %0d, model ACQ %0d", test_name, attempt,
+                   cycle - start, state);
+        end
+        last = state;
+      end
+    end
+  join_none
+endtask
+
 // One acquisition by soft restart and load-now, with the state and the rebuild count on the way
 task automatic acquire_once(input int attempt, input longint bound);
   longint cycles;
@@ -64,6 +87,7 @@ task automatic acquire_once(input int attempt, input longint bound);
   reg_read("CNT_EQ_SINGULAR", rebuilds_before);
   soft_restart();
   reg_write("CTRL", 32'h4);
+  if ($test$plusargs("trace")) acquire_trace(attempt, bound);
   wait_link_up(bound, cycles);
   reg_read("STATUS", status);
   reg_read("UNIT_STATUS", units);
@@ -116,7 +140,7 @@ task automatic test_guard_mixture();
   if (!$value$plusargs("jones_theta=%f", theta)) theta = PI / 2.0 - 0.15;
   if (!$value$plusargs("loss_db=%f", loss)) loss = 12.0;
   if (!$value$plusargs("loss_clocks=%d", hold)) hold = 3000;
-  if (!$value$plusargs("acquire_clocks=%d", bound)) bound = 12000;
+  if (!$value$plusargs("acquire_clocks=%d", bound)) bound = 32 * ACQUIRE_FLIP_TIMEOUT;
   acquire_channel(theta, 22.0);
   start_link();
   reg_write("LINK_FLIP_TIMEOUT", ACQUIRE_FLIP_TIMEOUT);
