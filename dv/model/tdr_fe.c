@@ -265,10 +265,12 @@ void tdr_fe_step(tdr_fe_t *fe, const tdr_fe_in_t *in, tdr_fe_out_t *out)
   int64_t trained = t - (FE_TRAIN_DELAY - 11);
   /*
    * Once a signal has been seen, the gains hold while the input power of this
-   * cycle is below the loss-of-signal threshold.
+   * cycle is below the loss-of-signal threshold. Output beats marked not
+   * valid, those before beat 0, update neither the gains nor the coefficient.
    */
   unsigned below = fe->power < cfg.los_threshold;
-  int hold = fe->live && below;
+  int trained_valid = t - FE_TRAIN_DELAY >= 0;
+  int hold = (fe->live && below) || !trained_valid;
 
   /* Gain preset from the power of the 16 cycles after the signal is first seen */
   int64_t since = fe->live_cycle >= 0 ? t - fe->live_cycle : -1;
@@ -283,7 +285,7 @@ void tdr_fe_step(tdr_fe_t *fe, const tdr_fe_in_t *in, tdr_fe_out_t *out)
     const fe_cycle_t *error_cycle = fe_held(fe, t - 1);
     const tdr_acc_t *old_correlation = trained >= 1 ? fe->correlation[trained % FE_HISTORY] : zero;
     const tdr_acc_t *old_square = trained >= 1 ? fe->square[trained % FE_HISTORY] : zero;
-    for (int pol = 0; pol < 2; pol++) {
+    for (int pol = 0; pol < 2 && trained_valid; pol++) {
       tdr_acc_t c_mean = TDR_SHR(old_correlation[pol], fe->log2_samples);
       fe->coefficient[pol] = (tdr_acc_t)TDR_SAT(fe->coefficient[pol] + TDR_SHR(c_mean, 6), 16);
     }
@@ -317,7 +319,8 @@ void tdr_fe_step(tdr_fe_t *fe, const tdr_fe_in_t *in, tdr_fe_out_t *out)
   unsigned next_count = fe_satu16((tdr_acc_t)fe->count + 1);
   fe->los = below && next_count >= cfg.los_hold;
   fe->count = below ? next_count : 0;
-  if (!below && !fe->live) {
+  /* A power of zero is no signal, whatever the threshold */
+  if (!below && fe->power != 0 && !fe->live) {
     fe->live = 1;
     fe->live_cycle = t;
   }
