@@ -54,7 +54,8 @@ reset (or after the cycle in which ``clear_i`` is high) as cycle 0. Every
 register resets to zero unless stated otherwise, so a model can start from
 zero state and treat the blocks before beat 0 as all zero. Note that the
 output of beat -1 (in cycle 10) already carries samples of beat 0 through
-the skew interpolator, and its power and correlation count in the loops.
+the skew interpolator, but it is marked not valid and stays out of the
+output loops.
 Beat b sits in pipeline stage k during cycle b + k, and it leaves on
 ``x_o``/``y_o`` in cycle b + 11, so ``fe_latency(N)`` is 11 at any N.
 
@@ -71,11 +72,12 @@ clear cycle itself is still marked valid. For example, with ``clear_i``
 high in cycle 100 the beats in cycles 101 to 111 are marked not valid, and
 the beat in cycle 112 carries beat 0 of the restarted unit.
 
-The mark says nothing about the loops. The DC estimate and the gains start
-from their reset values, and the first valid beat still sees the zero tail
-of beat -1 through the skew interpolator. The samples in a beat marked not
-valid are whatever the cleared pipeline holds, and the mark does not change
-them.
+The samples in a beat marked not valid are whatever the cleared pipeline
+holds, and the mark does not change them. The mark travels on with the
+output sums, and the AGC and Gram-Schmidt loops take only beats marked
+valid (see Loops on valid beats). The DC estimate and the gains start from
+their reset values, and the first valid beat still sees the zero tail of
+beat -1 through the skew interpolator.
 
 A load (``cfg_load_i`` high in cycle c) changes the active settings from
 cycle c + 1 on. Each setting is read in one stage, given below, so the first
@@ -189,6 +191,8 @@ cycle
 
 So the correlation of the output beat b changes ``c`` at the end of cycle
 b + 17, and the first beat to use that value in stage 8 is beat b + 11.
+The update is skipped (``c`` keeps its value) when output beat b was
+marked not valid.
 
 AGC
 ---
@@ -201,28 +205,43 @@ correlation. At the end of cycle b + 16, ``err = agc_target - (sum >>> L)``
 [20] is registered, and at the end of the next cycle (unless it is the cycle
 of the gain preset below)
 
-``g <= (live && power < los_threshold) ? g : satu_16(g + (err >>> agc_shift))``
+``g <= (!valid || (live && power < los_threshold)) ? g : satu_16(g + (err >>> agc_shift))``
 
-where ``power`` is the input power register of the same cycle (see Loss of
-signal), ``los_threshold`` the active setting, and ``live`` a flag that is
-cleared by reset and clear and set at the end of the first cycle whose
-``power`` is at or above the threshold. The gains therefore hold while the
-input is below the loss-of-signal threshold once a signal has been seen,
-and a start is not affected. Without the hold, an outage would wind them
+where ``valid`` is the mark of output beat b, ``power`` the input power
+register of the same cycle (see Loss of signal), ``los_threshold`` the
+active setting, and ``live`` a flag that is cleared by reset and clear and
+set at the end of the first cycle whose ``power`` is non-zero and at or
+above the threshold. The gains therefore hold while the input is below the
+loss-of-signal threshold once a signal has been seen, and a start is not
+affected. Without the hold, an outage would wind them
 up towards the maximum, and the first beats after it would be far too large
 for eq, which then takes thousands of clocks to converge again. With it,
 reacquisition starts from the gain of the live signal.
 
 The timing is that of the coefficient, so the power of output beat b
-updates the gains used by beat b + 9 in stage 10. The error register itself
-resets to zero, and from cycle 1 on it holds ``agc_target`` minus the power
-of the (zero) blocks ahead of the first one, so the gains start to rise
-before real data reaches the output. ``live`` is still clear then, and the
-hold does not stop them. The output then settles at ``agc_target`` mean
-power per real component. The step per beat is about
+updates the gains used by beat b + 9 in stage 10. The output settles at
+``agc_target`` mean power per real component. The step per beat is about
 ``2 * agc_target / (g * 2^agc_shift)`` of the remaining error, so we keep
 agc_shift at 9 or above to avoid ringing when the gain is small (a strong
 input) against the loop delay of about 10 beats.
+
+Loops on valid beats
+~~~~~~~~~~~~~~~~~~~~
+
+After reset or clear the output sums first see the zero beats of the
+cleared pipeline. Their error is the whole of ``agc_target``, and at a
+small ``agc_shift`` the gains would climb towards the maximum before the
+first sample of the input reached the output. The output mark ``valid_o``
+is therefore delayed with the sums. The mark held in cycle b + 17 is that
+of output beat b, and the gain and coefficient updates at the end of that
+cycle are skipped while it is low. With the output mark low in cycles 0 to
+10, the first update comes at the end of cycle 17 from output beat 0, and
+the gains and ``c`` keep their reset values until then. The mark register
+is zero after reset and clear. The gain preset below still writes the
+gains, whatever the mark says.
+
+The DC estimate needs no such rule. The sums of the zero beats give a mean
+of zero, which is the reset value of ``dc``, so they leave it where it is.
 
 Gain preset
 ~~~~~~~~~~~
@@ -233,7 +252,9 @@ detector gain scales with the signal power, so its loop would start with
 about 1/16 of its design gain. We therefore preset the gains once, from the
 measured input power, as soon as a signal is seen.
 
-Let P be the cycle at whose end ``live`` is set. The ``power`` register
+Let P be the cycle at whose end ``live`` is set, which is the first cycle
+whose ``power`` is non-zero and at or above ``los_threshold``. The
+``power`` register
 held in each of the 16 cycles P + 1 to P + 16 is added to a sum ``psum``
 [20 unsigned], which reset and clear set to zero. The preset gain is the
 largest integer ``g0`` in [0, 65535] with
@@ -247,6 +268,15 @@ cycle P + 64 all four gains are written with g0, in place of that cycle's
 AGC update and whatever the hold says. For example an ADC RMS of 32 gives
 ``power`` near 1024, ``psum`` near 16384 and g0 near 16384 (a gain of 4.0)
 at the reset target.
+
+The zero beats of a cleared pipeline give a ``power`` of exactly zero in
+cycles 0 to 8, and an input without any signal gives zero as well. Neither
+may start the preset, because a ``psum`` near zero gives the largest gain,
+65535, which saturates the input once the signal arrives. A threshold of 0,
+which can never be crossed, therefore only disables the loss-of-signal
+flag. ``live`` and the preset still wait for the first non-zero ``power``.
+For example, with ``los_threshold`` at 0 and the signal present at a
+clear, P is cycle 9, the cycle that holds the power of beat 0.
 
 The preset happens once after reset or clear, because ``live`` stays set
 until then. A loss of signal and the return of the signal do not repeat it,
