@@ -476,10 +476,35 @@ module tdr_fe
     );
   end
 
+  // Valid mark, raised when beat 0 after a reset or clear leaves
+  localparam int LATENCY = fe_latency(SYM_PER_CLK);
+  localparam int FILL_W = $clog2(LATENCY + 1);
+
+  logic [FILL_W-1:0] fill_q;
+  logic valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_q  <= '0;
+      valid_q <= 1'b0;
+    end else if (clear_i) begin
+      fill_q  <= '0;
+      valid_q <= 1'b0;
+    end else if (!valid_q) begin
+      fill_q  <= fill_q + FILL_W'(1);
+      valid_q <= (fill_q == FILL_W'(LATENCY - 1));
+    end
+  end
+
+  assign valid_o = valid_q;
+
   // AGC and orthogonalization updates. The gains hold while the input is
   // below the loss-of-signal threshold after a signal was seen, so an outage
   // does not wind them up.
+  localparam int MARK_DELAY = 6;
+
   logic gain_hold;
+  logic [MARK_DELAY-1:0] loop_mark_q;
   logic preset_valid;
   logic [GAIN_W-1:0] preset_gain;
   stat_t [LANES-1:0] power_error_q;
@@ -534,10 +559,24 @@ module tdr_fe
       end
       if (preset_valid) begin
         gain_q <= {LANES{preset_gain}};
-      end else if (!gain_hold) begin
+      end else if (loop_mark_q[MARK_DELAY-1] && !gain_hold) begin
         gain_q <= gain_d;
       end
-      coef_q <= coef_d;
+      if (loop_mark_q[MARK_DELAY-1]) begin
+        coef_q <= coef_d;
+      end
+    end
+  end
+
+  // Valid mark of the output beat whose sums the loops take, so the zero
+  // beats of a cleared pipeline never train them
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loop_mark_q <= '0;
+    end else if (clear_i) begin
+      loop_mark_q <= '0;
+    end else begin
+      loop_mark_q <= {loop_mark_q[MARK_DELAY-2:0], valid_q};
     end
   end
 
@@ -596,8 +635,12 @@ module tdr_fe
   logic los_q;
   logic los_below_q;
   logic live_q;
+  logic seen;
 
+  // A threshold of 0 is never crossed, and the cleared pipeline's zero
+  // beats must not count as a signal
   assign below = power_q < cfg_q.los_threshold;
+  assign seen = !below && (power_q != '0);
   assign gain_hold = below && live_q;
   assign count_next = (HOLD_W + 1)'(count_q) + 1'b1;
   assign count_d = count_next[HOLD_W] ? '1 : count_next[HOLD_W-1:0];
@@ -614,7 +657,7 @@ module tdr_fe
       los_below_q <= 1'b0;
       live_q <= 1'b0;
     end else begin
-      if (!below) begin
+      if (seen) begin
         live_q <= 1'b1;
       end
       count_q <= below ? count_d : '0;
@@ -632,34 +675,13 @@ module tdr_fe
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .clear_i (clear_i),
-      .start_i (!live_q && !below),
+      .start_i (!live_q && seen),
       .power_i (power_d),
       .target_i(cfg_q.agc_target),
       .valid_o (preset_valid),
       .gain_o  (preset_gain)
   );
 
-  // Valid mark, raised when beat 0 after a reset or clear leaves
-  localparam int LATENCY = fe_latency(SYM_PER_CLK);
-  localparam int FILL_W = $clog2(LATENCY + 1);
-
-  logic [FILL_W-1:0] fill_q;
-  logic valid_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fill_q  <= '0;
-      valid_q <= 1'b0;
-    end else if (clear_i) begin
-      fill_q  <= '0;
-      valid_q <= 1'b0;
-    end else if (!valid_q) begin
-      fill_q  <= fill_q + FILL_W'(1);
-      valid_q <= (fill_q == FILL_W'(LATENCY - 1));
-    end
-  end
-
-  assign valid_o = valid_q;
 
   assign stat_o = '{
           los: los_q,
@@ -674,6 +696,10 @@ module tdr_fe
   `TDR_ASSERT_NEVER(dc_in_range, (dc_q[0] < -DC_W'(32768)) || (dc_q[0] > DC_W'(32512)), clk_i,
                     rst_ni)
   `TDR_ASSERT_NEVER(los_only_below, los_q && !los_below_q, clk_i, rst_ni)
+  `TDR_ASSERT(zero_never_live, !live_q && (power_q == '0) && !clear_i |=> !live_q, clk_i, rst_ni)
+  `TDR_ASSERT(gains_wait_for_mark,
+              !loop_mark_q[MARK_DELAY-1] && !preset_valid && !clear_i |=> $stable(gain_q), clk_i,
+              rst_ni)
   `TDR_ASSERT(fill_in_range, fill_q <= FILL_W'(LATENCY), clk_i, rst_ni)
   `TDR_ASSERT(valid_after_fill, valid_q == (fill_q == FILL_W'(LATENCY)), clk_i, rst_ni)
   `TDR_ASSERT(clear_drops_valid, clear_i |=> !valid_o, clk_i, rst_ni)
