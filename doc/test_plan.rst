@@ -134,6 +134,9 @@ after four clocks.
      - a loss of ``pdl_db`` on the y axis after the Jones matrix, then a
        rotation of the state of polarization that starts at ``sop_start``
        radians and turns at ``sop_rate`` radians per symbol
+   * - ``tx_loss_y_db``
+     - a loss of transmitted y ahead of the Jones matrix, which weakens that
+       polarization wherever the rotation sends it
 
 The tests force a slip by ramping the rate beyond the synthesizer range,
 towards +2,300 ppm for a drop or -2,300 ppm for an insert. They keep the
@@ -493,6 +496,45 @@ target is at most 3.8e-3.
        ACQ_CARRIER, CNT_EQ_SINGULAR counts a rebuild, LINK_DOWN is set, link
        up again within the link timeout, BER within the target over 200,000
        symbols after, frames, model match
+     - CI (cases)
+   * - guard_block
+     - PM-QPSK at 20 dB, a fixed Jones matrix at ``+jones_theta`` (0.8 rad
+       unless given) with a random phase, carrier offset 0.02 Rs, linewidth
+       1e-5, LINK_FLIP_TIMEOUT 1,500 and EQ_BLOCK_LOG2 0. ``+acquisitions``
+       (five unless given), each a soft restart and a load-now
+     - every acquisition up within ``+acquire_clocks`` (12,000 unless
+       given), no symbol error over two frames after it, model match. Each
+       acquisition prints the rebuilds it took
+     - CI (cases)
+   * - guard_mixture
+     - PM-QPSK at 22 dB near a swap (``+jones_theta``, pi/2 - 0.15 unless
+       given), the other settings of guard_block. With the link up,
+       transmitted y is weakened by ``+loss_db`` (12 dB unless given) ahead of
+       the Jones matrix for ``+loss_clocks`` (3,000 unless given), which
+       leaves mixed x filters behind, and then the channel is clean again
+     - link up ``+acquire_clocks`` after the loss ends (unless given, 48,000,
+       twice the escape time of 16 search timeouts), no symbol error over
+       two frames after it, model match. STATUS and the rebuild count are
+       printed at every change of state
+     - CI (cases)
+   * - qam16_diagonal
+     - PM-16-QAM at 24 dB, D = 0, a Jones matrix at ``+jones_theta`` (pi/4
+       unless given), the other settings of guard_block except the block.
+       ``+acquisitions`` (eight unless given), each a soft restart and a
+       load-now. ``+trace`` prints every change of the model's state
+     - every acquisition up within ``+acquire_clocks`` (48,000 unless
+       given, so one escape but not two), no symbol error over two frames
+       after the last, model match
+     - CI (cases)
+   * - los_zero
+     - PM-2-PPM-QPSK at 24 dB on a D = 16 link, Jones angle 0.3 rad, the
+       channel of guard_block. FE_LOS_THRESHOLD 0 by load-now with the link
+       down, then ``+acquisitions`` (four unless given) soft restarts, each
+       of which clears fe with the threshold at 0
+     - link up within ``+acquire_clocks`` (15,000 unless given) after the
+       load and after every restart, FE_GAIN_XI read after each restart
+       equal to the model's, no symbol error over two frames after the last,
+       model match
      - CI (cases)
    * - search_restart
      - PM-QPSK at 14 dB, three soft restarts each a few clocks after STATUS
