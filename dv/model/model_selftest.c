@@ -359,6 +359,72 @@ static void check_eq_reset_hold(void)
   tdr_eq_free(eq);
 }
 
+/* A hold with start_rotated loads the rotated set, and a snapshot shows it */
+static void check_eq_rotated_hold(void)
+{
+  int n = 8;
+  tdr_eq_t *eq = tdr_eq_new(n);
+  static tdr_eq_in_t in;
+  static tdr_eq_out_t out;
+  memset(&in, 0, sizeof(in));
+  tdr_gen_cfg_default(&in.pend.cfg);
+  int done = 0;
+  for (int clock = 0; clock < 8; clock++) {
+    in.pend.force = clock == 0;
+    in.side.acq = clock == 4 ? TDR_ACQ_TIMING : TDR_ACQ_EQUALIZE;
+    in.start_rotated = clock == 4;
+    in.snapshot = clock == 4;
+    tdr_eq_step(eq, &in, &out);
+    if (out.snapshot_done) {
+      done = clock;
+      break;
+    }
+  }
+  check(done == 5, "eq snapshot of the rotated hold in cycle 6", done + 1, 6);
+  check(out.taps[0][4].re == 6499 && out.taps[1][4].re == 6499 && out.taps[2][4].re == -6500 &&
+            out.taps[3][4].re == 6499 && out.taps[0][0].re == 457 && out.taps[2][0].re == -458 &&
+            out.taps[2][3].re == -3809 && out.taps[1][1].re == -1237 && out.taps[3][4].im == 0,
+        "eq rotated set in the snapshot", out.taps[2][4].re, -6500);
+  tdr_eq_free(eq);
+}
+
+/*
+ * fe with a loss-of-signal threshold of 0: the zero beats of a reset pipeline
+ * must not start the gain preset, and the first signal must.
+ */
+static void check_fe_zero_threshold(void)
+{
+  tdr_fe_t *fe = tdr_fe_new(8);
+  static tdr_fe_in_t in;
+  tdr_fe_out_t out;
+  tdr_gen_cfg_t cfg;
+  tdr_rng_t rng;
+  tdr_rng_seed(&rng, 5);
+  tdr_gen_cfg_default(&cfg);
+  memset(&in, 0, sizeof(in));
+  in.cfg_pend = cfg.fe;
+  in.cfg_pend.los_threshold = 0;
+  unsigned silent_gain = 0;
+  for (int clock = 0; clock < 300; clock++) {
+    in.cfg_load = clock == 0;
+    for (int lane = 0; lane < TDR_ADC_LANES; lane++) {
+      for (int j = 0; j < 16; j++) {
+        /* Uniform over +/-55, an RMS of about 32 */
+        in.adc[lane][j] = clock < 100 ? 0 : (int8_t)((int)(tdr_rng_next(&rng) % 111) - 55);
+      }
+    }
+    tdr_fe_step(fe, &in, &out);
+    if (clock == 99) {
+      silent_gain = out.gain_x;
+    }
+  }
+  check(silent_gain < 8192, "fe gain without a signal at a zero threshold, no preset", (long)silent_gain,
+        4096);
+  check(out.gain_x > 12000 && out.gain_x < 22000, "fe gain preset from the first signal",
+        (long)out.gain_x, 16384);
+  tdr_fe_free(fe);
+}
+
 /*
  * ctl forces the reset set in cycle 1. After a soft restart it stays in
  * ACQ_RESET in the clock of clear_o, even with tr_valid_i high, and leaves on
@@ -819,6 +885,67 @@ static void check_ctl_ambiguous(int kind)
   tdr_ctl_free(ctl);
 }
 
+/*
+ * An acquisition that stays down for 16 search timeouts escapes to
+ * ACQ_TIMING, with eq's initial set alternating from escape to escape and
+ * back to the first set after a soft restart.
+ */
+static void check_ctl_escape(void)
+{
+  tdr_ctl_in_t in;
+  tdr_ctl_t *ctl = ctl_ideal_new(&in);
+  in.link.flip_timeout = 1500;
+  in.eq_converged = 0;
+  in.foe_locked = 0;
+  long limit = 16 * 1500;
+  long entered = -1;
+  long escape[3] = {-1, -1, -1};
+  int rotated[3] = {-1, -1, -1};
+  int escapes = 0;
+  int reset_rotated = 0;
+  int flips = 0;
+  int acquires = 0;
+  long restart_clock = -1;
+  tdr_acq_t last = TDR_ACQ_RESET;
+  for (long clock = 0; clock < 80000 && escapes < 3; clock++) {
+    const tdr_ctl_out_t *out = tdr_ctl_output(ctl);
+    tdr_acq_t state = out->acq;
+    if (state == TDR_ACQ_EQUALIZE && last != TDR_ACQ_EQUALIZE) {
+      entered = clock;
+    }
+    if (state == TDR_ACQ_TIMING && last == TDR_ACQ_EQUALIZE) {
+      escape[escapes] = clock - 1 - entered;
+    }
+    if (out->side.acq == TDR_ACQ_TIMING && escape[escapes] >= 0) {
+      rotated[escapes] = out->start_rotated;
+      escapes++;
+    }
+    if (out->side.acq == TDR_ACQ_RESET && out->start_rotated) {
+      reset_rotated++;
+    }
+    flips += out->assign_flip;
+    acquires += out->acquire;
+    in.cmd.soft_restart = escapes == 1 && restart_clock < 0;
+    if (in.cmd.soft_restart) {
+      restart_clock = clock;
+    }
+    last = state;
+    tdr_ctl_step(ctl, &in);
+  }
+  check(escape[0] == limit - 1, "ctl escapes in the 24,000th clock of an acquisition", escape[0],
+        limit - 1);
+  check(escape[1] == limit - 1, "ctl escapes again after a soft restart", escape[1], limit - 1);
+  check(escape[2] == limit - 1, "ctl escapes again 24,000 clocks after an escape", escape[2],
+        limit - 1);
+  check(rotated[0] == 1 && rotated[1] == 1 && rotated[2] == 0,
+        "ctl start bit 1, 1 after the restart, then 0", rotated[0] * 100 + rotated[1] * 10 + rotated[2],
+        110);
+  check(reset_rotated == 0, "ctl start bit low on every ACQ_RESET beat", reset_rotated, 0);
+  check(flips == 0 && acquires == 2, "ctl escapes without a flip or a timing preset",
+        flips * 100 + acquires, 2);
+  tdr_ctl_free(ctl);
+}
+
 /* Reset values of the shadow and link registers as the register header gives them */
 static void check_register_resets(void)
 {
@@ -1127,6 +1254,8 @@ int main(void)
   check_formats();
   check_eq_converges();
   check_eq_reset_hold();
+  check_eq_rotated_hold();
+  check_fe_zero_threshold();
   check_clear_drops();
   check_pal_close_slips(0);
   check_pal_close_slips(1);
@@ -1135,6 +1264,7 @@ int main(void)
   check_ctl_frames();
   check_ctl_meetings();
   check_ctl_candidate();
+  check_ctl_escape();
   for (int kind = 0; kind < 3; kind++) {
     check_ctl_ambiguous(kind);
   }
