@@ -359,33 +359,47 @@ static void check_eq_reset_hold(void)
   tdr_eq_free(eq);
 }
 
-/* A hold with start_rotated loads the rotated set, and a snapshot shows it */
-static void check_eq_rotated_hold(void)
+/* A hold loads the set that start names, and a snapshot shows it */
+static void eq_start_snapshot(int start, tdr_eq_out_t *out, int *done)
 {
-  int n = 8;
-  tdr_eq_t *eq = tdr_eq_new(n);
+  tdr_eq_t *eq = tdr_eq_new(8);
   static tdr_eq_in_t in;
-  static tdr_eq_out_t out;
   memset(&in, 0, sizeof(in));
   tdr_gen_cfg_default(&in.pend.cfg);
-  int done = 0;
+  *done = -1;
   for (int clock = 0; clock < 8; clock++) {
     in.pend.force = clock == 0;
     in.side.acq = clock == 4 ? TDR_ACQ_TIMING : TDR_ACQ_EQUALIZE;
-    in.start_rotated = clock == 4;
+    in.start = clock == 4 ? start : TDR_START_DIRECT;
     in.snapshot = clock == 4;
-    tdr_eq_step(eq, &in, &out);
-    if (out.snapshot_done) {
-      done = clock;
+    tdr_eq_step(eq, &in, out);
+    if (out->snapshot_done) {
+      *done = clock + 1;
       break;
     }
   }
-  check(done == 5, "eq snapshot of the rotated hold in cycle 6", done + 1, 6);
+  tdr_eq_free(eq);
+}
+
+static void check_eq_start_sets(void)
+{
+  static tdr_eq_out_t out;
+  int done;
+  eq_start_snapshot(TDR_START_LINEAR, &out, &done);
+  check(done == 6, "eq snapshot of the linear hold in cycle 6", done, 6);
   check(out.taps[0][4].re == 6499 && out.taps[1][4].re == 6499 && out.taps[2][4].re == -6500 &&
             out.taps[3][4].re == 6499 && out.taps[0][0].re == 457 && out.taps[2][0].re == -458 &&
-            out.taps[2][3].re == -3809 && out.taps[1][1].re == -1237 && out.taps[3][4].im == 0,
-        "eq rotated set in the snapshot", out.taps[2][4].re, -6500);
-  tdr_eq_free(eq);
+            out.taps[2][3].re == -3809 && out.taps[1][1].re == -1237 && out.taps[1][4].im == 0,
+        "eq linear set in the snapshot", out.taps[2][4].re, -6500);
+  eq_start_snapshot(TDR_START_CIRCULAR, &out, &done);
+  check(done == 6, "eq snapshot of the circular hold in cycle 6", done, 6);
+  check(out.taps[0][4].re == 6499 && out.taps[3][4].re == 6499 && out.taps[1][4].re == 0 &&
+            out.taps[1][4].im == 6499 && out.taps[2][4].im == 6499 && out.taps[2][1].im == -1237 &&
+            out.taps[0][4].im == 0 && out.taps[2][4].re == 0,
+        "eq circular set in the snapshot", out.taps[2][4].im, 6499);
+  eq_start_snapshot(3, &out, &done);
+  check(done == 6 && out.taps[0][4].re == 9191 && out.taps[1][4].re == 0 && out.taps[1][4].im == 0,
+        "eq code 3 loads the first set", out.taps[0][4].re, 9191);
 }
 
 /*
@@ -887,8 +901,8 @@ static void check_ctl_ambiguous(int kind)
 
 /*
  * An acquisition that stays down for 16 search timeouts escapes to
- * ACQ_TIMING, with eq's initial set alternating from escape to escape and
- * back to the first set after a soft restart.
+ * ACQ_TIMING, with eq's initial set moving on at every escape and back to
+ * the first set after a soft restart.
  */
 static void check_ctl_escape(void)
 {
@@ -900,9 +914,9 @@ static void check_ctl_escape(void)
   long limit = 16 * 1500;
   long entered = -1;
   long escape[3] = {-1, -1, -1};
-  int rotated[3] = {-1, -1, -1};
+  int start[3] = {-1, -1, -1};
   int escapes = 0;
-  int reset_rotated = 0;
+  int reset_other = 0;
   int flips = 0;
   int acquires = 0;
   long restart_clock = -1;
@@ -917,11 +931,11 @@ static void check_ctl_escape(void)
       escape[escapes] = clock - 1 - entered;
     }
     if (out->side.acq == TDR_ACQ_TIMING && escape[escapes] >= 0) {
-      rotated[escapes] = out->start_rotated;
+      start[escapes] = out->eq_start;
       escapes++;
     }
-    if (out->side.acq == TDR_ACQ_RESET && out->start_rotated) {
-      reset_rotated++;
+    if (out->side.acq == TDR_ACQ_RESET && out->eq_start != TDR_START_DIRECT) {
+      reset_other++;
     }
     flips += out->assign_flip;
     acquires += out->acquire;
@@ -937,10 +951,10 @@ static void check_ctl_escape(void)
   check(escape[1] == limit - 1, "ctl escapes again after a soft restart", escape[1], limit - 1);
   check(escape[2] == limit - 1, "ctl escapes again 24,000 clocks after an escape", escape[2],
         limit - 1);
-  check(rotated[0] == 1 && rotated[1] == 1 && rotated[2] == 0,
-        "ctl start bit 1, 1 after the restart, then 0", rotated[0] * 100 + rotated[1] * 10 + rotated[2],
-        110);
-  check(reset_rotated == 0, "ctl start bit low on every ACQ_RESET beat", reset_rotated, 0);
+  check(start[0] == TDR_START_LINEAR && start[1] == TDR_START_LINEAR && start[2] == TDR_START_CIRCULAR,
+        "ctl start code linear, linear after the restart, then circular",
+        start[0] * 100 + start[1] * 10 + start[2], 112);
+  check(reset_other == 0, "ctl start code direct on every ACQ_RESET beat", reset_other, 0);
   check(flips == 0 && acquires == 2, "ctl escapes without a flip or a timing preset",
         flips * 100 + acquires, 2);
   tdr_ctl_free(ctl);
@@ -1254,7 +1268,7 @@ int main(void)
   check_formats();
   check_eq_converges();
   check_eq_reset_hold();
-  check_eq_rotated_hold();
+  check_eq_start_sets();
   check_fe_zero_threshold();
   check_clear_drops();
   check_pal_close_slips(0);

@@ -249,7 +249,7 @@ void tdr_model_step(tdr_model_t *m, const int8_t adc[TDR_ADC_LANES][TDR_MAX_SAMP
   eq_in->link = link;
   eq_in->clear = ctl->clear;
   eq_in->pol_swap = ctl->pol_swap;
-  eq_in->start_rotated = ctl->start_rotated;
+  eq_in->start = ctl->eq_start;
   memcpy(eq_in->phase_x, m->cpe_out.phase_x, sizeof(eq_in->phase_x));
   memcpy(eq_in->phase_y, m->cpe_out.phase_y, sizeof(eq_in->phase_y));
   eq_in->phase_valid = m->cpe_out.phase_valid;

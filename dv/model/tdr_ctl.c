@@ -62,7 +62,7 @@ struct tdr_ctl {
   /* Clocks in ACQ_EQUALIZE, ACQ_CARRIER and ACQ_SEARCH before this one, and
      the initial set that eq takes at the next escape */
   uint64_t acquire_timer;
-  int rotated;
+  int eq_start;
 
   /* Generations */
   tdr_gen_cfg_t pending;
@@ -106,7 +106,7 @@ void tdr_ctl_reset(tdr_ctl_t *ctl, const tdr_gen_cfg_t *shadow)
   ctl->foe_unlocked = 0;
   ctl->pair_timer = 0;
   ctl->acquire_timer = 0;
-  ctl->rotated = 0;
+  ctl->eq_start = TDR_START_DIRECT;
   memset(&ctl->pending, 0, sizeof(ctl->pending));
   memset(&ctl->active, 0, sizeof(ctl->active));
   ctl->arm_pending = 0;
@@ -393,12 +393,14 @@ void tdr_ctl_step(tdr_ctl_t *ctl, const tdr_ctl_in_t *in)
   int acquiring_next = acq == TDR_ACQ_EQUALIZE || acq == TDR_ACQ_CARRIER || acq == TDR_ACQ_SEARCH;
   ctl->acquire_timer = acquiring && acquiring_next ? ctl->acquire_timer + 1 : 0;
 
-  /* The start bit goes beside the sideband of this beat, then moves */
-  next.start_rotated = restart ? 0 : ctl->rotated;
+  /* The start code goes beside the sideband of this beat, then moves on at an escape */
+  next.eq_start = restart ? TDR_START_DIRECT : ctl->eq_start;
   if (acq == TDR_ACQ_RESET) {
-    ctl->rotated = 0;
+    ctl->eq_start = TDR_START_DIRECT;
   } else if (escaped) {
-    ctl->rotated ^= 1;
+    ctl->eq_start = ctl->eq_start == TDR_START_LINEAR     ? TDR_START_CIRCULAR
+                    : ctl->eq_start == TDR_START_CIRCULAR ? TDR_START_DIRECT
+                                                          : TDR_START_LINEAR;
   }
   int link_up = state == TDR_ACQ_UP && acq == TDR_ACQ_UP;
   int leaves_up = state == TDR_ACQ_UP && acq != TDR_ACQ_UP;

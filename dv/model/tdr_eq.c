@@ -109,7 +109,7 @@ struct tdr_eq {
   int step3_valid;
   tap_acc_t step3_delta;
   int hold_q;
-  int rotated_q;
+  int start_q;
 
   /* Rules of the rows in the accumulator and in each step stage, one bit per rule */
   unsigned acc_rules;
@@ -162,17 +162,30 @@ static void eq_initial_taps(tap_acc_t master)
   }
 }
 
-/* The same lowpass over sqrt(2) through a 45-degree rotation, all real */
-static void eq_rotated_taps(tap_acc_t master)
+/*
+ * The same lowpass over sqrt(2) through a 45-degree rotation, linear with
+ * real cross filters or circular with imaginary ones. Other codes load the
+ * first set.
+ */
+static void eq_start_taps(tap_acc_t master, int start)
 {
   static const int32_t rotated[TDR_TAPS] = {117090, -316459, -124674, 974993, 1663919,
                                             974993, -124674, -316459, 117090};
+  if (start != TDR_START_LINEAR && start != TDR_START_CIRCULAR) {
+    eq_initial_taps(master);
+    return;
+  }
   memset(master, 0, sizeof(tap_acc_t));
   for (int j = 0; j < TDR_TAPS; j++) {
     master[XX][j][0] = (tdr_acc_t)rotated[j];
-    master[XY][j][0] = (tdr_acc_t)rotated[j];
-    master[YX][j][0] = -(tdr_acc_t)rotated[j];
     master[YY][j][0] = (tdr_acc_t)rotated[j];
+    if (start == TDR_START_LINEAR) {
+      master[XY][j][0] = (tdr_acc_t)rotated[j];
+      master[YX][j][0] = -(tdr_acc_t)rotated[j];
+    } else {
+      master[XY][j][1] = (tdr_acc_t)rotated[j];
+      master[YX][j][1] = (tdr_acc_t)rotated[j];
+    }
   }
 }
 
@@ -231,7 +244,7 @@ void tdr_eq_reset(tdr_eq_t *eq)
   eq->snapshot_rules = 0;
   /* Reset counts as a hold cycle, so the edge that ends cycle 0 restarts */
   eq->hold_q = 1;
-  eq->rotated_q = 0;
+  eq->start_q = TDR_START_DIRECT;
   memset(eq->test_valid, 0, sizeof(eq->test_valid));
   memset(eq->test_small, 0, sizeof(eq->test_small));
   eq->small_count = 0;
@@ -757,9 +770,9 @@ void tdr_eq_step(tdr_eq_t *eq, const tdr_eq_in_t *in, tdr_eq_out_t *out)
    */
   int hold_now = in->clear || in->side.acq == TDR_ACQ_RESET || in->side.acq == TDR_ACQ_TIMING;
   int hold = eq->hold_q;
-  int rotated = eq->rotated_q;
+  int start = eq->start_q;
   eq->hold_q = hold_now;
-  eq->rotated_q = in->start_rotated;
+  eq->start_q = in->start;
   int slot = (int)(t % (EQ_TEST_DELAY + 2));
   int rebuild = 0;
   if (eq->test_valid[slot]) {
@@ -774,11 +787,8 @@ void tdr_eq_step(tdr_eq_t *eq, const tdr_eq_in_t *in, tdr_eq_out_t *out)
   unsigned written_rules = 0;
   eq->snapshot_pending |= in->snapshot;
 
-  if (hold && rotated) {
-    eq_rotated_taps(eq->master);
-    rebuild = 0;
-  } else if (hold) {
-    eq_initial_taps(eq->master);
+  if (hold) {
+    eq_start_taps(eq->master, start);
     rebuild = 0;
   } else if (rebuild) {
     eq_rebuild(eq->master);

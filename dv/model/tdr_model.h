@@ -300,6 +300,13 @@ typedef enum {
   TDR_RULE_PSCMA = 6
 } tdr_eq_rule_t;
 
+/* Initial sets of eq's hold, as eq_start_e in tdr_pkg */
+typedef enum {
+  TDR_START_DIRECT = 0,
+  TDR_START_LINEAR = 1,
+  TDR_START_CIRCULAR = 2
+} tdr_eq_start_t;
+
 typedef struct tdr_eq tdr_eq_t;
 typedef struct {
   tdr_smp_beat_t data;
@@ -313,8 +320,8 @@ typedef struct {
   uint16_t phase_y[TDR_UPDATE_LANES_MAX];
   int phase_valid;
   int snapshot;
-  /* The hold of this beat loads the rotated initial set */
-  int start_rotated;
+  /* Initial set of the hold of this beat, a tdr_eq_start_t */
+  int start;
 } tdr_eq_in_t;
 typedef struct {
   tdr_sym_beat_t data;

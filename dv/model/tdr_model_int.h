@@ -166,8 +166,8 @@ typedef struct {
   int clear;
   int acquire;
   int pol_swap;
-  /* eq's initial set for the beat on side, 1 for the rotated one */
-  int start_rotated;
+  /* eq's initial set for the beat on side, a tdr_eq_start_t */
+  int eq_start;
   uint64_t sym_count;
   tdr_acq_t acq;
   int link_up;
