@@ -76,10 +76,10 @@ Ports
    * - ``pol_swap_o``
      - out
      - polarization assignment, 1 when eq output 1 carries transmitted x
-   * - ``start_rotated_o``
+   * - ``eq_start_o``
      - out
-     - eq's initial set for the beat on ``side_o``, 1 for the rotated set
-       (see Acquisition escape)
+     - eq's initial set (``eq_start_e``) for the beat on ``side_o`` (see
+       Acquisition escape)
    * - ``sym_count_o``
      - out
      - symbol index of lane 0 of the beat on ``side_o``
@@ -685,27 +685,31 @@ the datapath, ``acquire_o`` does not pulse and ``pol_swap_o`` keeps its
 value, so no ``assign_flip`` pulses. From there the link comes back by the
 normal sequence, as after a track loss. Usually tr is locked and the state
 spends one clock in ACQ_TIMING, so one beat is tagged ACQ_TIMING. eq takes
-the initial set that ``start_rotated_o`` names at the hold of that beat, and
+the initial set that ``eq_start_o`` names at the hold of that beat, and
 foe starts its lock count again. A report whose beat lies before the escape
 is stale in ACQ_SEARCH (see Reports), because the state
 was ACQ_TIMING within its reach.
 
-The start bit alternates, so a restart from the same set cannot fall into
-the same mixed solution again and again. ctl keeps one bit r. It toggles at
-the end of a clock in which rule 4 acts, and returns to 0 at the end of every
-clock whose next state is ACQ_RESET (reset, soft restart and loss of signal).
-A track loss keeps it. ``start_rotated_o`` is r registered beside ``side_o``.
-It shows in clock t + 1 the value of r in clock t, together with the state of
-clock t on ``side_o``, and it is 0 in the clock after a soft restart command.
-So every beat tagged ACQ_RESET carries 0, and the first escape of an
-acquisition restarts eq from its rotated set, the second from the first set,
-and so on.
+The start set changes at every escape, so a restart from the same set
+cannot fall into the same mixed solution again and again. ctl keeps a start
+code r (``eq_start_e``). At the end of a clock in which rule 4 acts it moves
+from START_DIRECT to START_LINEAR, from START_LINEAR to START_CIRCULAR and
+from START_CIRCULAR back to START_DIRECT. It returns to START_DIRECT at the
+end of every clock whose next state is ACQ_RESET (reset, soft restart and
+loss of signal). A track loss keeps it. ``eq_start_o`` is r registered
+beside ``side_o``. It shows in clock t + 1 the value of r in clock t,
+together with the state of clock t on ``side_o``, and it is START_DIRECT in
+the clock after a soft restart command. So every beat tagged ACQ_RESET
+carries START_DIRECT, and the escapes of an acquisition restart eq from the
+two rotated sets and then from the first set in turn. Of the two rotated
+sets, one starts within 45 degrees on the Poincare sphere of the inverse of
+any channel at a 45-degree rotation (Adaptive equalizer, Initial taps).
 
 Example (N = 8, T = 1500, so E = 24,000): the state enters ACQ_EQUALIZE in
 clock 5,000 and moves among ACQ_CARRIER and ACQ_SEARCH without reaching
 ACQ_UP. Clock 28,999 is the 24,000th clock. Rule 4 acts there, the state is
 ACQ_TIMING in clock 29,000, ``side_o`` carries ACQ_TIMING with
-``start_rotated_o`` high in clock 29,001, and with tr locked the state is
+``eq_start_o`` at START_LINEAR in clock 29,001, and with tr locked the state is
 ACQ_EQUALIZE again from clock 29,001 on.
 
 Track loss

@@ -7,7 +7,7 @@ polarization from tr and gives N complex symbols per polarization. The taps
 adapt by block delayed LMS on a few update lanes of every beat, using the
 rule that the format and the acquisition state select. A singularity guard
 rebuilds the y filters from the x filters when both outputs lock onto the
-same source. A hold restarts the taps from one of two initial sets, which ctl
+same source. A hold restarts the taps from one of three initial sets, which ctl
 chooses.
 
 Outputs are not swapped here. ``x_o`` is output 0 and ``y_o`` is output 1,
@@ -52,9 +52,9 @@ Ports
    * - ``snapshot_i``
      - 1
      - request for an atomic tap snapshot
-   * - ``start_rotated_i``
-     - 1
-     - initial set of a hold, the rotated set when high (see Initial taps)
+   * - ``start_i``
+     - eq_start_e
+     - initial set of a hold (see Initial taps)
    * - ``x_o``, ``y_o``
      - N x sym_t
      - equalized symbols of output 0 and output 1
@@ -206,8 +206,8 @@ Initial taps
 The initial set puts a real, symmetric lowpass on the direct filters and
 zero on the cross filters. Master h_xx[j] and h_yy[j] have the real parts
 below and zero imaginary parts, and the taps of h_xy and h_yx are zero. Reset
-loads this set, and so does every hold unless ``start_rotated_i`` asks for
-the rotated set (see Hold).
+loads this set, and so does every hold for which ``start_i`` is START_DIRECT
+(see Hold).
 
 .. list-table::
    :header-rows: 1
@@ -240,10 +240,41 @@ alone. On a link without polarization mixing the taps hardly leave their
 start, and from a spike the out-of-band noise then costs about 0.8 dB in
 PM-16-QAM.
 
-The rotated set puts the same lowpass, divided by sqrt(2), through a
-polarization rotation of 45 degrees, so output 0 starts as (x + y)/sqrt(2)
-and output 1 as (y - x)/sqrt(2). All taps are real. Master h_xx[j], h_xy[j]
-and h_yy[j] are R[j] below, and master h_yx[j] is -R[j].
+The two other sets put the same lowpass, divided by sqrt(2), through a
+polarization rotation of 45 degrees. Their master taps are given by R[j]
+below, and the direct filters are the same in both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``start_i``
+     - output 0 starts as
+     - output 1 starts as
+     - h_xx[j], h_yy[j]
+     - h_xy[j]
+     - h_yx[j]
+   * - START_DIRECT
+     - x
+     - y
+     - the first set
+     - 0
+     - 0
+   * - START_LINEAR
+     - (x + y)/sqrt(2)
+     - (y - x)/sqrt(2)
+     - R[j]
+     - R[j]
+     - -R[j]
+   * - START_CIRCULAR
+     - (x + jy)/sqrt(2)
+     - (y + jx)/sqrt(2)
+     - R[j]
+     - jR[j]
+     - jR[j]
+
+``eq_start_e`` is a 2-bit code, START_DIRECT (0), START_LINEAR (1) and
+START_CIRCULAR (2). R[j] is real, so for example master h_xy[j] of
+START_CIRCULAR has a zero real part and the imaginary part R[j].
 
 .. list-table::
    :header-rows: 1
@@ -274,13 +305,17 @@ and h_yy[j] are R[j] below, and master h_yx[j] is -R[j].
      - -6500
 
 R[j] is the master value of the first set times 1/sqrt(2), rounded to the
-nearest integer. The centre determinant of the rotated set is the same as
-that of the first one. ctl asks for it when it restarts an acquisition that
-has not come up, because a channel near a 45-degree rotation puts the first
-set on an equal mix of both polarizations, and the 16-QAM rules can settle
-from there on a solution that mixes the outputs (Control unit, Acquisition
-escape). From the rotated set such a channel looks close to no rotation or
-to a plain swap.
+nearest integer. All three sets are unitary up to the lowpass and have the
+same centre determinant. ctl asks for the rotated sets when it restarts an
+acquisition that has not come up, because a channel near a 45-degree
+rotation puts the first set on an equal mix of both polarizations, and the
+16-QAM rules can settle from there on a solution that mixes the outputs
+(Control unit, Acquisition escape). Such a channel differs from the inverse
+of START_LINEAR or of START_CIRCULAR by at most 45 degrees on the Poincare
+sphere, whatever its phases. For example, a rotation by 45 degrees with a
+relative phase of 0 or 180 degrees between the polarizations looks from
+START_LINEAR like no rotation or a plain swap, and one with a relative phase
+of 90 degrees does so from START_CIRCULAR.
 
 Adaptation
 ----------
@@ -734,11 +769,11 @@ A cycle c is a hold cycle when ``clear_i`` is high or ``side_i.acq`` is
 ACQ_RESET or ACQ_TIMING, whether or not the beat is valid. The flag is
 registered because it fans out to every tap and accumulator, and the hold
 acts at the edge that ends cycle c+1. That restart edge loads an initial
-set into the master taps, the rotated set when ``start_rotated_i`` was high
-in cycle c and the first set otherwise (``start_rotated_i`` is registered
-beside the flag). ctl keeps ``start_rotated_i`` low in a clear and with every
-beat tagged ACQ_RESET, so reset, a clear and a soft restart always start from
-the first set. The edge
+set into the master taps, the set that ``start_i`` named in cycle c
+(``start_i`` is registered beside the flag). ctl keeps ``start_i`` at
+START_DIRECT in a clear and with every beat tagged ACQ_RESET, so reset, a
+clear and a soft restart always start from the first set. The code 3 is
+never sent and loads the first set. The edge
 also clears the accumulator, block counter, step stages
 and singularity test, and loads 65535 into the filtered error. Beat c+1 is
 therefore the first one filtered with the initial taps, and the first
