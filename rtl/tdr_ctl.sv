@@ -41,7 +41,7 @@ module tdr_ctl
     output logic                          clear_o,
     output logic                          acquire_o,
     output logic                          pol_swap_o,
-    output logic                          start_rotated_o,
+    output eq_start_e                     eq_start_o,
     output logic        [    COUNT_W-1:0] sym_count_o,
     output ctl_status_t                   status_o
 );
@@ -156,7 +156,8 @@ module tdr_ctl
   logic acquiring_next;
   logic [ESCAPE_W-1:0] escape_timer_q;
   logic [ESCAPE_W-1:0] escape_limit_q;
-  logic start_rotated_q;
+  eq_start_e start_q;
+  eq_start_e start_next;
   logic link_up;
   logic leaving_up;
   logic track_lost;
@@ -318,6 +319,14 @@ module tdr_ctl
   assign acquiring = (acq_q == ACQ_EQUALIZE) || (acq_q == ACQ_CARRIER) || (acq_q == ACQ_SEARCH);
   assign acquiring_next = (acq_d == ACQ_EQUALIZE) || (acq_d == ACQ_CARRIER)
                        || (acq_d == ACQ_SEARCH);
+  always_comb begin
+    unique case (start_q)
+      START_DIRECT: start_next = START_LINEAR;
+      START_LINEAR: start_next = START_CIRCULAR;
+      default: start_next = START_DIRECT;
+    endcase
+  end
+
   assign escape = acquiring && flip_enable_q && (escape_timer_q == escape_limit_q)
                && !search_anchor;
 
@@ -388,7 +397,7 @@ module tdr_ctl
       flip_limit_q <= '0;
       escape_timer_q <= '0;
       escape_limit_q <= '0;
-      start_rotated_q <= 1'b0;
+      start_q <= START_DIRECT;
       pol_swap_q <= 1'b0;
       acquire_q <= 1'b0;
       foe_unlocked_q <= 1'b0;
@@ -416,9 +425,9 @@ module tdr_ctl
         escape_timer_q <= '0;
       end
       if (acq_d == ACQ_RESET) begin
-        start_rotated_q <= 1'b0;
+        start_q <= START_DIRECT;
       end else if (escape_taken) begin
-        start_rotated_q <= !start_rotated_q;
+        start_q <= start_next;
       end
       acq_q <= acq_d;
       acquire_q <= acquire_d;
@@ -718,7 +727,7 @@ module tdr_ctl
   // Sideband of the beat
   side_t side_d;
   side_t side_q;
-  logic  start_side_q;
+  eq_start_e start_side_q;
 
   always_comb begin
     side_d = SIDE_IDLE;
@@ -762,7 +771,7 @@ module tdr_ctl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       side_q <= SIDE_IDLE;
-      start_side_q <= 1'b0;
+      start_side_q <= START_DIRECT;
       clear_q <= 1'b0;
       force_q <= 1'b0;
       load_q <= 1'b0;
@@ -783,7 +792,7 @@ module tdr_ctl
       overrun_q <= 1'b0;
     end else begin
       side_q <= restart ? SIDE_IDLE : side_d;
-      start_side_q <= !restart && start_rotated_q;
+      start_side_q <= restart ? START_DIRECT : start_q;
       clear_q <= restart;
       force_q <= force_d;
       load_q <= insert;
@@ -814,7 +823,7 @@ module tdr_ctl
   assign clear_o = clear_q;
   assign acquire_o = acquire_q;
   assign pol_swap_o = pol_swap_q;
-  assign start_rotated_o = start_side_q;
+  assign eq_start_o = start_side_q;
   assign sym_count_o = count_q;
 
   always_comb begin
@@ -888,20 +897,22 @@ module tdr_ctl
       clk_i, rst_ni)
   // An escape restarts eq through ACQ_TIMING with the other initial set
   `TDR_ASSERT(escape_to_timing, escape_taken |=> (acq_q == ACQ_TIMING), clk_i, rst_ni)
-  `TDR_ASSERT(escape_toggles_start, escape_taken |=> (start_rotated_q != $past(start_rotated_q)),
-              clk_i, rst_ni)
+  `TDR_ASSERT(escape_moves_start, escape_taken |=> (start_q == $past(start_next)), clk_i, rst_ni)
   `TDR_ASSERT(escape_keeps_assignment, escape_taken |-> !flip, clk_i, rst_ni)
   `TDR_ASSERT(escape_only_acquiring, escape_taken |-> acquiring && !link_up, clk_i, rst_ni)
   // Reset, a clear and every ACQ_RESET beat start eq from its first set
-  `TDR_ASSERT(reset_start_first, (clear_o || (side_o.acq == ACQ_RESET)) |-> !start_rotated_o,
-              clk_i, rst_ni)
-  `TDR_ASSERT(start_moves_on_escape, (start_rotated_q != $past(start_rotated_q)) |-> $past
+  `TDR_ASSERT(reset_start_first,
+              (clear_o || (side_o.acq == ACQ_RESET)) |-> (eq_start_o == START_DIRECT), clk_i,
+              rst_ni)
+  `TDR_ASSERT(start_moves_on_escape, (start_q != $past(start_q)) |-> $past
                                      (escape_taken || (acq_d == ACQ_RESET)), clk_i, rst_ni)
+  `TDR_ASSERT(start_code_known, start_q inside {START_DIRECT, START_LINEAR, START_CIRCULAR}, clk_i,
+              rst_ni)
   `TDR_ASSERT(count_on_beats, side_o.valid |-> (sym_count_o[$clog2(N)-1:0] == '0), clk_i, rst_ni)
 
   `TDR_ASSERT_KNOWN(side_known, side_o, clk_i, rst_ni)
   `TDR_ASSERT_KNOWN(control_known, {cfg_force_o, cfg_load_o, clear_o, acquire_o, pol_swap_o,
-                                    start_rotated_o}, clk_i, rst_ni)
+                                    eq_start_o}, clk_i, rst_ni)
   `TDR_ASSERT_KNOWN(status_known, status_o, clk_i, rst_ni)
 
 `ifndef SYNTHESIS

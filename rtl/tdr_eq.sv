@@ -34,7 +34,7 @@ module tdr_eq
     input  phase_t    [eq_update_lanes(SYM_PER_CLK)-1:0] phase_y_i,
     input  logic                                         phase_valid_i,
     input  logic                                         snapshot_i,
-    input  logic                                         start_rotated_i,
+    input  eq_start_e                                    start_i,
     output sym_t      [                 SYM_PER_CLK-1:0] x_o,
     output sym_t      [                 SYM_PER_CLK-1:0] y_o,
     output logic      [                 SYM_PER_CLK-1:0] erase_o,
@@ -157,7 +157,7 @@ module tdr_eq
 
   logic hold;
   logic hold_q;
-  logic hold_rotated_q;
+  eq_start_e hold_start_q;
 
   // Generations of the two outputs
   mark_t commit_0;
@@ -287,10 +287,10 @@ module tdr_eq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_q <= 1'b1;
-      hold_rotated_q <= 1'b0;
+      hold_start_q <= START_DIRECT;
     end else begin
       hold_q <= hold;
-      hold_rotated_q <= start_rotated_i;
+      hold_start_q <= start_i;
     end
   end
 
@@ -703,7 +703,7 @@ module tdr_eq
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .hold_i             (hold_q),
-      .hold_rotated_i     (hold_rotated_q),
+      .hold_start_i       (hold_start_q),
       .grad_i             (beat_grad),
       .sample_i           (sample_q),
       .sample_valid_i     (sample_valid_q),

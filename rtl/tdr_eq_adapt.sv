@@ -15,7 +15,7 @@ module tdr_eq_adapt
     input  logic                             clk_i,
     input  logic                             rst_ni,
     input  logic                             hold_i,
-    input  logic                             hold_rotated_i,
+    input  eq_start_e                        hold_start_i,
     input  beat_grad_set_t                   grad_i,
     input  logic           [ DISTANCE_W-1:0] sample_i,
     input  logic                             sample_valid_i,
@@ -354,7 +354,7 @@ module tdr_eq_adapt
   always_comb begin
     master_d = master_q;
     if (hold_i) begin
-      master_d = hold_rotated_i ? rotated_taps() : initial_taps();
+      master_d = start_taps(hold_start_i);
     end else if (rebuild) begin
       master_d = rebuilt_taps(master_q);
     end else if (delta_valid_q) begin
@@ -457,9 +457,7 @@ module tdr_eq_adapt
   assign singular_o = singular_q;
   assign snapshot_done_o = snapshot_done_q;
 
-  `TDR_ASSERT(HoldLoadsInitial_A, hold_i && !hold_rotated_i |=> master_q == initial_taps(), clk_i,
-              rst_ni)
-  `TDR_ASSERT(HoldLoadsRotated_A, hold_i && hold_rotated_i |=> master_q == rotated_taps(), clk_i,
+  `TDR_ASSERT(HoldLoadsStart_A, hold_i |=> master_q == start_taps($past(hold_start_i)), clk_i,
               rst_ni)
   // Only a block that summed a gradient enters the run
   `TDR_ASSERT(TakenOnlyWithStep_A, delta_taken_q |-> delta_valid_q, clk_i, rst_ni)

@@ -191,16 +191,31 @@ package tdr_eq_pkg;
     return taps;
   endfunction
 
-  // Output 0 starts as (x + y) / sqrt(2) and output 1 as (y - x) / sqrt(2)
-  function automatic master_set_t rotated_taps();
+  // Rotated by 45 degrees: output 0 starts as (x + y) / sqrt(2) and output 1
+  // as (y - x) / sqrt(2) on the linear set, as (x + jy) / sqrt(2) and
+  // (y + jx) / sqrt(2) on the circular one
+  function automatic master_set_t rotated_taps(logic circular);
     master_set_t taps;
     for (int j = 0; j < TAPS; j++) begin
       taps[FILTER_XX][j] = '{re: INIT_ROTATED[j], im: '0};
-      taps[FILTER_XY][j] = '{re: INIT_ROTATED[j], im: '0};
-      taps[FILTER_YX][j] = '{re: -INIT_ROTATED[j], im: '0};
       taps[FILTER_YY][j] = '{re: INIT_ROTATED[j], im: '0};
+      if (circular) begin
+        taps[FILTER_XY][j] = '{re: '0, im: INIT_ROTATED[j]};
+        taps[FILTER_YX][j] = '{re: '0, im: INIT_ROTATED[j]};
+      end else begin
+        taps[FILTER_XY][j] = '{re: INIT_ROTATED[j], im: '0};
+        taps[FILTER_YX][j] = '{re: -INIT_ROTATED[j], im: '0};
+      end
     end
     return taps;
+  endfunction
+
+  function automatic master_set_t start_taps(eq_start_e start);
+    unique case (start)
+      START_LINEAR: return rotated_taps(1'b0);
+      START_CIRCULAR: return rotated_taps(1'b1);
+      default: return initial_taps();
+    endcase
   endfunction
 
   function automatic logic is_pair_rule(eq_rule_e rule);

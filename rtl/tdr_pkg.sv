@@ -59,6 +59,13 @@ package tdr_pkg;
     ACQ_UP       = 3'd5
   } acq_e;
 
+  // Initial taps that eq loads at a hold, chosen by ctl's acquisition escape
+  typedef enum logic [1:0] {
+    START_DIRECT   = 2'd0,
+    START_LINEAR   = 2'd1,
+    START_CIRCULAR = 2'd2
+  } eq_start_e;
+
   // Beat sideband
   typedef struct packed {
     logic  valid;

@@ -75,7 +75,7 @@ module tdr_top
   logic clear;
   logic acquire;
   logic pol_swap;
-  logic start_rotated;
+  eq_start_e eq_start;
   logic snapshot;
   logic [COUNT_W-1:0] sym_count;
 
@@ -213,29 +213,29 @@ module tdr_top
   tdr_eq #(
       .SYM_PER_CLK(N)
   ) u_eq (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .clear_i        (clear),
-      .x_i            (eq_in_x),
-      .y_i            (eq_in_y),
-      .erase_i        (eq_in_erase),
-      .side_i         (eq_in_side),
-      .format_pend_i  (pend_cfg.format),
-      .cfg_pend_i     (pend_cfg.eq),
-      .cfg_force_i    (cfg_force),
-      .link_i         (link_cfg),
-      .pol_swap_i     (pol_swap),
-      .phase_x_i      (return_x),
-      .phase_y_i      (return_y),
-      .phase_valid_i  (return_valid),
-      .snapshot_i     (snapshot),
-      .start_rotated_i(start_rotated),
-      .x_o            (eq_x),
-      .y_o            (eq_y),
-      .erase_o        (eq_erase),
-      .side_o         (eq_side),
-      .taps_o         (taps),
-      .stat_o         (eq_stat)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .clear_i      (clear),
+      .x_i          (eq_in_x),
+      .y_i          (eq_in_y),
+      .erase_i      (eq_in_erase),
+      .side_i       (eq_in_side),
+      .format_pend_i(pend_cfg.format),
+      .cfg_pend_i   (pend_cfg.eq),
+      .cfg_force_i  (cfg_force),
+      .link_i       (link_cfg),
+      .pol_swap_i   (pol_swap),
+      .phase_x_i    (return_x),
+      .phase_y_i    (return_y),
+      .phase_valid_i(return_valid),
+      .snapshot_i   (snapshot),
+      .start_i      (eq_start),
+      .x_o          (eq_x),
+      .y_o          (eq_y),
+      .erase_o      (eq_erase),
+      .side_o       (eq_side),
+      .taps_o       (taps),
+      .stat_o       (eq_stat)
   );
 
   tdr_pal #(
@@ -348,34 +348,34 @@ module tdr_top
   tdr_ctl #(
       .SYM_PER_CLK(N)
   ) u_ctl (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .tr_valid_i     (tr_valid),
-      .slip_i         (tr_slip),
-      .side_o         (eq_in_side),
-      .frame_valid_i  (frame_valid_i),
-      .frame_number_i (frame_number_i),
-      .frame_lane_i   (frame_lane_i),
-      .fe_stat_i      (fe_stat),
-      .tr_stat_i      (tr_stat),
-      .eq_stat_i      (eq_stat),
-      .pal_stat_i     (pal_stat),
-      .foe_stat_i     (foe_stat),
-      .cpe_stat_i     (cpe_stat),
-      .dif_stat_i     (dif_stat),
-      .det_side_i     (det_side),
-      .shadow_i       (shadow_cfg),
-      .link_i         (link_cfg),
-      .cmd_i          (ctl_cmd),
-      .cfg_pend_o     (pend_cfg),
-      .cfg_force_o    (cfg_force),
-      .cfg_load_o     (cfg_load),
-      .clear_o        (clear),
-      .acquire_o      (acquire),
-      .pol_swap_o     (pol_swap),
-      .start_rotated_o(start_rotated),
-      .sym_count_o    (sym_count),
-      .status_o       (ctl_status)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .tr_valid_i    (tr_valid),
+      .slip_i        (tr_slip),
+      .side_o        (eq_in_side),
+      .frame_valid_i (frame_valid_i),
+      .frame_number_i(frame_number_i),
+      .frame_lane_i  (frame_lane_i),
+      .fe_stat_i     (fe_stat),
+      .tr_stat_i     (tr_stat),
+      .eq_stat_i     (eq_stat),
+      .pal_stat_i    (pal_stat),
+      .foe_stat_i    (foe_stat),
+      .cpe_stat_i    (cpe_stat),
+      .dif_stat_i    (dif_stat),
+      .det_side_i    (det_side),
+      .shadow_i      (shadow_cfg),
+      .link_i        (link_cfg),
+      .cmd_i         (ctl_cmd),
+      .cfg_pend_o    (pend_cfg),
+      .cfg_force_o   (cfg_force),
+      .cfg_load_o    (cfg_load),
+      .clear_o       (clear),
+      .acquire_o     (acquire),
+      .pol_swap_o    (pol_swap),
+      .eq_start_o    (eq_start),
+      .sym_count_o   (sym_count),
+      .status_o      (ctl_status)
   );
 
   tdr_mon #(

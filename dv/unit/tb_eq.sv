@@ -96,7 +96,7 @@ module tb
       .phase_y_i    (phase_y),
       .phase_valid_i(phase_valid),
       .snapshot_i   (snapshot),
-      .start_rotated_i(1'b0),
+      .start_i(START_DIRECT),
       .x_o          (x_out),
       .y_o          (y_out),
       .erase_o      (erase_out),
