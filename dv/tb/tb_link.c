@@ -719,6 +719,7 @@ double tb_link_stat(const char *name) {
   if (!strcmp(name, "commit_lane")) return tb.commit_lane;
   if (!strcmp(name, "model_beats")) return (double)tb.model_beats;
   if (!strcmp(name, "model_mismatches")) return (double)tb.model_mismatches;
+  if (!strcmp(name, "model_eq_converged")) return (double)tdr_model_eq_out(tb.model)->converged;
   if (!strcmp(name, "model_track_rises")) return (double)tb.track_rises;
   if (!strcmp(name, "model_track_high")) return (double)tb.track_high;
   if (!strcmp(name, "model_track_first")) return tb.track_rises ? (double)tb.track_first : -1.0;

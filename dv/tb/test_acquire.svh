@@ -65,8 +65,8 @@ task automatic acquire_trace(input int attempt, input longint clocks);
         @(clock_done);
         state = int'(tb_link_stat("model_ctl_acq"));
         if (state != last) begin
-          $display("%s: acquisition %0d, cycle %0d, model ACQ %0d", test_name, attempt,
-                   cycle - start, state);
+          $display("%s: acquisition %0d, cycle %0d, model ACQ %0d, eq converged %0.0f", test_name,
+                   attempt, cycle - start, state, tb_link_stat("model_eq_converged"));
         end
         last = state;
       end
