@@ -900,6 +900,45 @@ static void check_ctl_ambiguous(int kind)
 }
 
 /*
+ * After an escape, eq's convergence flag ends ACQ_EQUALIZE only once it has
+ * been low since ACQ_TIMING. Here it never falls, so the state stays in
+ * ACQ_EQUALIZE until the next escape, while the first acquisition takes it
+ * at once.
+ */
+static void check_ctl_escape_converged(void)
+{
+  tdr_ctl_in_t in;
+  tdr_ctl_t *ctl = ctl_ideal_new(&in);
+  in.link.flip_timeout = 1500;
+  in.foe_locked = 0;
+  in.cpe_locked = 0;
+  long carrier_before = 0;
+  long carrier_after = 0;
+  long equalize_after = 0;
+  int escapes = 0;
+  tdr_acq_t last = TDR_ACQ_RESET;
+  for (long clock = 0; clock < 60000 && escapes < 2; clock++) {
+    tdr_acq_t state = tdr_ctl_output(ctl)->acq;
+    if (state == TDR_ACQ_TIMING && last != TDR_ACQ_RESET) {
+      escapes++;
+    }
+    if (escapes == 0) {
+      carrier_before += state == TDR_ACQ_CARRIER;
+    } else if (escapes == 1) {
+      carrier_after += state == TDR_ACQ_CARRIER;
+      equalize_after += state == TDR_ACQ_EQUALIZE;
+    }
+    last = state;
+    tdr_ctl_step(ctl, &in);
+  }
+  check(escapes == 2 && carrier_before == 16 * 1500 - 1,
+        "ctl ends the first ACQ_EQUALIZE on the flag at once", carrier_before, 16 * 1500 - 1);
+  check(carrier_after == 0 && equalize_after == 16 * 1500,
+        "ctl waits for a fresh flag after an escape", equalize_after, 16 * 1500);
+  tdr_ctl_free(ctl);
+}
+
+/*
  * An acquisition that stays down for 16 search timeouts escapes to
  * ACQ_TIMING, with eq's initial set moving on at every escape and back to
  * the first set after a soft restart.
@@ -1279,6 +1318,7 @@ int main(void)
   check_ctl_meetings();
   check_ctl_candidate();
   check_ctl_escape();
+  check_ctl_escape_converged();
   for (int kind = 0; kind < 3; kind++) {
     check_ctl_ambiguous(kind);
   }

@@ -63,6 +63,10 @@ struct tdr_ctl {
      the initial set that eq takes at the next escape */
   uint64_t acquire_timer;
   int eq_start;
+  /* An escape has acted in this acquisition, and eq was seen not converged
+     since the state last left ACQ_TIMING, so its flag is fresh */
+  int escaped_before;
+  int eq_unconverged;
 
   /* Generations */
   tdr_gen_cfg_t pending;
@@ -107,6 +111,8 @@ void tdr_ctl_reset(tdr_ctl_t *ctl, const tdr_gen_cfg_t *shadow)
   ctl->pair_timer = 0;
   ctl->acquire_timer = 0;
   ctl->eq_start = TDR_START_DIRECT;
+  ctl->escaped_before = 0;
+  ctl->eq_unconverged = 0;
   memset(&ctl->pending, 0, sizeof(ctl->pending));
   memset(&ctl->active, 0, sizeof(ctl->active));
   ctl->arm_pending = 0;
@@ -366,9 +372,12 @@ void tdr_ctl_step(tdr_ctl_t *ctl, const tdr_ctl_in_t *in)
       case TDR_ACQ_TIMING:
         acq = (in->tr_locked && !in->tr_track_lost) ? TDR_ACQ_EQUALIZE : acq;
         break;
-      case TDR_ACQ_EQUALIZE:
-        acq = (in->eq_converged || (in->foe_locked && ctl->foe_unlocked)) ? TDR_ACQ_CARRIER : acq;
+      case TDR_ACQ_EQUALIZE: {
+        /* After an escape the flag may still show the taps that stalled */
+        int converged = in->eq_converged && (!ctl->escaped_before || ctl->eq_unconverged);
+        acq = (converged || (in->foe_locked && ctl->foe_unlocked)) ? TDR_ACQ_CARRIER : acq;
         break;
+      }
       case TDR_ACQ_CARRIER:
         acq = (in->foe_locked && ctl->foe_unlocked && in->cpe_locked) ? TDR_ACQ_SEARCH : acq;
         break;
@@ -395,6 +404,11 @@ void tdr_ctl_step(tdr_ctl_t *ctl, const tdr_ctl_in_t *in)
 
   /* The start code goes beside the sideband of this beat, then moves on at an escape */
   next.eq_start = restart ? TDR_START_DIRECT : ctl->eq_start;
+  if (escaped) {
+    ctl->escaped_before = 1;
+  } else if (acq == TDR_ACQ_UP || acq == TDR_ACQ_RESET) {
+    ctl->escaped_before = 0;
+  }
   if (acq == TDR_ACQ_RESET) {
     ctl->eq_start = TDR_START_DIRECT;
   } else if (escaped) {
@@ -622,8 +636,10 @@ void tdr_ctl_step(tdr_ctl_t *ctl, const tdr_ctl_in_t *in)
   }
   if (state == TDR_ACQ_RESET || state == TDR_ACQ_TIMING) {
     ctl->foe_unlocked = 0;
-  } else if (!in->foe_locked) {
-    ctl->foe_unlocked = 1;
+    ctl->eq_unconverged = 0;
+  } else {
+    ctl->foe_unlocked |= !in->foe_locked;
+    ctl->eq_unconverged |= !in->eq_converged;
   }
 
   next.los = in->fe_los;
