@@ -554,7 +554,8 @@ units see it with the data.
    * - ACQ_EQUALIZE
      - eq converges
      - ACQ_CARRIER
-     - ``eq_stat.converged``, or a fresh ``foe_stat.locked`` (below)
+     - ``eq_stat.converged`` (fresh after an escape), or a fresh
+       ``foe_stat.locked`` (below)
    * - ACQ_CARRIER
      - foe and cpe lock on the trial assignment
      - ACQ_SEARCH
@@ -689,6 +690,18 @@ the initial set that ``eq_start_o`` names at the hold of that beat, and
 foe starts its lock count again. A report whose beat lies before the escape
 is stale in ACQ_SEARCH (see Reports), because the state
 was ACQ_TIMING within its reach.
+
+eq's convergence flag reaches ctl a few clocks after the hold, so in the
+first clocks of ACQ_EQUALIZE it still shows the filtered error of the taps
+that stalled. After an escape ctl therefore counts the flag only when it is
+fresh, in the same sense as foe's lock: ``eq_stat.converged`` must have been
+low in an earlier clock since the state last left ACQ_TIMING. This holds
+from the end of the clock in which rule 4 acts until the end of the first
+clock whose next state is ACQ_UP or ACQ_RESET. Otherwise ACQ_EQUALIZE would
+end at once, and in PM-16-QAM the radius-directed rule of ACQ_CARRIER would
+start on the new initial set instead of CMA. Until the first escape of an
+acquisition, and after a track loss from a link that is up, the flag counts
+as it always has.
 
 The start set changes at every escape, so a restart from the same set
 cannot fall into the same mixed solution again and again. ctl keeps a start
