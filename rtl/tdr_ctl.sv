@@ -152,6 +152,9 @@ module tdr_ctl
   logic singular;
   logic escape;
   logic escape_taken;
+  logic escaped_q;
+  logic eq_unconverged_q;
+  logic eq_converged;
   logic acquiring;
   logic acquiring_next;
   logic [ESCAPE_W-1:0] escape_timer_q;
@@ -301,6 +304,9 @@ module tdr_ctl
   // the outage reach it, and a lock counts only after that drop.
   assign foe_fresh = foe_stat_i.locked && foe_unlocked_q;
 
+  // After an escape eq's flag still shows the stalled taps for a few clocks
+  assign eq_converged = eq_stat_i.converged && (!escaped_q || eq_unconverged_q);
+
   // pal's lead test owns the assignment of a delayed PS-QPSK link
   assign timeout = (acq_q == ACQ_SEARCH) && !report_valid && flip_enable_q
                 && (flip_timer_q == flip_limit_q) && !lead_tested;
@@ -363,7 +369,7 @@ module tdr_ctl
           end
         end
         ACQ_EQUALIZE: begin
-          if (eq_stat_i.converged || foe_fresh) begin
+          if (eq_converged || foe_fresh) begin
             acq_d = ACQ_CARRIER;
           end
         end
@@ -401,6 +407,8 @@ module tdr_ctl
       pol_swap_q <= 1'b0;
       acquire_q <= 1'b0;
       foe_unlocked_q <= 1'b0;
+      escaped_q <= 1'b0;
+      eq_unconverged_q <= 1'b0;
       report_reach_q <= '0;
       since_timing_q <= '0;
     end else begin
@@ -415,6 +423,16 @@ module tdr_ctl
         foe_unlocked_q <= 1'b0;
       end else if (!foe_stat_i.locked) begin
         foe_unlocked_q <= 1'b1;
+      end
+      if ((acq_q == ACQ_RESET) || (acq_q == ACQ_TIMING)) begin
+        eq_unconverged_q <= 1'b0;
+      end else if (!eq_stat_i.converged) begin
+        eq_unconverged_q <= 1'b1;
+      end
+      if (escape_taken) begin
+        escaped_q <= 1'b1;
+      end else if ((acq_d == ACQ_UP) || (acq_d == ACQ_RESET)) begin
+        escaped_q <= 1'b0;
       end
       flip_enable_q  <= (link_i.flip_timeout != '0);
       flip_limit_q   <= link_i.flip_timeout - FLIP_W'(1);
@@ -898,6 +916,10 @@ module tdr_ctl
   // An escape restarts eq through ACQ_TIMING with the other initial set
   `TDR_ASSERT(escape_to_timing, escape_taken |=> (acq_q == ACQ_TIMING), clk_i, rst_ni)
   `TDR_ASSERT(escape_moves_start, escape_taken |=> (start_q == $past(start_next)), clk_i, rst_ni)
+  `TDR_ASSERT(
+      escape_waits_fresh,
+      escaped_q && (acq_q == ACQ_EQUALIZE) && (acq_d == ACQ_CARRIER) |-> foe_fresh || eq_unconverged_q,
+      clk_i, rst_ni)
   `TDR_ASSERT(escape_keeps_assignment, escape_taken |-> !flip, clk_i, rst_ni)
   `TDR_ASSERT(escape_only_acquiring, escape_taken |-> acquiring && !link_up, clk_i, rst_ni)
   // Reset, a clear and every ACQ_RESET beat start eq from its first set
