@@ -75,6 +75,7 @@ module tdr_top
   logic clear;
   logic acquire;
   logic pol_swap;
+  eq_start_e eq_start;
   logic snapshot;
   logic [COUNT_W-1:0] sym_count;
 
@@ -228,6 +229,7 @@ module tdr_top
       .phase_y_i    (return_y),
       .phase_valid_i(return_valid),
       .snapshot_i   (snapshot),
+      .start_i      (eq_start),
       .x_o          (eq_x),
       .y_o          (eq_y),
       .erase_o      (eq_erase),
@@ -371,6 +373,7 @@ module tdr_top
       .clear_o       (clear),
       .acquire_o     (acquire),
       .pol_swap_o    (pol_swap),
+      .eq_start_o    (eq_start),
       .sym_count_o   (sym_count),
       .status_o      (ctl_status)
   );

@@ -359,6 +359,86 @@ static void check_eq_reset_hold(void)
   tdr_eq_free(eq);
 }
 
+/* A hold loads the set that start names, and a snapshot shows it */
+static void eq_start_snapshot(int start, tdr_eq_out_t *out, int *done)
+{
+  tdr_eq_t *eq = tdr_eq_new(8);
+  static tdr_eq_in_t in;
+  memset(&in, 0, sizeof(in));
+  tdr_gen_cfg_default(&in.pend.cfg);
+  *done = -1;
+  for (int clock = 0; clock < 8; clock++) {
+    in.pend.force = clock == 0;
+    in.side.acq = clock == 4 ? TDR_ACQ_TIMING : TDR_ACQ_EQUALIZE;
+    in.start = clock == 4 ? start : TDR_START_DIRECT;
+    in.snapshot = clock == 4;
+    tdr_eq_step(eq, &in, out);
+    if (out->snapshot_done) {
+      *done = clock + 1;
+      break;
+    }
+  }
+  tdr_eq_free(eq);
+}
+
+static void check_eq_start_sets(void)
+{
+  static tdr_eq_out_t out;
+  int done;
+  eq_start_snapshot(TDR_START_LINEAR, &out, &done);
+  check(done == 6, "eq snapshot of the linear hold in cycle 6", done, 6);
+  check(out.taps[0][4].re == 6499 && out.taps[1][4].re == 6499 && out.taps[2][4].re == -6500 &&
+            out.taps[3][4].re == 6499 && out.taps[0][0].re == 457 && out.taps[2][0].re == -458 &&
+            out.taps[2][3].re == -3809 && out.taps[1][1].re == -1237 && out.taps[1][4].im == 0,
+        "eq linear set in the snapshot", out.taps[2][4].re, -6500);
+  eq_start_snapshot(TDR_START_CIRCULAR, &out, &done);
+  check(done == 6, "eq snapshot of the circular hold in cycle 6", done, 6);
+  check(out.taps[0][4].re == 6499 && out.taps[3][4].re == 6499 && out.taps[1][4].re == 0 &&
+            out.taps[1][4].im == 6499 && out.taps[2][4].im == 6499 && out.taps[2][1].im == -1237 &&
+            out.taps[0][4].im == 0 && out.taps[2][4].re == 0,
+        "eq circular set in the snapshot", out.taps[2][4].im, 6499);
+  eq_start_snapshot(3, &out, &done);
+  check(done == 6 && out.taps[0][4].re == 9191 && out.taps[1][4].re == 0 && out.taps[1][4].im == 0,
+        "eq code 3 loads the first set", out.taps[0][4].re, 9191);
+}
+
+/*
+ * fe with a loss-of-signal threshold of 0: the zero beats of a reset pipeline
+ * must not start the gain preset, and the first signal must.
+ */
+static void check_fe_zero_threshold(void)
+{
+  tdr_fe_t *fe = tdr_fe_new(8);
+  static tdr_fe_in_t in;
+  tdr_fe_out_t out;
+  tdr_gen_cfg_t cfg;
+  tdr_rng_t rng;
+  tdr_rng_seed(&rng, 5);
+  tdr_gen_cfg_default(&cfg);
+  memset(&in, 0, sizeof(in));
+  in.cfg_pend = cfg.fe;
+  in.cfg_pend.los_threshold = 0;
+  unsigned silent_gain = 0;
+  for (int clock = 0; clock < 300; clock++) {
+    in.cfg_load = clock == 0;
+    for (int lane = 0; lane < TDR_ADC_LANES; lane++) {
+      for (int j = 0; j < 16; j++) {
+        /* Uniform over +/-55, an RMS of about 32 */
+        in.adc[lane][j] = clock < 100 ? 0 : (int8_t)((int)(tdr_rng_next(&rng) % 111) - 55);
+      }
+    }
+    tdr_fe_step(fe, &in, &out);
+    if (clock == 99) {
+      silent_gain = out.gain_x;
+    }
+  }
+  check(silent_gain < 8192, "fe gain without a signal at a zero threshold, no preset", (long)silent_gain,
+        4096);
+  check(out.gain_x > 12000 && out.gain_x < 22000, "fe gain preset from the first signal",
+        (long)out.gain_x, 16384);
+  tdr_fe_free(fe);
+}
+
 /*
  * ctl forces the reset set in cycle 1. After a soft restart it stays in
  * ACQ_RESET in the clock of clear_o, even with tr_valid_i high, and leaves on
@@ -819,6 +899,106 @@ static void check_ctl_ambiguous(int kind)
   tdr_ctl_free(ctl);
 }
 
+/*
+ * After an escape, eq's convergence flag ends ACQ_EQUALIZE only once it has
+ * been low since ACQ_TIMING. Here it never falls, so the state stays in
+ * ACQ_EQUALIZE until the next escape, while the first acquisition takes it
+ * at once.
+ */
+static void check_ctl_escape_converged(void)
+{
+  tdr_ctl_in_t in;
+  tdr_ctl_t *ctl = ctl_ideal_new(&in);
+  in.link.flip_timeout = 1500;
+  in.foe_locked = 0;
+  in.cpe_locked = 0;
+  long carrier_before = 0;
+  long carrier_after = 0;
+  long equalize_after = 0;
+  int escapes = 0;
+  tdr_acq_t last = TDR_ACQ_RESET;
+  for (long clock = 0; clock < 60000 && escapes < 2; clock++) {
+    tdr_acq_t state = tdr_ctl_output(ctl)->acq;
+    if (state == TDR_ACQ_TIMING && last != TDR_ACQ_RESET) {
+      escapes++;
+    }
+    if (escapes == 0) {
+      carrier_before += state == TDR_ACQ_CARRIER;
+    } else if (escapes == 1) {
+      carrier_after += state == TDR_ACQ_CARRIER;
+      equalize_after += state == TDR_ACQ_EQUALIZE;
+    }
+    last = state;
+    tdr_ctl_step(ctl, &in);
+  }
+  check(escapes == 2 && carrier_before == 16 * 1500 - 1,
+        "ctl ends the first ACQ_EQUALIZE on the flag at once", carrier_before, 16 * 1500 - 1);
+  check(carrier_after == 0 && equalize_after == 16 * 1500,
+        "ctl waits for a fresh flag after an escape", equalize_after, 16 * 1500);
+  tdr_ctl_free(ctl);
+}
+
+/*
+ * An acquisition that stays down for 16 search timeouts escapes to
+ * ACQ_TIMING, with eq's initial set moving on at every escape and back to
+ * the first set after a soft restart.
+ */
+static void check_ctl_escape(void)
+{
+  tdr_ctl_in_t in;
+  tdr_ctl_t *ctl = ctl_ideal_new(&in);
+  in.link.flip_timeout = 1500;
+  in.eq_converged = 0;
+  in.foe_locked = 0;
+  long limit = 16 * 1500;
+  long entered = -1;
+  long escape[3] = {-1, -1, -1};
+  int start[3] = {-1, -1, -1};
+  int escapes = 0;
+  int reset_other = 0;
+  int flips = 0;
+  int acquires = 0;
+  long restart_clock = -1;
+  tdr_acq_t last = TDR_ACQ_RESET;
+  for (long clock = 0; clock < 80000 && escapes < 3; clock++) {
+    const tdr_ctl_out_t *out = tdr_ctl_output(ctl);
+    tdr_acq_t state = out->acq;
+    if (state == TDR_ACQ_EQUALIZE && last != TDR_ACQ_EQUALIZE) {
+      entered = clock;
+    }
+    if (state == TDR_ACQ_TIMING && last == TDR_ACQ_EQUALIZE) {
+      escape[escapes] = clock - 1 - entered;
+    }
+    if (out->side.acq == TDR_ACQ_TIMING && escape[escapes] >= 0) {
+      start[escapes] = out->eq_start;
+      escapes++;
+    }
+    if (out->side.acq == TDR_ACQ_RESET && out->eq_start != TDR_START_DIRECT) {
+      reset_other++;
+    }
+    flips += out->assign_flip;
+    acquires += out->acquire;
+    in.cmd.soft_restart = escapes == 1 && restart_clock < 0;
+    if (in.cmd.soft_restart) {
+      restart_clock = clock;
+    }
+    last = state;
+    tdr_ctl_step(ctl, &in);
+  }
+  check(escape[0] == limit - 1, "ctl escapes in the 24,000th clock of an acquisition", escape[0],
+        limit - 1);
+  check(escape[1] == limit - 1, "ctl escapes again after a soft restart", escape[1], limit - 1);
+  check(escape[2] == limit - 1, "ctl escapes again 24,000 clocks after an escape", escape[2],
+        limit - 1);
+  check(start[0] == TDR_START_LINEAR && start[1] == TDR_START_LINEAR && start[2] == TDR_START_CIRCULAR,
+        "ctl start code linear, linear after the restart, then circular",
+        start[0] * 100 + start[1] * 10 + start[2], 112);
+  check(reset_other == 0, "ctl start code direct on every ACQ_RESET beat", reset_other, 0);
+  check(flips == 0 && acquires == 2, "ctl escapes without a flip or a timing preset",
+        flips * 100 + acquires, 2);
+  tdr_ctl_free(ctl);
+}
+
 /* Reset values of the shadow and link registers as the register header gives them */
 static void check_register_resets(void)
 {
@@ -1127,6 +1307,8 @@ int main(void)
   check_formats();
   check_eq_converges();
   check_eq_reset_hold();
+  check_eq_start_sets();
+  check_fe_zero_threshold();
   check_clear_drops();
   check_pal_close_slips(0);
   check_pal_close_slips(1);
@@ -1135,6 +1317,8 @@ int main(void)
   check_ctl_frames();
   check_ctl_meetings();
   check_ctl_candidate();
+  check_ctl_escape();
+  check_ctl_escape_converged();
   for (int kind = 0; kind < 3; kind++) {
     check_ctl_ambiguous(kind);
   }

@@ -59,6 +59,14 @@ struct tdr_ctl {
   int foe_unlocked;
   /* Clocks with cpe locked in ACQ_CARRIER or ACQ_SEARCH since the last flip, up to H */
   uint32_t pair_timer;
+  /* Clocks in ACQ_EQUALIZE, ACQ_CARRIER and ACQ_SEARCH before this one, and
+     the initial set that eq takes at the next escape */
+  uint64_t acquire_timer;
+  int eq_start;
+  /* An escape has acted in this acquisition, and eq was seen not converged
+     since the state last left ACQ_TIMING, so its flag is fresh */
+  int escaped_before;
+  int eq_unconverged;
 
   /* Generations */
   tdr_gen_cfg_t pending;
@@ -101,6 +109,10 @@ void tdr_ctl_reset(tdr_ctl_t *ctl, const tdr_gen_cfg_t *shadow)
   ctl->active_format = TDR_FMT_PM_QPSK;
   ctl->foe_unlocked = 0;
   ctl->pair_timer = 0;
+  ctl->acquire_timer = 0;
+  ctl->eq_start = TDR_START_DIRECT;
+  ctl->escaped_before = 0;
+  ctl->eq_unconverged = 0;
   memset(&ctl->pending, 0, sizeof(ctl->pending));
   memset(&ctl->active, 0, sizeof(ctl->active));
   ctl->arm_pending = 0;
@@ -318,12 +330,21 @@ void tdr_ctl_step(tdr_ctl_t *ctl, const tdr_ctl_in_t *in)
   int flip = 0;
   int track_state = state == TDR_ACQ_EQUALIZE || state == TDR_ACQ_CARRIER ||
                     state == TDR_ACQ_SEARCH || state == TDR_ACQ_UP;
+  int acquiring = state == TDR_ACQ_EQUALIZE || state == TDR_ACQ_CARRIER || state == TDR_ACQ_SEARCH;
+  /* An acquisition still down after 16 search timeouts restarts eq */
+  uint64_t escape_limit = (uint64_t)in->link.flip_timeout * 16u;
+  int escaped = 0;
+  int escape = acquiring && in->link.flip_timeout != 0 && ctl->acquire_timer + 1 == escape_limit &&
+               !search_anchor;
   if (restart) {
     acq = TDR_ACQ_RESET;
   } else if (in->fe_los && state != TDR_ACQ_RESET) {
     acq = TDR_ACQ_RESET;
   } else if (in->tr_track_lost && track_state) {
     acq = TDR_ACQ_TIMING;
+  } else if (escape) {
+    acq = TDR_ACQ_TIMING;
+    escaped = 1;
   } else if (in->eq_singular &&
              (state == TDR_ACQ_CARRIER || state == TDR_ACQ_SEARCH || state == TDR_ACQ_UP)) {
     acq = TDR_ACQ_CARRIER;
@@ -351,9 +372,12 @@ void tdr_ctl_step(tdr_ctl_t *ctl, const tdr_ctl_in_t *in)
       case TDR_ACQ_TIMING:
         acq = (in->tr_locked && !in->tr_track_lost) ? TDR_ACQ_EQUALIZE : acq;
         break;
-      case TDR_ACQ_EQUALIZE:
-        acq = (in->eq_converged || (in->foe_locked && ctl->foe_unlocked)) ? TDR_ACQ_CARRIER : acq;
+      case TDR_ACQ_EQUALIZE: {
+        /* After an escape the flag may still show the taps that stalled */
+        int converged = in->eq_converged && (!ctl->escaped_before || ctl->eq_unconverged);
+        acq = (converged || (in->foe_locked && ctl->foe_unlocked)) ? TDR_ACQ_CARRIER : acq;
         break;
+      }
       case TDR_ACQ_CARRIER:
         acq = (in->foe_locked && ctl->foe_unlocked && in->cpe_locked) ? TDR_ACQ_SEARCH : acq;
         break;
@@ -375,6 +399,23 @@ void tdr_ctl_step(tdr_ctl_t *ctl, const tdr_ctl_in_t *in)
   }
   ctl->search_timer =
       (state == TDR_ACQ_SEARCH && acq == TDR_ACQ_SEARCH && !report_seen) ? ctl->search_timer + 1 : 0;
+  int acquiring_next = acq == TDR_ACQ_EQUALIZE || acq == TDR_ACQ_CARRIER || acq == TDR_ACQ_SEARCH;
+  ctl->acquire_timer = acquiring && acquiring_next ? ctl->acquire_timer + 1 : 0;
+
+  /* The start code goes beside the sideband of this beat, then moves on at an escape */
+  next.eq_start = restart ? TDR_START_DIRECT : ctl->eq_start;
+  if (escaped) {
+    ctl->escaped_before = 1;
+  } else if (acq == TDR_ACQ_UP || acq == TDR_ACQ_RESET) {
+    ctl->escaped_before = 0;
+  }
+  if (acq == TDR_ACQ_RESET) {
+    ctl->eq_start = TDR_START_DIRECT;
+  } else if (escaped) {
+    ctl->eq_start = ctl->eq_start == TDR_START_LINEAR     ? TDR_START_CIRCULAR
+                    : ctl->eq_start == TDR_START_CIRCULAR ? TDR_START_DIRECT
+                                                          : TDR_START_LINEAR;
+  }
   int link_up = state == TDR_ACQ_UP && acq == TDR_ACQ_UP;
   int leaves_up = state == TDR_ACQ_UP && acq != TDR_ACQ_UP;
   int los_exit = in->fe_los && state != TDR_ACQ_RESET;
@@ -595,8 +636,10 @@ void tdr_ctl_step(tdr_ctl_t *ctl, const tdr_ctl_in_t *in)
   }
   if (state == TDR_ACQ_RESET || state == TDR_ACQ_TIMING) {
     ctl->foe_unlocked = 0;
-  } else if (!in->foe_locked) {
-    ctl->foe_unlocked = 1;
+    ctl->eq_unconverged = 0;
+  } else {
+    ctl->foe_unlocked |= !in->foe_locked;
+    ctl->eq_unconverged |= !in->eq_converged;
   }
 
   next.los = in->fe_los;

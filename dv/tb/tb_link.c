@@ -177,6 +177,7 @@ int tb_link_set(const char *name, double value) {
   else if (!strcmp(name, "pdl_db")) line->pdl_db = value;
   else if (!strcmp(name, "sop_rate")) line->sop_rate = value;
   else if (!strcmp(name, "sop_start")) line->sop_start = value;
+  else if (!strcmp(name, "tx_loss_y_db")) line->tx_loss_y_db = value;
   else if (!strcmp(name, "dispersion")) line->dispersion_ps_nm = value;
   else if (!strcmp(name, "adc_rms")) line->adc_rms = value;
   else if (!strcmp(name, "start_phase")) line->start_phase = value;
@@ -718,6 +719,7 @@ double tb_link_stat(const char *name) {
   if (!strcmp(name, "commit_lane")) return tb.commit_lane;
   if (!strcmp(name, "model_beats")) return (double)tb.model_beats;
   if (!strcmp(name, "model_mismatches")) return (double)tb.model_mismatches;
+  if (!strcmp(name, "model_eq_converged")) return (double)tdr_model_eq_out(tb.model)->converged;
   if (!strcmp(name, "model_track_rises")) return (double)tb.track_rises;
   if (!strcmp(name, "model_track_high")) return (double)tb.track_high;
   if (!strcmp(name, "model_track_first")) return tb.track_rises ? (double)tb.track_first : -1.0;
