@@ -682,7 +682,6 @@ module tdr_fe
       .gain_o  (preset_gain)
   );
 
-
   assign stat_o = '{
           los: los_q,
           power: power_q,
