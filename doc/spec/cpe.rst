@@ -13,9 +13,10 @@ Viterbi-and-Viterbi over a second window to every symbol. The resulting
 estimate is unwrapped against the previous symbol.
 Both windows cross lane and beat boundaries, so each stage keeps a look-ahead
 of 128 symbols. In 128-SP-QAM and PS-QPSK a joint lock follows, which turns y
-by a quarter turn wherever odd parity dominates. cpe also counts cycle slips
-and returns the total carrier phase (foe ramp plus its own estimate) of the
-equalizer's update lanes.
+by a quarter turn wherever odd parity dominates. cpe also counts cycle slips,
+returns the total carrier phase (foe ramp plus its own estimate) of the
+equalizer's update lanes, and returns the carrier frequency measured from the
+slope of that phase to foe, whose ramp uses it once both units are locked.
 
 Ports
 -----
@@ -38,6 +39,10 @@ Port                Direction  Meaning
 ``phase_x_o``       out        total carrier phase of transmitted x, per update lane
 ``phase_y_o``       out        total carrier phase of transmitted y, per update lane
 ``phase_valid_o``   out        the returned phases belong to a valid beat
+``turn_o``          out        joint turn J of each lane of ``x_o`` and ``y_o``
+``freq_o``          out        carrier frequency from the slope of the total phase,
+                               signed, in foe's frequency units
+``freq_valid_o``    out        ``freq_o`` may be used (``stat_o.locked``)
 ``stat_o``          out        ``locked`` and ``pair_random`` levels, ``slip_x`` and
                                ``slip_y`` pulses
 ==================  =========  =========================================================
@@ -304,6 +309,19 @@ from PS-QPSK to PM-2-PPM-QPSK on lane 3, J is 0 from lane 3 on, so a quarter
 turn of y ends where the new format's differential reference starts
 instead of 16 positions into its frame header.
 
+``turn_o`` carries J of every lane with the beat, in the clock it leaves on
+``x_o`` and ``y_o``. It is don't-care for a beat that leaves invalid. dif keeps
+its y differential reference in the frame of J (*Differential decoder*), so a
+change of J turns the reference together with the symbol and the differential
+code never sees it. This matters because J changes at every switch into or
+out of the joint formats whose x/y quarter-turn parity is odd, and again
+shortly after a switch into them when y was turned by a quarter turn while the
+link ran a format that does not lock the polarizations. For example, a
+PM-QPSK link whose y was turned by pi/2 absorbed the turn in its differential
+code (one symbol error), and after a switch to PS-QPSK the lock sets J from
+the commit on. Without the reference in the frame of J, the first PS-QPSK
+symbol would be decoded against a y reference a quarter turn away.
+
 Positions before the first clock after reset contribute nothing, and J[n] is
 0 for a beat that entered in clock c0 or earlier when a clear came in clock
 c0. Each change of J between position n-1 and n (lane N-1 of the previous
@@ -326,6 +344,11 @@ The invariant is that ``|phi[n] - phi[n-1]|``, taken modulo 2^16 as a signed
 value, is at most 8192 (pi/4) except at a counted slip. phi is the final
 phase (the unwrapped combined estimate, and for y the quarter turn of the joint lock),
 and the invariant is a concurrent assertion in the RTL.
+
+A pi/2 rotation of y in a joint format costs one y symbol error in dif, at
+the rotation, plus the symbols between the rotation and the change of J that
+det decides on the wrong parity. The change of J itself costs nothing,
+because dif turns its y reference with it.
 
 Which slips can be seen depends on the format. An abrupt rotation by pi/2 of
 one polarization leaves its fourth power unchanged, so no blind fourth-power
@@ -444,6 +467,66 @@ only at a counted slip of y). Both phases come from the current windows, so
 psi follows the carrier offset times D without the lag of a long average. No
 separate port carries it.
 
+Frequency return
+----------------
+
+A window sum assumes that the carrier phase is nearly constant across the
+window. A residual frequency delta, in units per symbol, turns the fourth
+power by 4*delta*W across a window of W symbols. At W = 200 that is a full
+turn at delta = 82 units, where the sum cancels, and beyond it the sum points
+the other way, which leaves the estimate 45 degrees off. foe's block estimate
+has a standard deviation of about 40 units at the PM-16-QAM crossing
+(*Frequency offset estimator*, Update rule), so long windows need a better
+frequency than foe's blocks give.
+
+cpe measures the frequency from the slope of its total phase and returns it
+to foe, whose ramp uses it while cpe and foe are both locked (*Frequency
+offset estimator*, Phase ramp). The total phase is the ramp plus phi, and phi
+takes up whatever the ramp leaves, so the slope of the total phase is the
+carrier frequency whatever frequency the ramp used. Returning it to the ramp
+therefore closes no loop on the frequency error, and the return delay only
+adds lag on a drifting carrier. The estimate holds its slope correctly even
+where a long window has already turned phi 45 degrees off, because that error
+is nearly constant, so a link that locked with a large residual recovers.
+
+Each beat gives at most one sample. For the beat that entered cpe in clock c,
+P(c) is phi of x at its lane 0, and F(c) is (``ramp_x`` of lane 1 minus
+``ramp_x`` of lane 0) modulo 2^16 read as a signed 16-bit value, which is the
+frequency foe's ramp used for the beat. A sample is taken at beat c when the
+beats that entered in clocks c - 1 and c are both valid and both entered after
+the last clear:
+
+    s(c) = N*F(c-1) + ((P(c) - P(c-1)) mod 2^16, read as signed 16-bit)
+
+s(c) is the advance of the total phase over the N symbols of beat c - 1, in
+phase units. Only x is used, because a quarter turn of y moves the joint lock
+but not phi of x.
+
+The estimate G is a signed 34-bit value in units per symbol with 16 fraction
+bits, zero after reset. With K = 10 - log2(N), so that the average runs over
+about 1,024 symbols, a sample at beat c updates G in clock c + A_u + 3, with
+``stat_o.locked`` as it is in that clock:
+
+* G = F(c-1) * 2^16 when ``stat_o.locked`` is low
+* G = G + (((s(c) * 2^(16 - log2(N))) - G) >>> K) when it is high
+
+G holds the new value from clock c + A_u + 4, and a beat without a sample
+leaves it. A clear does not change G, but the lock falls with it, so the first
+sample after the clear starts G again from foe's frequency. In clock t,
+
+    ``freq_o`` = clamp((G + 2^15) >>> 16, -10240, 10240)
+
+with G as held in clock t - 1, and ``freq_valid_o`` is ``stat_o.locked``.
+While cpe is unlocked G simply follows foe's frequency, so the returned
+frequency starts from it when cpe locks and moves to the measured slope over
+the next thousand or so symbols.
+
+For example, at N = 8 (K = 6) with foe's ramp at F = 700 and the carrier at
+760 units, each sample is 8*700 + 8*60 = 6080 phase units, and G moves
+1/64 of the way from 700 * 2^16 towards 760 * 2^16 per beat. After 64 beats
+``freq_o`` reads 738, and once foe takes it the samples stay at 6080 while
+the residual phi slope shrinks, so G settles at 760.
+
 Clear
 -----
 
@@ -525,7 +608,9 @@ the joint lock (two 6-bit running counts per lane over at most ten beats) are
 kept in registers, and so is the table step of the fine stage's rotation by
 -4*e (the top 10 bits of -e per lane and polarization). It passes eleven
 registers from the coarse estimate to its r, and the last of them is the
-address register of the table behind the fold.
+address register of the table behind the fold. The frequency return needs
+only registers (the previous sample's phase and frequency, the sample and G),
+and so does ``turn_o``, which leaves from a register beside ``y_o``.
 
 =====  ============  ============  ============  ============  ============  ============  ============  ==========  ========
 N      coarse lead   coarse trail  fine lead     fine trail    first delay   second delay  estimates     lock        total

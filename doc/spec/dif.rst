@@ -15,6 +15,7 @@ Port              Dir    Use
 ================= ====== ==========================================================
 dec_i             in     per lane label and reliability from det
 erase_i           in     erasure mask
+turn_i            in     joint turn J of each lane from cpe, det_latency(N) later
 side_i            in     sideband
 format_pend_i     in     pending format
 cfg_force_i       in     load the pending format at once
@@ -37,14 +38,35 @@ of *Formats and bit mapping*). A lane updates the references when its format
 is not PM-2-PPM-QPSK, or when it is and label bit 3 is set (the lane completes
 a pair). Such a lane is an updater.
 
-The references (r_x, r_y) of lane k are the quadrants of the nearest updater
-before it, looking back at most three lanes through lanes k-1, k-2 and k-3 of
-the stream (the last three lanes of the previous valid beat continue the
-current one). If none of the three is an updater, lane k-3 is used. Gaps of
+The references of lane k come from the nearest updater before it, looking
+back at most three lanes through lanes k-1, k-2 and k-3 of the stream (the
+last three lanes of the previous valid beat continue the current one). If none of the three is an updater, lane k-3 is used. Gaps of
 one, two and three lanes are the only ones that PPM pairs and their slips
-produce. dif keeps the last three lanes of every valid beat. Reset and
-``clear_i`` set their quadrants to 0 and mark them as updaters, so the first
-symbol is decoded against (0, 0). Invalid beats change nothing.
+produce. dif keeps the stored quadrants (below) of the last three lanes of
+every valid beat. Reset and ``clear_i`` set them to 0 and mark the lanes as
+updaters, so the first symbol is decoded against (0, J) with the J of its own
+lane. Invalid beats change nothing.
+
+cpe's joint lock turns y by a quarter turn where J is 1 (*Carrier phase
+estimator*, Joint lock), and J reaches dif on ``turn_i`` with its lane. dif
+keeps the y reference in the frame of J. It stores the quadrants of a lane as
+s_x = q_x and s_y = (q_y - J) mod 4, and turns the stored y quadrant by the J
+of the lane that it decodes. With (s_x, s_y) of the reference lane, lane k is
+decoded against
+
+* r_x = s_x
+* r_y = (s_y + J[k]) mod 4
+
+Where J of the two lanes is the same, r_y is the quadrant of the reference
+lane as before. Where it differs, the current y symbol and its reference are
+turned alike, so a change of J costs no error. J changes at a switch into or
+out of the joint formats whose x/y quarter-turn parity is odd, and when the
+joint lock corrects a quarter turn of y. For example, a PM-QPSK lane (J = 0)
+with q_y = 1 followed by the first PS-QPSK lane of a switch, with J = 1 and
+q_y = 2, gives s_y = 1, r_y = 2 and d_y = 0, where the plain quadrant of the
+reference would give d_y = 1. Only the differences use r_y. The
+within-quadrant bits below still follow q_y as it stands, because det decided
+the label on the turned symbol.
 
 Bit demapping
 -------------

@@ -6,8 +6,11 @@ removes it with a phase ramp. The estimate is feed-forward: we average the
 fourth-power differential s[k]^4 * conj(s[k-1]^4) over a block of beats, take
 its angle, and divide by four. Each beat is then derotated by a ramp that
 advances by the estimate per symbol in integer phase arithmetic, and nothing
-is rounded or accumulated per lane. A slow integrator of the estimate gives
-the LO offset word, which moves at a programmable slew limit.
+is rounded or accumulated per lane. Once foe and cpe are both locked, the
+ramp advances by the frequency that cpe measures from the slope of its total
+phase instead, which is far less noisy than a block estimate. A slow
+integrator of the estimate gives the LO offset word, which moves at a
+programmable slew limit.
 
 The latency is ``foe_latency(N)`` = 4 clocks at any N and in any format, made
 up of one input register and the rotator (rotate.rst). Data, erase mask and
@@ -17,27 +20,29 @@ that a clear drops (see Clear).
 Ports
 -----
 
-==================  =========  =====================================================
-Port                Direction  Meaning
-==================  =========  =====================================================
-``clk_i``           in         clock
-``rst_ni``          in         asynchronous reset, active low
-``clear_i``         in         soft restart, drops the beats in flight (see Clear)
-``x_i``, ``y_i``    in         aligned symbols from pal, N lanes per polarization
-``erase_i``         in         erased lanes, excluded from the estimate
-``side_i``          in         sideband (``valid``, ``commit_x`` and ``acq`` are used)
-``format_pend_i``   in         pending format
-``cfg_pend_i``      in         pending ``foe_cfg_t``
-``cfg_force_i``     in         load the pending generation at once
-``link_i``          in         ``pol_delay`` (D) is used
-``x_o``, ``y_o``    out        derotated symbols
-``erase_o``         out        ``erase_i`` delayed
-``side_o``          out        ``side_i`` delayed
-``ramp_x_o``        out        ramp phase applied to each lane of ``x_o``
-``ramp_y_o``        out        ramp phase applied to each lane of ``y_o``
-``lo_offset_o``     out        LO offset word
-``stat_o``          out        ``locked`` and ``freq``
-==================  =========  =====================================================
+====================  =========  =====================================================
+Port                  Direction  Meaning
+====================  =========  =====================================================
+``clk_i``             in         clock
+``rst_ni``            in         asynchronous reset, active low
+``clear_i``           in         soft restart, drops the beats in flight (see Clear)
+``x_i``, ``y_i``      in         aligned symbols from pal, N lanes per polarization
+``erase_i``           in         erased lanes, excluded from the estimate
+``side_i``            in         sideband (``valid``, ``commit_x`` and ``acq`` are used)
+``format_pend_i``     in         pending format
+``cfg_pend_i``        in         pending ``foe_cfg_t``
+``cfg_force_i``       in         load the pending generation at once
+``link_i``            in         ``pol_delay`` (D) is used
+``cpe_freq_i``        in         carrier frequency returned by cpe (``freq_o``)
+``cpe_freq_valid_i``  in         ``cpe_freq_i`` may be used (cpe is locked)
+``x_o``, ``y_o``      out        derotated symbols
+``erase_o``           out        ``erase_i`` delayed
+``side_o``            out        ``side_i`` delayed
+``ramp_x_o``          out        ramp phase applied to each lane of ``x_o``
+``ramp_y_o``          out        ramp phase applied to each lane of ``y_o``
+``lo_offset_o``       out        LO offset word
+``stat_o``            out        ``locked`` and ``freq``
+====================  =========  =====================================================
 
 Configuration
 -------------
@@ -236,8 +241,23 @@ not happen at useful signal-to-noise ratios.
 Phase ramp
 ----------
 
-The ramp uses a frequency register F, which takes the value of e one clock
-after e changes. For the beat entering foe in clock c, with base B(c):
+The ramp uses a frequency register F. In every clock t, F takes for clock
+t + 1
+
+* ``cpe_freq_i`` when ``cpe_freq_valid_i`` and ``stat_o.locked`` are both high
+  in clock t
+* e as held in clock t otherwise
+
+so while either unit is unlocked F is e one clock later, as e changes. Once
+both are locked the ramp follows cpe's measure of the carrier frequency
+(*Carrier phase estimator*, Frequency return), whose error is a few units
+where e keeps the tens of units of the table under Update rule. cpe's long
+windows need that, because a residual of delta units turns the fourth power
+by 4*delta*W across a window of W symbols. The estimate e still gives
+``stat_o.freq``, the lock and the LO word, and it takes the ramp back as soon
+as either lock falls, for example when a jump of the offset unlocks foe.
+
+For the beat entering foe in clock c, with base B(c):
 
 * ramp_x[L] = B(c) + L*F(c)
 * ramp_y[L] = B(c) + (L + D)*F(c)
@@ -253,9 +273,11 @@ y symbol has seen D more steps of the offset. The y ramp therefore steps by
 D times the change of F when F changes, which cpe follows like any other phase
 step.
 
-The new estimate from a block first reaches F for the beat entering foe
-``26 + ceil((log2(N) + 1) / 2)`` clocks after the last beat of the block entered
-(28 at N = 4 and 8, 29 at N = 16 and 32, 30 at N = 64).
+While F follows e, the new estimate from a block first reaches F for the
+beat entering foe ``26 + ceil((log2(N) + 1) / 2)`` clocks after the last beat of
+the block entered (28 at N = 4 and 8, 29 at N = 16 and 32, 30 at N = 64).
+While F follows cpe, it changes by a unit or so every few beats, and the
+y ramp steps by D units with each change.
 
 ``x_o`` and ``y_o`` are ``x_i`` and ``y_i`` derotated by ramp_x and ramp_y
 through tdr_rotate, and ``ramp_x_o`` and ``ramp_y_o`` are the ramps, delayed to

@@ -113,6 +113,13 @@ so a switch costs no error and needs no agreement on a restart point. For
 example, after a PM-QPSK symbol in quadrants (3, 1) the first PM-16-QAM symbol
 is differenced against x in quadrant 3 and y in quadrant 1.
 
+In PS-QPSK and 128-SP-QAM the receiver's joint lock turns y by a quarter turn
+where the x/y parity is odd, and the turn changes at a switch into or out of
+those formats whenever the carrier left y a quarter turn from x. The receiver
+therefore keeps ``r_y`` in the frame of that turn and turns it together with
+the y symbol (*Differential decoder*, Quadrants and references), so such a
+switch costs no error either. The transmitter does nothing for it.
+
 The references step on every symbol that the receiver outputs, erased ones
 included, and in PM-2-PPM-QPSK once per pair. A timing slip therefore costs
 a few symbol errors at most (the polarization aligner specification gives
