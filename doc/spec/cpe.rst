@@ -493,8 +493,8 @@ Each beat gives at most one sample. For the beat that entered cpe in clock c,
 P(c) is phi of x at its lane 0, and F(c) is (``ramp_x`` of lane 1 minus
 ``ramp_x`` of lane 0) modulo 2^16 read as a signed 16-bit value, which is the
 frequency foe's ramp used for the beat. A sample is taken at beat c when the
-beats that entered in clocks c - 1 and c are both valid and both entered after
-the last clear:
+beats that entered in clocks c - 1 and c are both valid and no clear came in
+clocks c - 1 to c + A_u:
 
     s(c) = N*F(c-1) + ((P(c) - P(c-1)) mod 2^16, read as signed 16-bit)
 
