@@ -10,7 +10,8 @@
 // with a prefix tree over the quadrant steps. The data wait in fixed delays
 // for both look-aheads, and the total carrier phase of the equalizer's update
 // lanes is returned for its decision-directed rules. In 128-SP-QAM and
-// PS-QPSK a joint lock turns y by a quarter turn where odd parity dominates.
+// PS-QPSK a joint lock turns y by a quarter turn where odd parity dominates,
+// and the turn leaves with each lane.
 module tdr_cpe
   import tdr_pkg::*;
   import tdr_rotate_pkg::*;
@@ -40,6 +41,7 @@ module tdr_cpe
     output phase_t [eq_update_lanes(SYM_PER_CLK)-1:0] phase_x_o,
     output phase_t [eq_update_lanes(SYM_PER_CLK)-1:0] phase_y_o,
     output logic phase_valid_o,
+    output logic [SYM_PER_CLK-1:0] turn_o,
     output cpe_stat_t stat_o
 );
 
@@ -540,6 +542,7 @@ module tdr_cpe
       .erase_i    (erase_pipe_q[ROTATE_STAGES-1]),
       .x_o        (x_o),
       .y_o        (y_o),
+      .turn_o     (turn_o),
       .erase_o    (erase_late),
       .change_o   (turn_change),
       .random_o   (pair_random)

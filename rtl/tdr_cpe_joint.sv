@@ -8,7 +8,8 @@
 // quarter turn on its way out. Every change of the mark from one symbol to
 // the next is reported as a slip of y. Symbols outside the joint formats are
 // never marked, and a change into or out of them is no slip, so a format
-// switch moves the mark on its boundary. The window counts of lane 0 also add
+// switch moves the mark on its boundary. The mark leaves with its symbols, so
+// that dif can turn its y reference alike. The window counts of lane 0 also add
 // up over blocks of beats, and a 128-SP-QAM block whose windows are neither
 // mostly even nor mostly odd says that the pairs are random. Every input is
 // registered first and every output leaves from a register.
@@ -33,6 +34,7 @@ module tdr_cpe_joint
     input  logic [      N-1:0] erase_i,
     output sym_t [      N-1:0] x_o,
     output sym_t [      N-1:0] y_o,
+    output logic [      N-1:0] turn_o,
     output logic [      N-1:0] erase_o,
     output logic               change_o,
     output logic               random_o
@@ -318,6 +320,7 @@ module tdr_cpe_joint
   sym_t [1:0][2*N-1:0] held_q;
   logic [N-1:0] erase_out_q;
   logic [1:0][N-1:0] turn_q;
+  logic [N-1:0] turn_out_q;
   sym_t [N-1:0] x_q;
   sym_t [N-1:0] y_q;
 
@@ -347,11 +350,14 @@ module tdr_cpe_joint
 
   assign erase_o = erase_out_q;
 
+  // The turn also leaves with its symbols, for dif's y reference
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       turn_q <= '0;
+      turn_out_q <= '0;
     end else begin
       turn_q <= {turn_q[0], turn_joint};
+      turn_out_q <= turn_q[1];
     end
   end
 
@@ -364,6 +370,7 @@ module tdr_cpe_joint
 
   assign x_o = x_q;
   assign y_o = y_q;
+  assign turn_o = turn_out_q;
 
   // Pair test over blocks of beats, on the window counts of lane 0. The
   // minority of a window (odd or even, whichever is fewer) is small for right

@@ -3,7 +3,9 @@
 // Each lane is differenced against the quadrants of the nearest earlier lane
 // that updates the references, looking back at most three lanes and across
 // the beat boundary through the last three lanes of the previous valid beat.
-// PPM lanes that do not complete a pair are skipped. The decided bits, the
+// PPM lanes that do not complete a pair are skipped. The y reference is kept
+// in the frame of cpe's joint turn and turned by the turn of the lane it
+// decodes. The decided bits, the
 // reliability and the sideband tags are then packed into the AXI4-Stream beat.
 module tdr_dif
   import tdr_pkg::*;
@@ -15,6 +17,7 @@ module tdr_dif
     input  logic                                   clear_i,
     input  decision_t [           SYM_PER_CLK-1:0] dec_i,
     input  logic      [           SYM_PER_CLK-1:0] erase_i,
+    input  logic      [           SYM_PER_CLK-1:0] turn_i,
     input  side_t                                  side_i,
     input  format_e                                format_pend_i,
     input  logic                                   cfg_force_i,
@@ -66,12 +69,14 @@ module tdr_dif
   // Input registers
   decision_t [N-1:0] dec_q;
   format_e   [N-1:0] format_q;
+  logic      [N-1:0] turn_q;
   logic      [N-1:0] erase_q;
   side_t             side_q;
 
   always_ff @(posedge clk_i) begin
     dec_q <= dec_i;
     format_q <= lane_format;
+    turn_q <= turn_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -87,11 +92,14 @@ module tdr_dif
     end
   end
 
-  // Quadrants and updaters, the carried lanes of the previous beat first
+  // Quadrants and updaters, the carried lanes of the previous beat first. The
+  // stream keeps y in the frame of the joint turn, so that a change of the
+  // turn moves the reference with the symbol.
   quadrant_t [  LOOKBACK-1:0] carry_x_q;
   quadrant_t [  LOOKBACK-1:0] carry_y_q;
   logic      [  LOOKBACK-1:0] carry_update_q;
 
+  quadrant_t [         N-1:0] current_y;
   quadrant_t [N+LOOKBACK-1:0] stream_x;
   quadrant_t [N+LOOKBACK-1:0] stream_y;
   logic      [N+LOOKBACK-1:0] stream_update;
@@ -103,8 +111,9 @@ module tdr_dif
       stream_update[i] = carry_update_q[i];
     end
     for (int k = 0; k < N; k++) begin
+      current_y[k] = quadrant(dec_q[k].label[4], dec_q[k].label[5]);
       stream_x[LOOKBACK+k] = quadrant(dec_q[k].label[0], dec_q[k].label[1]);
-      stream_y[LOOKBACK+k] = quadrant(dec_q[k].label[4], dec_q[k].label[5]);
+      stream_y[LOOKBACK+k] = current_y[k] - quadrant_t'(turn_q[k]);
       stream_update[LOOKBACK+k] = (format_q[k] != FMT_PPM_QPSK) || dec_q[k].label[3];
     end
   end
@@ -144,7 +153,8 @@ module tdr_dif
       logic complete;
       logic polarization;
 
-      // Nearest updater among the three lanes before
+      // Nearest updater among the three lanes before, y turned into the frame
+      // of this lane
       if (stream_update[LOOKBACK+k-1]) begin
         reference_x = stream_x[LOOKBACK+k-1];
         reference_y = stream_y[LOOKBACK+k-1];
@@ -155,17 +165,18 @@ module tdr_dif
         reference_x = stream_x[LOOKBACK+k-3];
         reference_y = stream_y[LOOKBACK+k-3];
       end
+      reference_y = reference_y + quadrant_t'(turn_q[k]);
 
       magnitude_x = dec_q[k].label[3:2];
       magnitude_y = dec_q[k].label[7:6];
       slot = {dec_q[k].label[6], dec_q[k].label[2]};
       complete = dec_q[k].label[3];
       change_x = stream_x[LOOKBACK+k] - reference_x;
-      change_y = stream_y[LOOKBACK+k] - reference_y;
+      change_y = current_y[k] - reference_y;
       // Position in the quadrant, swapped in odd quadrants
       inner_x = stream_x[LOOKBACK+k][0] ? {magnitude_x[0], magnitude_x[1]} : magnitude_x;
-      inner_y = stream_y[LOOKBACK+k][0] ? {magnitude_y[0], magnitude_y[1]} : magnitude_y;
-      polarization = half_turns(stream_y[LOOKBACK+k], stream_x[LOOKBACK+k]) ^
+      inner_y = current_y[k][0] ? {magnitude_y[0], magnitude_y[1]} : magnitude_y;
+      polarization = half_turns(current_y[k], stream_x[LOOKBACK+k]) ^
           half_turns(reference_y, reference_x);
 
       unique case (format_q[k])

@@ -131,8 +131,10 @@ module tdr_top
   phase_t [UPDATE_LANES-1:0] return_x;
   phase_t [UPDATE_LANES-1:0] return_y;
   logic return_valid;
+  logic [N-1:0] cpe_turn;
   decision_t [N-1:0] det_dec;
   logic [N-1:0] det_erase;
+  logic [N-1:0] det_turn;
   side_t det_side;
 
   tdr_rst_sync u_rst_sync (
@@ -305,7 +307,19 @@ module tdr_top
       .phase_x_o    (return_x),
       .phase_y_o    (return_y),
       .phase_valid_o(return_valid),
+      .turn_o       (cpe_turn),
       .stat_o       (cpe_stat)
+  );
+
+  // The joint turn waits for its labels in det
+  tdr_delay #(
+      .WIDTH(N),
+      .DEPTH(det_latency(N))
+  ) u_turn_delay (
+      .clk_i (clk_i),
+      .rst_ni(rst_n),
+      .data_i(cpe_turn),
+      .data_o(det_turn)
   );
 
   tdr_det #(
@@ -334,6 +348,7 @@ module tdr_top
       .clear_i      (clear),
       .dec_i        (det_dec),
       .erase_i      (det_erase),
+      .turn_i       (det_turn),
       .side_i       (det_side),
       .format_pend_i(pend_cfg.format),
       .cfg_force_i  (cfg_force),
