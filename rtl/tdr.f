@@ -29,6 +29,7 @@ ${TDR_ROOT}/rtl/tdr_cpe_return.sv
 ${TDR_ROOT}/rtl/tdr_cpe_status.sv
 ${TDR_ROOT}/rtl/tdr_cpe_fine.sv
 ${TDR_ROOT}/rtl/tdr_cpe_joint.sv
+${TDR_ROOT}/rtl/tdr_cpe_track.sv
 ${TDR_ROOT}/rtl/tdr_foe_sum.sv
 ${TDR_ROOT}/rtl/tdr_foe_lo.sv
 ${TDR_ROOT}/rtl/tdr_sum_tree.sv

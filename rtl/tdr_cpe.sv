@@ -9,9 +9,10 @@
 // the coarse estimate. The estimate is unwrapped against the lane before it
 // with a prefix tree over the quadrant steps. The data wait in fixed delays
 // for both look-aheads, and the total carrier phase of the equalizer's update
-// lanes is returned for its decision-directed rules. In 128-SP-QAM and
-// PS-QPSK a joint lock turns y by a quarter turn where odd parity dominates,
-// and the turn leaves with each lane.
+// lanes is returned for its decision-directed rules, and the slope of that
+// phase goes back to foe as the carrier frequency for its ramp. In 128-SP-QAM
+// and PS-QPSK a joint lock turns y by a quarter turn where odd parity
+// dominates, and the turn leaves with each lane.
 module tdr_cpe
   import tdr_pkg::*;
   import tdr_rotate_pkg::*;
@@ -42,6 +43,8 @@ module tdr_cpe
     output phase_t [eq_update_lanes(SYM_PER_CLK)-1:0] phase_y_o,
     output logic phase_valid_o,
     output logic [SYM_PER_CLK-1:0] turn_o,
+    output logic signed [FREQ_W-1:0] freq_o,
+    output logic freq_valid_o,
     output cpe_stat_t stat_o
 );
 
@@ -577,6 +580,25 @@ module tdr_cpe
       .phase_y_o      (phase_y_o)
   );
 
+  // Frequency return from the total phase of lane 0 of x. The lock flag is
+  // the output register below.
+  logic locked_q;
+
+  tdr_cpe_track #(
+      .N(N)
+  ) u_track (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .phase_i      (phase_copy[0]),
+      .ramp_first_i (ramp_x_late[0]),
+      .ramp_second_i(ramp_x_late[1]),
+      .valid_i      (side_q[AT_PHASE].valid && fresh_q[AT_PHASE]),
+      .locked_i     (locked_q),
+      .freq_o       (freq_o)
+  );
+
+  assign freq_valid_o = locked_q;
+
   // Outputs. A clear in the clock before still drops the beat that leaves,
   // so its register copies and the flags of the joint lock and the status are
   // taken into registers here first, and the valid bits, the erase mask and
@@ -652,7 +674,6 @@ module tdr_cpe
   localparam int LOCK_W = $clog2(LOCK_BEATS + 1);
   logic [LOCK_W-1:0] lock_count_q;
   logic [LOCK_W-1:0] lock_count_d;
-  logic locked_q;
 
   always_comb begin
     lock_count_d = lock_count_q;

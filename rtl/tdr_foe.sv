@@ -4,7 +4,8 @@
 // CORDIC and divide by four. Once locked, the estimate moves a quarter of
 // the way towards the alias nearest to it, which keeps the block noise out of
 // the ramp. Each beat is derotated by a ramp that advances by exactly the
-// estimate per symbol, and the estimate also feeds a slow LO integrator.
+// estimate per symbol, or by cpe's measured frequency once both units are
+// locked, and the estimate also feeds a slow LO integrator.
 module tdr_foe
   import tdr_pkg::*;
 #(
@@ -24,6 +25,8 @@ module tdr_foe
     input foe_cfg_t cfg_pend_i,
     input logic cfg_force_i,
     input link_cfg_t link_i,
+    input logic signed [FREQ_W-1:0] cpe_freq_i,
+    input logic cpe_freq_valid_i,
     output sym_t [SYM_PER_CLK-1:0] x_o,
     output sym_t [SYM_PER_CLK-1:0] y_o,
     output logic [SYM_PER_CLK-1:0] erase_o,
@@ -519,11 +522,15 @@ module tdr_foe
 
   assign stat_o = '{locked: locked, freq: estimate_q};
 
-  // Ramp frequency, lane offsets and base
+  // Ramp frequency, lane offsets and base. Once both units are locked the ramp
+  // takes cpe's frequency, which is far quieter than a block estimate.
+  logic signed [FREQ_W-1:0] ramp_frequency;
   phase_t frequency_q;
   phase_t [N-1:0] lane_offset_q;
   phase_t delay_offset_q;
   phase_t base_q;
+
+  assign ramp_frequency = (cpe_freq_valid_i && locked) ? cpe_freq_i : estimate_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -537,11 +544,11 @@ module tdr_foe
       delay_offset_q <= '0;
       base_q <= '0;
     end else begin
-      frequency_q <= phase_t'(estimate_q);
+      frequency_q <= phase_t'(ramp_frequency);
       for (int lane = 0; lane < N; lane++) begin
-        lane_offset_q[lane] <= phase_t'(estimate_q * FREQ_W'(lane));
+        lane_offset_q[lane] <= phase_t'(ramp_frequency * FREQ_W'(lane));
       end
-      delay_offset_q <= phase_t'(estimate_q * $signed({1'b0, link_i.pol_delay}));
+      delay_offset_q <= phase_t'(ramp_frequency * $signed({1'b0, link_i.pol_delay}));
       if (side_i.valid) begin
         base_q <= base_q + (frequency_q << LANE_LOG2);
       end
@@ -636,6 +643,9 @@ module tdr_foe
       };
 
   // Invariants
+  `TDR_ASSERT(a_ramp_follows_estimate, $past(!clear_i && !(cpe_freq_valid_i && locked))
+                                       |-> frequency_q == phase_t'($past(estimate_q)), clk_i,
+              rst_ni)
   `TDR_ASSERT(a_estimate_range, estimate_q <= FREQ_LIMIT && estimate_q >= -FREQ_LIMIT, clk_i,
               rst_ni)
   `TDR_ASSERT(a_side_latency, side_o[SIDE_REST_W-1:0] == $past(side_i[SIDE_REST_W-1:0], LATENCY),

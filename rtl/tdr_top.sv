@@ -132,6 +132,8 @@ module tdr_top
   phase_t [UPDATE_LANES-1:0] return_y;
   logic return_valid;
   logic [N-1:0] cpe_turn;
+  logic signed [FREQ_W-1:0] cpe_freq;
+  logic cpe_freq_valid;
   decision_t [N-1:0] det_dec;
   logic [N-1:0] det_erase;
   logic [N-1:0] det_turn;
@@ -263,25 +265,27 @@ module tdr_top
   tdr_foe #(
       .SYM_PER_CLK(N)
   ) u_foe (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .clear_i      (clear),
-      .x_i          (pal_x),
-      .y_i          (pal_y),
-      .erase_i      (pal_erase),
-      .side_i       (pal_side),
-      .format_pend_i(pend_cfg.format),
-      .cfg_pend_i   (pend_cfg.foe),
-      .cfg_force_i  (cfg_force),
-      .link_i       (link_cfg),
-      .x_o          (foe_x),
-      .y_o          (foe_y),
-      .erase_o      (foe_erase),
-      .side_o       (foe_side),
-      .ramp_x_o     (foe_ramp_x),
-      .ramp_y_o     (foe_ramp_y),
-      .lo_offset_o  (lo_offset_o),
-      .stat_o       (foe_stat)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .clear_i         (clear),
+      .x_i             (pal_x),
+      .y_i             (pal_y),
+      .erase_i         (pal_erase),
+      .side_i          (pal_side),
+      .format_pend_i   (pend_cfg.format),
+      .cfg_pend_i      (pend_cfg.foe),
+      .cfg_force_i     (cfg_force),
+      .link_i          (link_cfg),
+      .cpe_freq_i      (cpe_freq),
+      .cpe_freq_valid_i(cpe_freq_valid),
+      .x_o             (foe_x),
+      .y_o             (foe_y),
+      .erase_o         (foe_erase),
+      .side_o          (foe_side),
+      .ramp_x_o        (foe_ramp_x),
+      .ramp_y_o        (foe_ramp_y),
+      .lo_offset_o     (lo_offset_o),
+      .stat_o          (foe_stat)
   );
 
   tdr_cpe #(
@@ -308,6 +312,8 @@ module tdr_top
       .phase_y_o    (return_y),
       .phase_valid_o(return_valid),
       .turn_o       (cpe_turn),
+      .freq_o       (cpe_freq),
+      .freq_valid_o (cpe_freq_valid),
       .stat_o       (cpe_stat)
   );
 
