@@ -657,6 +657,36 @@ target is at most 3.8e-3.
        symbol of that mean from a symbol index of at most 16,384 on, no
        slip, model match
      - accept-timing
+   * - pullin
+     - N = 64, PM-QPSK at 9.3 dB with random Jones matrix and linewidth
+       1e-5, a random sampling phase, and for each acquisition a symbol-rate
+       offset drawn in +/-50 ppm and a carrier offset in +/-0.078 Rs. The
+       first acquisition starts from reset, and each further one
+       (``+acquisitions``) from a soft restart
+     - no slip counted in CNT_SLIP_DROP or CNT_SLIP_INSERT and no slip mark
+       in the ``+pullin_symbols`` (20,000) after each start, which is past
+       the end of the boosted pull-in, model match
+     - CI (cases, N = 64)
+   * - cpe_window
+     - PM-16-QAM at 17.5 dB on a D = 16 link (``+pol_delay``), carrier
+       offset 0.01 Rs, random Jones matrix, linewidth 1e-5, frames of 4,096
+       symbols. Two frames with the reset windows, then CPE_WINDOW and
+       CPE_WINDOW_FINE set to 200 (``+window``, ``+window_fine``) and loaded
+       by a switch that keeps the format, then 24 frames (``+frames``), with
+       FREQ read at the end of each
+     - BER within the target over the 24 frames and no frame above twice
+       the target, the reset-window frames within the target, frames, model
+       match
+     - CI (cases)
+   * - joint_switch
+     - PM-QPSK at 24 dB on a D = 16 link. A switch to PS-QPSK
+       (``+other_format``) and one back, then a pi/2 step of transmitted y
+       and the same two switches, so that one round runs at an odd x/y
+       quarter-turn parity
+     - no symbol error from each arm to the end of the frame after its
+       commit, no slip of y counted at any of the four switches, at most 4
+       symbol errors across the step, frames, model match
+     - CI (cases)
    * - tap_snapshot
      - bring-up in the format of ``+format`` (PM-16-QAM at 20 dB, PS-QPSK on
        a D = 16 link, PPM on a D = 9 link), with TAP_CTRL.SNAPSHOT written
@@ -811,6 +841,18 @@ the loop has settled, the sampling phase is near mid-window again, so this
 distance must return to within half a symbol of its first value. A single
 symbol that went without a mark fails this check, although it stays within
 the three symbols above.
+
+A slip during the timing pull-in is rare, about one acquisition in ten to
+forty, so a single top-level run says little about it. The model study
+``make -f dv/model/model.mk test-model-pullin`` (part of ``ci-model``)
+therefore runs fe, cdc and tr in closed loop over the testbench channel at
+N = 64 for 160 acquisitions, each from reset with its own link, a
+symbol-rate offset drawn in +/-50 ppm, a random sampling phase, a carrier
+offset in +/-0.078 Rs, random Jones matrix and linewidth 1e-5, at 9.3 dB. Each
+runs for 32,768 symbols, past the end of the pull-in, and any slip fails the
+study. It prints the rate, phase and first slip index of every acquisition
+that slipped, and takes about 40 s. The pullin test at the top level covers
+one such acquisition on the RTL, bit exact.
 
 The link tests (report_ambiguous, report_rows, track_ramp, track_force and
 threshold_track) sit in ``dv/tb/test_link.svh`` and take ``+row``, ``+slip_rate_ppm``,
@@ -1502,7 +1544,9 @@ and ``+los_gap`` (los_repeat), ``+captures`` (capture and
 capture_eq), ``+timing_symbols`` and ``+lock_bound`` (timing_lock),
 ``+jones_theta`` (swap_acquire), ``+pdl_db`` and ``+event_clocks``
 (singularity and pdl_step), ``+settle_frames`` (offset_switch), and
-``+foe_block_log2`` and ``+carrier_slew`` (offset_drift). The tests of the
+``+foe_block_log2`` and ``+carrier_slew`` (offset_drift), ``+acquisitions``
+and ``+pullin_symbols`` (pullin), ``+window``, ``+window_fine`` and
+``+frames`` (cpe_window), and ``+other_format`` (joint_switch). The tests of the
 power-efficient formats and 128-SP-QAM sit in ``dv/tb/test_formats.svh``,
 and the tap snapshot, capture, interrupt and foe drift tests in
 ``dv/tb/test_monitors.svh``, both of which ``tb_top.sv`` includes.

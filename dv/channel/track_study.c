@@ -148,8 +148,130 @@ static void run_case(const track_case_t *c)
   chan_tx_free(&tx);
 }
 
+/*
+ * Pull-in from many acquisitions: each starts from reset on a fresh link with
+ * the symbol-rate offset drawn in +/-50 ppm, a random sampling phase and a
+ * carrier offset within +/-2 GHz (0.078 Rs), and runs past the end of the
+ * pull-in (12,000 to 14,000 symbols at N = 64). tr's lock flag can rise
+ * before the preset lands, so every slip of the run is counted.
+ */
+#define PULLIN_SYMBOLS 32768
+
+typedef struct {
+  long drops;
+  long inserts;
+  long first_slip;
+} pullin_result_t;
+
+static pullin_result_t run_acquisition(int n, double esn0_db, uint64_t seed, double rate_ppm,
+                                       double start_phase, double carrier_offset)
+{
+  chan_tx_t tx;
+  chan_line_t line;
+  chan_tx_init(&tx, seed, CHAN_PM_QPSK, 4096, 0);
+  chan_line_init(&line, &tx, seed + 100);
+  line.esn0_db = esn0_db;
+  line.start_phase = start_phase;
+  line.rate_ppm = rate_ppm;
+  line.carrier_offset = carrier_offset;
+  line.linewidth = 1e-5;
+  chan_line_random_jones(&line);
+  chan_line_update(&line);
+
+  tdr_fe_t *fe = tdr_fe_new(n);
+  tdr_cdc_t *cdc = tdr_cdc_new(n);
+  tdr_tr_t *tr = tdr_tr_new(n);
+  static tdr_fe_in_t fe_in;
+  static tdr_fe_out_t fe_out;
+  static tdr_cdc_in_t cdc_in;
+  static tdr_cdc_out_t cdc_out;
+  static tdr_tr_in_t tr_in;
+  static tdr_tr_out_t tr_out;
+  memset(&fe_in, 0, sizeof(fe_in));
+  memset(&fe_out, 0, sizeof(fe_out));
+  memset(&cdc_in, 0, sizeof(cdc_in));
+  memset(&cdc_out, 0, sizeof(cdc_out));
+  memset(&tr_in, 0, sizeof(tr_in));
+  memset(&tr_out, 0, sizeof(tr_out));
+  tr_out.synth_word = 1u << 23;
+
+  pullin_result_t result = {0, 0, -1};
+  int8_t adc[4][CHAN_MAX_SAMPLES];
+  int acquired = 0;
+  long symbols = 0;
+  while (symbols < PULLIN_SYMBOLS) {
+    chan_line_beat(&line, n, tr_out.synth_word, 0, adc);
+    for (int lane = 0; lane < 4; lane++) {
+      memcpy(fe_in.adc[lane], adc[lane], (size_t)(2 * n));
+    }
+    tr_in.valid = cdc_out.valid;
+    tr_in.data = cdc_out.data;
+    tr_in.acquire = !acquired && tr_out.valid;
+    acquired |= tr_in.acquire;
+    cdc_in.valid = fe_out.valid;
+    cdc_in.data = fe_out.data;
+    tdr_fe_step(fe, &fe_in, &fe_out);
+    tdr_cdc_step(cdc, &cdc_in, &cdc_out);
+    tdr_tr_step(tr, &tr_in, &tr_out);
+    if (!tr_out.valid) {
+      continue;
+    }
+
+    if (tr_out.slip.valid) {
+      if (tr_out.slip.drop) {
+        result.drops++;
+      } else {
+        result.inserts++;
+      }
+      if (result.first_slip < 0) {
+        result.first_slip = symbols + tr_out.slip.lane;
+      }
+    }
+    symbols += n;
+  }
+
+  tdr_fe_free(fe);
+  tdr_cdc_free(cdc);
+  tdr_tr_free(tr);
+  chan_tx_free(&tx);
+  return result;
+}
+
+static int run_pullin(int n, double esn0_db, int count, uint64_t seed)
+{
+  chan_rng_t rng;
+  chan_rng_seed(&rng, seed);
+  long slipped = 0, slips = 0;
+  for (int i = 0; i < count; i++) {
+    double rate = 100.0 * chan_rng_uniform(&rng) - 50.0;
+    double phase = chan_rng_uniform(&rng);
+    double carrier = 0.156 * chan_rng_uniform(&rng) - 0.078;
+    pullin_result_t r =
+        run_acquisition(n, esn0_db, seed * 1000 + (uint64_t)i, rate, phase, carrier);
+    long total = r.drops + r.inserts;
+    slips += total;
+    slipped += total > 0;
+    if (total > 0) {
+      printf("pullin acquisition %d: %+.1f ppm, phase %.3f, offset %+.4f Rs: %ld drops, "
+             "%ld inserts, the first at symbol %ld\n",
+             i, rate, phase, carrier, r.drops, r.inserts, r.first_slip);
+    }
+  }
+  printf("%s pullin N=%d %.1f dB seed %llu: %d acquisitions of %d symbols, %ld with a slip, "
+         "%ld slips\n",
+         slips == 0 ? "pass" : "FAIL", n, esn0_db, (unsigned long long)seed, count,
+         PULLIN_SYMBOLS, slipped, slips);
+  return slips == 0 ? 0 : 1;
+}
+
 int main(int argc, char **argv)
 {
+  if (argc > 1 && !strcmp(argv[1], "pullin")) {
+    int count = argc > 2 ? atoi(argv[2]) : 160;
+    uint64_t seed = argc > 3 ? strtoull(argv[3], NULL, 10) : 1;
+    int n = argc > 4 ? atoi(argv[4]) : 64;
+    return run_pullin(n, 9.3, count, seed);
+  }
   int only = argc > 1 ? atoi(argv[1]) : -1;
   for (size_t i = 0; i < sizeof(cases) / sizeof(cases[0]); i++) {
     if (only < 0 || (size_t)only == i) {

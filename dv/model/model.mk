@@ -238,6 +238,15 @@ $(TRACK_STUDY): $(TRACK_STUDY_SOURCES) $(CHANNEL_DIR)/tdr_channel.h $(MODEL_LIB)
 	$(MODEL_CC) $(MODEL_CFLAGS) -I$(CHANNEL_DIR) -I$(MODEL_DIR) $(TRACK_STUDY_SOURCES) $(MODEL_LIB) \
 	  $(MODEL_LIBS) -o $@
 
-.PHONY: track-study
+.PHONY: track-study test-model-pullin
 track-study: $(TRACK_STUDY)
 	$(TRACK_STUDY) | tee $(MODEL_BUILD)/track_study.txt
+
+# Pull-in of the same closed loop from many acquisitions at N = 64, each
+# from reset with the rate offset drawn in +/-50 ppm, a random sampling
+# phase and a carrier within +/-2 GHz, at the PM-QPSK Es/N0 of the BER
+# target. Any slip fails. About 40 s.
+PULLIN_ACQUISITIONS ?= 160
+PULLIN_SEED ?= 1
+test-model-pullin: $(TRACK_STUDY)
+	$(TRACK_STUDY) pullin $(PULLIN_ACQUISITIONS) $(PULLIN_SEED) 64

@@ -2888,6 +2888,7 @@ module tb;
   `include "../dv/tb/test_readouts.svh"
   `include "../dv/tb/test_monitors.svh"
   `include "../dv/tb/test_cdc.svh"
+  `include "../dv/tb/test_carrier.svh"
 
   initial begin
     rst_n = 1'b1;
@@ -2998,6 +2999,9 @@ module tb;
   `TB_TEST(cdc_saturate)
   `TB_TEST(cdc_contention)
   `TB_TEST(cdc_carrier_step)
+  `TB_TEST(cpe_window)
+  `TB_TEST(joint_switch)
+  `TB_TEST(pullin)
 
   `undef TB_TEST
 
