@@ -156,6 +156,8 @@ int tdr_ber_run(int format, double esn0_db, long symbols, uint64_t seed, int sym
     foe_in.data = pal_out.data;
     foe_in.pend = pal_in.pend;
     foe_in.link = link;
+    foe_in.cpe_freq = cpe_out.freq;
+    foe_in.cpe_freq_valid = cpe_out.freq_valid;
     cpe_in.data = foe_out.data;
     memcpy(cpe_in.ramp_x, foe_out.ramp_x, sizeof(cpe_in.ramp_x));
     memcpy(cpe_in.ramp_y, foe_out.ramp_y, sizeof(cpe_in.ramp_y));

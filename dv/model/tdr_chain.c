@@ -1,6 +1,8 @@
 /* Chain model of tdr_top: every unit, the tag stage and ctl, clock by clock */
 #include "tdr_model_int.h"
 
+#define TDR_CHAIN_TURN_RING 16
+
 struct tdr_model {
   int n;
   tdr_model_cfg_t cfg;
@@ -43,6 +45,10 @@ struct tdr_model {
 
   tdr_model_standin_t standin;
 
+  /* cpe's joint turn by clock, delayed with det on its way to dif */
+  uint64_t turn[TDR_CHAIN_TURN_RING];
+  int64_t clock;
+
   /* cdc events since reset */
   uint32_t cdc_swaps;
   uint64_t cdc_saturated;
@@ -83,6 +89,8 @@ void tdr_model_reset(tdr_model_t *m)
   m->ctl_in.link = m->cfg.link;
   m->cdc_swaps = 0;
   m->cdc_saturated = 0;
+  memset(m->turn, 0, sizeof(m->turn));
+  m->clock = 0;
 }
 
 tdr_model_t *tdr_model_new(int sym_per_clk, const tdr_model_cfg_t *cfg)
@@ -266,6 +274,8 @@ void tdr_model_step(tdr_model_t *m, const int8_t adc[TDR_ADC_LANES][TDR_MAX_SAMP
   foe_in->pend = pend;
   foe_in->link = link;
   foe_in->clear = ctl->clear;
+  foe_in->cpe_freq = m->cpe_out.freq;
+  foe_in->cpe_freq_valid = m->cpe_out.freq_valid;
 
   tdr_cpe_in_t *cpe_in = &m->cpe_in;
   cpe_in->data = m->foe_out.data;
@@ -281,7 +291,9 @@ void tdr_model_step(tdr_model_t *m, const int8_t adc[TDR_ADC_LANES][TDR_MAX_SAMP
   det_in->clear = ctl->clear;
 
   tdr_dif_in_t *dif_in = &m->dif_in;
+  m->turn[m->clock % TDR_CHAIN_TURN_RING] = m->cpe_out.turn;
   dif_in->data = m->det_out.data;
+  dif_in->turn = m->turn[(m->clock + TDR_CHAIN_TURN_RING - tdr_det_latency(n)) % TDR_CHAIN_TURN_RING];
   dif_in->pend = pend;
   dif_in->clear = ctl->clear;
 
@@ -297,6 +309,7 @@ void tdr_model_step(tdr_model_t *m, const int8_t adc[TDR_ADC_LANES][TDR_MAX_SAMP
   tdr_det_step(m->det, det_in, &m->det_out);
   tdr_dif_step(m->dif, dif_in, &m->dif_out);
   tdr_ctl_step(m->ctl, ctl_in);
+  m->clock++;
   m->cdc_swaps += (uint32_t)m->cdc_out.swap_done;
   m->cdc_saturated += (uint64_t)m->cdc_out.saturated;
 

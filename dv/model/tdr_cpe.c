@@ -10,6 +10,9 @@
 #define CPE_LOCK_HALF 16
 #define CPE_LARGE_LEVEL 229
 #define CPE_PAIR_BEATS 256
+#define CPE_FREQ_FRACTION 16
+#define CPE_FREQ_LIMIT 10240
+#define CPE_FREQ_SAMPLE_DELAY 3
 
 /* Middle ring of 16-QAM, and the turn exp(j*4*atan(1/2)) in 2^-10 */
 #define CPE_MIDDLE_LOW 78643
@@ -29,6 +32,8 @@ typedef struct {
   /* Unwrap slips, and a change of the joint lock, which the lock flag ignores */
   int slip[2];
   int turn_slip;
+  /* Joint turn J of each lane */
+  uint64_t turn;
 } cpe_beat_t;
 
 typedef struct {
@@ -46,6 +51,8 @@ typedef struct {
   uint64_t signs;
   int stale;
   int64_t clock;
+  /* phi of x at lane 0, for the frequency return */
+  uint16_t phase_x0;
 } cpe_entry_t;
 
 struct tdr_cpe {
@@ -81,6 +88,13 @@ struct tdr_cpe {
   int quarter[2];
 
   int lock_count;
+  /* stat_o.locked as shown in this clock */
+  int locked_shown;
+  /* Frequency return G, 16 fraction bits (exact in the double build) */
+  tdr_acc_t freq_g;
+  int log2n;
+  /* Clears by clock, for the clocks that stop a frequency sample */
+  unsigned char clear_at[CPE_BEATS];
   tdr_drop_t drop;
   int64_t clear_clock;
 
@@ -156,6 +170,9 @@ void tdr_cpe_reset(tdr_cpe_t *cpe)
   memset(cpe->last_valid, 0, sizeof(cpe->last_valid));
   memset(cpe->quarter, 0, sizeof(cpe->quarter));
   cpe->lock_count = 0;
+  cpe->locked_shown = 0;
+  cpe->freq_g = 0;
+  memset(cpe->clear_at, 0, sizeof(cpe->clear_at));
   cpe->drop.left = 0;
   cpe->clear_clock = -1;
   memset(&cpe->cases, 0, sizeof(cpe->cases));
@@ -173,6 +190,9 @@ tdr_cpe_t *tdr_cpe_new(int sym_per_clk)
   cpe->return_delay = tdr_return_delay(sym_per_clk);
   cpe->pal_latency = tdr_pal_latency(sym_per_clk);
   cpe->foe_latency = tdr_foe_latency(sym_per_clk);
+  while ((1 << cpe->log2n) < sym_per_clk) {
+    cpe->log2n++;
+  }
   tdr_drop_init(&cpe->drop, cpe->latency);
   tdr_cpe_reset(cpe);
   return cpe;
@@ -440,6 +460,9 @@ static void cpe_unwrap(tdr_cpe_t *cpe, cpe_entry_t *entry, int64_t source, unsig
       }
       data[k] = tdr_rotate(data[k], phi);
       cpe->total[pol][slot] = (uint16_t)(ramp[k] + phi);
+      if (pol == 0 && k == 0) {
+        entry->phase_x0 = phi;
+      }
     }
   }
 
@@ -489,6 +512,7 @@ static void cpe_joint_lock(tdr_cpe_t *cpe, cpe_beat_t *beat, int64_t source, int
     }
     if (turn) {
       beat->y[k] = cpe_quarter_turn(beat->y[k]);
+      beat->turn |= 1ull << k;
     }
     if (turn != cpe->last_turn && beat->side.valid && joint && cpe->last_joint) {
       beat->turn_slip = 1;
@@ -496,6 +520,56 @@ static void cpe_joint_lock(tdr_cpe_t *cpe, cpe_beat_t *beat, int64_t source, int
     cpe->last_turn = turn;
     cpe->last_joint = joint;
   }
+}
+
+/* Frequency that foe's ramp used for a beat: the step between its lanes 0 and 1 */
+static int cpe_ramp_step(const cpe_entry_t *entry)
+{
+  return (int)(int16_t)(uint16_t)(entry->beat.ramp_x[1] - entry->beat.ramp_x[0]);
+}
+
+/*
+ * Frequency return: one sample from the beat that entered A_u + 3 clocks ago
+ * and the one before it, the advance of the total phase of x over N symbols,
+ * unless a clear came from the earlier beat to the later one's unwrap.
+ * Unlocked, G restarts from foe's own frequency.
+ */
+static void cpe_frequency(tdr_cpe_t *cpe, int64_t source, int locked)
+{
+  if (source < 1) {
+    return;
+  }
+  const cpe_entry_t *now = &cpe->entry[source % CPE_BEATS];
+  const cpe_entry_t *before = &cpe->entry[(source - 1) % CPE_BEATS];
+  if (now->clock != source || before->clock != source - 1 || !now->beat.side.valid ||
+      !before->beat.side.valid) {
+    return;
+  }
+  for (int64_t t = source - 1; t <= source + cpe->unwrap; t++) {
+    if (cpe->clear_at[t % CPE_BEATS]) {
+      return;
+    }
+  }
+  int ramp = cpe_ramp_step(before);
+  int advance = (int)(int16_t)(uint16_t)(now->phase_x0 - before->phase_x0);
+  int64_t sample = (int64_t)cpe->n * ramp + advance;
+  if (!locked) {
+    cpe->freq_g = (tdr_acc_t)ramp * (1 << CPE_FREQ_FRACTION);
+    return;
+  }
+  tdr_acc_t target = (tdr_acc_t)sample * (1 << (CPE_FREQ_FRACTION - cpe->log2n));
+  cpe->freq_g += TDR_SHR(target - cpe->freq_g, 10 - cpe->log2n);
+}
+
+/* freq_o from G, rounded to whole units and clamped to foe's range */
+static double cpe_frequency_out(const tdr_cpe_t *cpe)
+{
+#ifdef TDR_MODEL_DOUBLE
+  double value = cpe->freq_g / 65536.0;
+#else
+  double value = (double)TDR_SHR(cpe->freq_g + (1 << (CPE_FREQ_FRACTION - 1)), CPE_FREQ_FRACTION);
+#endif
+  return value > CPE_FREQ_LIMIT ? CPE_FREQ_LIMIT : (value < -CPE_FREQ_LIMIT ? -CPE_FREQ_LIMIT : value);
 }
 
 void tdr_cpe_step(tdr_cpe_t *cpe, const tdr_cpe_in_t *in, tdr_cpe_out_t *out)
@@ -581,7 +655,12 @@ void tdr_cpe_step(tdr_cpe_t *cpe, const tdr_cpe_in_t *in, tdr_cpe_out_t *out)
     cpe_unwrap(cpe, old, source, old->threshold);
   }
 
+  /* freq_o shows G as held in this clock, then the sample of this clock updates G */
+  double freq = cpe_frequency_out(cpe);
+  cpe_frequency(cpe, c - cpe->unwrap - CPE_FREQ_SAMPLE_DELAY, cpe->locked_shown);
+
   /* A clear turns every beat that has entered stale */
+  cpe->clear_at[c % CPE_BEATS] = (unsigned char)in->clear;
   if (in->clear) {
     cpe->clear_clock = c;
     memset(cpe->v, 0, sizeof(cpe->v));
@@ -628,6 +707,7 @@ void tdr_cpe_step(tdr_cpe_t *cpe, const tdr_cpe_in_t *in, tdr_cpe_out_t *out)
     leaving.slip[0] = 0;
     leaving.slip[1] = 0;
     leaving.turn_slip = 0;
+    leaving.turn = 0;
   }
   /* The lock flag is registered from the beats that left before this one */
   if (in->clear) {
@@ -647,6 +727,10 @@ void tdr_cpe_step(tdr_cpe_t *cpe, const tdr_cpe_in_t *in, tdr_cpe_out_t *out)
   out->slip_y = leaving.slip[1] || leaving.turn_slip;
   out->locked = locked;
   out->pair_random = cpe->pair_random;
+  out->turn = leaving.turn;
+  out->freq = freq;
+  out->freq_valid = locked;
+  cpe->locked_shown = locked;
 
   /* Phase return for clock c+1 */
   int64_t eq_clock = c + 1 - cpe->return_delay + cpe->pal_latency + cpe->foe_latency;

@@ -3,6 +3,7 @@
 
 #define DIF_BACK 3
 
+/* Stored quadrants, y in the frame of the joint turn J */
 typedef struct {
   int qx;
   int qy;
@@ -120,8 +121,9 @@ void tdr_dif_step(tdr_dif_t *dif, const tdr_dif_in_t *in, tdr_dif_out_t *out)
     tdr_format_t format = tdr_gen_format(&dif->track, k);
     uint8_t label = beat->label[k];
     dif_lane_t *lane = &lanes[DIF_BACK + k];
+    int turn = (int)((in->turn >> k) & 1);
     lane->qx = (((label >> 1) & 1) << 1) | (((label >> 0) ^ (label >> 1)) & 1);
-    lane->qy = (((label >> 5) & 1) << 1) | (((label >> 4) ^ (label >> 5)) & 1);
+    lane->qy = (((((label >> 5) & 1) << 1) | (((label >> 4) ^ (label >> 5)) & 1)) - turn) & 3;
     lane->updater = format != TDR_FMT_PPM_QPSK || ((label >> 3) & 1);
 
     /* Nearest updater among the three lanes before, else the third */
@@ -133,7 +135,7 @@ void tdr_dif_step(tdr_dif_t *dif, const tdr_dif_in_t *in, tdr_dif_out_t *out)
       }
     }
 
-    uint16_t word = tdr_dif_demap(format, label, ref->qx, ref->qy);
+    uint16_t word = tdr_dif_demap(format, label, ref->qx, (ref->qy + turn) & 3);
     if (up) {
       word |= (uint16_t)((beat->reliability[k] & 15) << 8);
     }

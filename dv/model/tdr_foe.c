@@ -55,6 +55,7 @@ struct tdr_foe {
   /* Visible registers */
   tdr_acc_t freq;
   int locked_out;
+  /* F of this clock, chosen in the clock before */
   tdr_acc_t ramp_step;
   uint16_t base;
 
@@ -220,6 +221,16 @@ void tdr_foe_step(tdr_foe_t *foe, const tdr_foe_in_t *in, tdr_foe_out_t *out)
   int64_t c = foe->clock;
   const tdr_sym_beat_t *beat = &in->data;
 
+  /* F of the next clock: cpe's frequency while both units are locked, else e */
+  tdr_acc_t next_step = foe->freq;
+  if (in->cpe_freq_valid && foe->locked_out) {
+#ifdef TDR_MODEL_DOUBLE
+    next_step = in->cpe_freq;
+#else
+    next_step = (tdr_acc_t)llround(in->cpe_freq);
+#endif
+  }
+
   /* The limit of this clock is that of the last lane of the beat before */
   unsigned limit = foe->track.active_cfg.foe.lo_slew;
   tdr_gen_track_step(&foe->track, &in->pend, beat->side.commit_x);
@@ -250,7 +261,6 @@ void tdr_foe_step(tdr_foe_t *foe, const tdr_foe_in_t *in, tdr_foe_out_t *out)
   foe->slewed = slewed;
   foe_update_t *now = &foe->queue[c % FOE_QUEUE];
   if (now->valid && now->clock == c) {
-    foe->ramp_step = now->estimate;
     now->valid = 0;
   }
 
@@ -320,6 +330,8 @@ void tdr_foe_step(tdr_foe_t *foe, const tdr_foe_in_t *in, tdr_foe_out_t *out)
       foe->block_held = 0;
     }
   }
+
+  foe->ramp_step = next_step;
 
   /* A clear zeroes L and keeps S, which then slews to zero */
   if (in->clear) {

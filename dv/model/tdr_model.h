@@ -359,6 +359,9 @@ typedef struct {
   tdr_pend_t pend;
   tdr_link_cfg_t link;
   int clear;
+  /* Carrier frequency returned by cpe (whole units in the fixed build) */
+  double cpe_freq;
+  int cpe_freq_valid;
 } tdr_foe_in_t;
 typedef struct {
   tdr_sym_beat_t data;
@@ -388,6 +391,11 @@ typedef struct {
   uint16_t phase_x[TDR_UPDATE_LANES_MAX];
   uint16_t phase_y[TDR_UPDATE_LANES_MAX];
   int phase_valid;
+  /* Joint turn J of each lane of data */
+  uint64_t turn;
+  /* Carrier frequency from the slope of the total phase, whole units in the fixed build */
+  double freq;
+  int freq_valid;
   int locked;
   int slip_x;
   int slip_y;
@@ -421,6 +429,8 @@ void tdr_det_free(tdr_det_t *unit);
 typedef struct tdr_dif tdr_dif_t;
 typedef struct {
   tdr_dec_beat_t data;
+  /* cpe's joint turn J of each lane, delayed with det */
+  uint64_t turn;
   tdr_pend_t pend;
   int clear;
 } tdr_dif_in_t;
