@@ -504,14 +504,21 @@ void tdr_tr_step(tdr_tr_t *tr, const tdr_tr_in_t *in, tdr_tr_out_t *out)
   /* The predictor's lead of beat t-1, from the words that cdc holds for it */
   tdr_acc_t lead = tr_clip(tr_predicted(tr, t - 1) - tr_predicted(tr, t - 2), -TR_LEAD_MAX, TR_LEAD_MAX);
   tdr_acc_t moved = tr->tau - tr_clip(tr->pstep + tr->fstep, -TR_STEP_MAX, TR_STEP_MAX) - lead;
+  /* The part of the integrator beyond the word's range steps the Farrow phase */
+  tdr_acc_t excess = TDR_SHR(tr->acc, 16);
+  int beyond = excess > TR_WORD_CENTER - 1 || excess < -TR_WORD_CENTER;
+
+  /* During the acquisition boost, and inside the word's range, tau stops at
+     the window edge instead of wrapping, so the pull-in cannot slip */
+  int edge = tr->boost && !beyond;
   int flag = SLIP_NONE;
   tdr_acc_t tau = moved;
   if (moved >= TR_TAU_EDGE) {
-    tau = moved - TR_TAU_WRAP;
-    flag = SLIP_INSERT;
+    tau = edge ? TR_TAU_EDGE - 1 : moved - TR_TAU_WRAP;
+    flag = edge ? SLIP_NONE : SLIP_INSERT;
   } else if (moved < -TR_TAU_EDGE) {
-    tau = moved + TR_TAU_WRAP;
-    flag = SLIP_DROP;
+    tau = edge ? -TR_TAU_EDGE : moved + TR_TAU_WRAP;
+    flag = edge ? SLIP_NONE : SLIP_DROP;
   }
   /* The recentring term is registered from the phase of the cycle before,
      and a slide kicks the integrator by a symbol per 256 beats instead */
@@ -522,9 +529,6 @@ void tdr_tr_step(tdr_tr_t *tr, const tdr_tr_in_t *in, tdr_tr_out_t *out)
   }
   tdr_acc_t acc = (tdr_acc_t)TDR_SAT(tr->acc + tr->fsum, TR_ACC_W);
 
-  /* The part of the integrator beyond the word's range steps the Farrow phase */
-  tdr_acc_t excess = TDR_SHR(tr->acc, 16);
-  int beyond = excess > TR_WORD_CENTER - 1 || excess < -TR_WORD_CENTER;
   if (excess > TR_WORD_CENTER - 1) {
     excess -= TR_WORD_CENTER - 1;
   } else if (excess < -TR_WORD_CENTER) {
