@@ -220,7 +220,9 @@ cycle:
 
     step    = clip(pstep + fstep, -65536, 65536)
     t       = tau - step - lead
-    tau    <= t >= 3 * 2^17 ? t - 2^19 : t < -3 * 2^17 ? t + 2^19 : t
+    edge    = boost && !beyond
+    tau    <= t >= 3 * 2^17 ? (edge ? 3 * 2^17 - 1 : t - 2^19)
+            : t < -3 * 2^17 ? (edge ? -3 * 2^17 : t + 2^19) : t
     centre <= beyond && !track_lost ? 0
             : (tau << 16) >>> kc_shift                    [36]
     fsum   <= istep - centre                              [49]
@@ -229,7 +231,10 @@ cycle:
 ``beyond`` is set when the ``acc`` held in the cycle lies outside the word's
 range, that is when ``acc >>> 16`` is above 2^23 - 1 or below -2^23 (the
 test that makes ``over`` below non-zero), and ``track_lost`` is the flag
-held in the cycle (see Track loss). Beyond the synthesizer range the Farrow
+held in the cycle (see Track loss). ``boost`` is the acquisition boost
+flag held in the cycle (see Acquisition boost), and while ``edge`` is set
+``tau`` stops at the edge of the window instead of wrapping. Beyond the
+synthesizer range the Farrow
 phase sweeps the window from wrap to wrap, and recentring it would only
 integrate that sweep into ``acc``. After a drop the phase spends most of
 its time on one side of mid-window, and recentring would wind ``acc`` 140 to
@@ -238,8 +243,9 @@ loop would then hold a standing Gardner error of several thousand, which
 costs PM-16-QAM thousands of symbols. While ``track_lost`` is set the term
 is kept, because the slide count at 4,500 ppm and N = 64 relies on it.
 
-A wrap down (t at or above 3 * 2^17) is an insert and a wrap up (t below
--3 * 2^17) is a drop. The flag is held beside ``tau``. In a cycle in which
+A wrap down (t at or above 3 * 2^17 with ``edge`` low) is an insert and a
+wrap up (t below -3 * 2^17 with ``edge`` low) is a drop. A stop at the
+edge is not a wrap and flags nothing. The flag is held beside ``tau``. In a cycle in which
 the slide flag (see Slides) is held and the loop is not held, ``fsum``
 takes the kick ``+2^(40 - L2N)`` for a drop or ``-2^(40 - L2N)`` for an
 insert instead of ``istep - centre``. In cycle b + 14 the
@@ -608,6 +614,33 @@ holds 1, so the flag is held in cycles c + 1 to c + 512. A new
 ``acquire_i`` restarts it. The flag is read in cycle b + 12 with the shifts.
 The first 58 of those cycles fall into the preset hold, in which the steps
 are zero anyway.
+
+Pull-in at the window edge
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sampling phase at the start is random, so the preset can put ``tau``
+anywhere in +/-1 sample. The pull-in then moves ``tau`` on by the drift of
+the input from the preset window to the end of the hold, by the drift
+while the integrator takes up the rate, and by the phase of the words that
+cdc holds. At 50 ppm and N = 64 that adds up to about 1.3 samples. From a
+preset near one edge the pull-in can therefore reach the wrap, and the
+wrap inserts or drops a symbol before the link is up. At N = 64 about one
+acquisition in ten across +/-50 ppm did so. A frequency preset cannot
+prevent it, because the block estimate is far too noisy to give the rate.
+Over 16 beats at N = 64 and 9.3 dB the angle has a standard deviation near
+0.1 symbol, while 50 ppm moves it by 0.05 symbol.
+
+While the boost flag is set and the integrator is inside the synthesizer
+range, ``tau`` therefore stops at the edge of the window (``edge`` in
+Loop) and is never wrapped. The sampling phase then lags the symbols by
+the travel that ``tau`` could not take, which at +/-50 ppm stays well
+below the half symbol at which the detector would turn round. The larger
+detector error drives the integrator past the rate, and once the words
+have caught up with the phase ``tau`` leaves the edge and the pull-in
+ends as usual. Such a pull-in takes a few hundred beats more than one
+that stays inside the window. After the boost and beyond the synthesizer
+range the wrap is unchanged, so the slips of a drift that the loop cannot
+follow are counted exactly as before.
 
 Lock
 ----
@@ -1029,12 +1062,13 @@ The largest excursions come from the pull-in of the start offset, and the
 ramp itself holds the phase at ``r / k_c`` (0.27 sample in the faster
 ramp). The RMS sampling error after lock is 0.007 to 0.013 symbol. The
 runs used a wrap at one sample each way, and two of the eight slipped once
-during pull-in, before ``locked`` was set. The phase does not depend on
-where the wrap lies as long as none occurs, so against the window of one
-and a half samples each way the same excursions keep at least 0.54 sample
-of margin. A frequency preset from the phase drift of the block estimate
-would remove most of the pull-in travel. At N = 8 the same ramp stays
-within -0.06 to +0.23 sample.
+during pull-in, before ``locked`` was set. These runs all started near
+mid-window. From a random sampling phase the preset can start ``tau``
+anywhere in +/-1 sample, and the same travel then reaches the edge, which
+is why the pull-in stops ``tau`` at the edge instead of wrapping (see
+Pull-in at the window edge). After lock the excursions keep at least 0.54
+sample of margin to the wrap. At N = 8 the same ramp stays within -0.06 to
++0.23 sample.
 
 Tracking limits
 ~~~~~~~~~~~~~~~
