@@ -474,6 +474,12 @@ module tdr_tr
   logic [STEP_CHOICES-1:0] drop_choice;
   logic step_high;
   logic step_low;
+  logic beyond;
+  logic edge_stop;
+
+  // While boosted inside the synthesizer range the pull-in stops tau at the
+  // window edge, because a wrap there would slip a symbol before lock
+  assign edge_stop = boost_q && !beyond;
 
   assign step_sum = STEP_W'(pstep_q) + STEP_W'(fstep_q);
   assign step_high = step_sum > STEP_W'(PSTEP_LIMIT);
@@ -491,11 +497,19 @@ module tdr_tr
       insert_choice[c] = 1'b0;
       drop_choice[c]   = 1'b0;
       if ($signed(tau_choice[c]) >= (TAU_W + 1)'(WINDOW_HIGH)) begin
-        tau_wrapped[c]   = TAU_W'(tau_choice[c] - WINDOW_SPAN);
-        insert_choice[c] = 1'b1;
+        if (edge_stop) begin
+          tau_wrapped[c] = WINDOW_HIGH - TAU_W'(1);
+        end else begin
+          tau_wrapped[c]   = TAU_W'(tau_choice[c] - WINDOW_SPAN);
+          insert_choice[c] = 1'b1;
+        end
       end else if ($signed(tau_choice[c]) < (TAU_W + 1)'(WINDOW_LOW)) begin
-        tau_wrapped[c] = TAU_W'(tau_choice[c] + WINDOW_SPAN);
-        drop_choice[c] = 1'b1;
+        if (edge_stop) begin
+          tau_wrapped[c] = WINDOW_LOW;
+        end else begin
+          tau_wrapped[c] = TAU_W'(tau_choice[c] + WINDOW_SPAN);
+          drop_choice[c] = 1'b1;
+        end
       end else begin
         tau_wrapped[c] = TAU_W'(tau_choice[c]);
       end
@@ -548,7 +562,6 @@ module tdr_tr
   logic signed [ACC_W-1:0] acc_q;
   logic signed [OVER_W-1:0] word_offset;
   logic signed [OVER_W-1:0] over;
-  logic beyond;
   logic [SYNTH_W-1:0] word_d;
 
   assign word_offset = OVER_W'(acc_q >>> ACC_FRAC);
@@ -840,6 +853,7 @@ module tdr_tr
       clk_i, rst_ni)
   `TDR_ASSERT_NEVER(tau_in_window, (tau_q >= WINDOW_HIGH) || (tau_q < WINDOW_LOW), clk_i, rst_ni)
   `TDR_ASSERT_NEVER(slip_one_way, tau_insert_q && tau_drop_q, clk_i, rst_ni)
+  `TDR_ASSERT_NEVER(no_wrap_at_edge, edge_stop && (insert_d || drop_d), clk_i, rst_ni)
   `TDR_ASSERT_NEVER(fstep_range, (fstep_q > FSTEP_LIMIT) || (fstep_q < -FSTEP_LIMIT), clk_i, rst_ni)
   `TDR_ASSERT(insert_lands_inside,
               tau_insert_q |-> (tau_q >= -LANDING_FAR) && (tau_q < -LANDING_NEAR), clk_i, rst_ni)
