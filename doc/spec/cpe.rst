@@ -485,9 +485,9 @@ offset estimator*, Phase ramp). The total phase is the ramp plus phi, and phi
 takes up whatever the ramp leaves, so the slope of the total phase is the
 carrier frequency whatever frequency the ramp used. Returning it to the ramp
 therefore closes no loop on the frequency error, and the return delay only
-adds lag on a drifting carrier. The estimate holds its slope correctly even
-where a long window has already turned phi 45 degrees off, because that error
-is nearly constant, so a link that locked with a large residual recovers.
+adds lag on a drifting carrier. The slope stays right even where a long
+window has already turned phi 45 degrees off, because that error changes
+slowly, so the return can also pull such a link back.
 
 Each beat gives at most one sample. For the beat that entered cpe in clock c,
 P(c) is phi of x at its lane 0, and F(c) is (``ramp_x`` of lane 1 minus

@@ -40,9 +40,9 @@ a pair). Such a lane is an updater.
 
 The references of lane k come from the nearest updater before it, looking
 back at most three lanes through lanes k-1, k-2 and k-3 of the stream (the
-last three lanes of the previous valid beat continue the current one). If none of the three is an updater, lane k-3 is used. Gaps of
-one, two and three lanes are the only ones that PPM pairs and their slips
-produce. dif keeps the stored quadrants (below) of the last three lanes of
+last three lanes of the previous valid beat continue the current one). If
+none of the three is an updater, lane k-3 is used. Gaps of one, two and three
+lanes are the only ones that PPM pairs and their slips produce. dif keeps the stored quadrants (below) of the last three lanes of
 every valid beat. Reset and ``clear_i`` set them to 0 and mark the lanes as
 updaters, so the first symbol is decoded against (0, J) with the J of its own
 lane. Invalid beats change nothing.
@@ -64,9 +64,8 @@ out of the joint formats whose x/y quarter-turn parity is odd, and when the
 joint lock corrects a quarter turn of y. For example, a PM-QPSK lane (J = 0)
 with q_y = 1 followed by the first PS-QPSK lane of a switch, with J = 1 and
 q_y = 2, gives s_y = 1, r_y = 2 and d_y = 0, where the plain quadrant of the
-reference would give d_y = 1. Only the differences use r_y. The
-within-quadrant bits below still follow q_y as it stands, because det decided
-the label on the turned symbol.
+reference would give d_y = 1. The within-quadrant bits below still follow
+q_y as it stands, because det decided the label on the turned symbol.
 
 Bit demapping
 -------------
