@@ -523,27 +523,14 @@ module tdr_foe
   assign stat_o = '{locked: locked, freq: estimate_q};
 
   // Ramp frequency, lane offsets and base. Once both units are locked the ramp
-  // takes cpe's frequency, which is far quieter than a block estimate. cpe's
-  // value is registered first, because it feeds the offset products.
-  logic signed [FREQ_W-1:0] cpe_freq_q;
-  logic cpe_freq_valid_q;
+  // takes cpe's frequency, which is far quieter than a block estimate.
   logic signed [FREQ_W-1:0] ramp_frequency;
   phase_t frequency_q;
   phase_t [N-1:0] lane_offset_q;
   phase_t delay_offset_q;
   phase_t base_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cpe_freq_q <= '0;
-      cpe_freq_valid_q <= 1'b0;
-    end else begin
-      cpe_freq_q <= cpe_freq_i;
-      cpe_freq_valid_q <= cpe_freq_valid_i;
-    end
-  end
-
-  assign ramp_frequency = (cpe_freq_valid_q && locked) ? cpe_freq_q : estimate_q;
+  assign ramp_frequency = (cpe_freq_valid_i && locked) ? cpe_freq_i : estimate_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -656,7 +643,7 @@ module tdr_foe
       };
 
   // Invariants
-  `TDR_ASSERT(a_ramp_follows_estimate, $past(!clear_i && !(cpe_freq_valid_q && locked))
+  `TDR_ASSERT(a_ramp_follows_estimate, $past(!clear_i && !(cpe_freq_valid_i && locked))
                                        |-> frequency_q == phase_t'($past(estimate_q)), clk_i,
               rst_ni)
   `TDR_ASSERT(a_estimate_range, estimate_q <= FREQ_LIMIT && estimate_q >= -FREQ_LIMIT, clk_i,
