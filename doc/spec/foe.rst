@@ -241,11 +241,11 @@ not happen at useful signal-to-noise ratios.
 Phase ramp
 ----------
 
-The ramp uses a frequency register F. foe registers ``cpe_freq_i`` and
-``cpe_freq_valid_i`` first, and in every clock t, F takes for clock t + 1
+The ramp uses a frequency register F. In every clock t, F takes for clock
+t + 1
 
-* ``cpe_freq_i`` of clock t - 1 when ``cpe_freq_valid_i`` of clock t - 1 and
-  ``stat_o.locked`` of clock t are both high
+* ``cpe_freq_i`` when ``cpe_freq_valid_i`` and ``stat_o.locked`` are both high
+  in clock t
 * e as held in clock t otherwise
 
 so while either unit is unlocked F is e one clock later, as e changes. Once
