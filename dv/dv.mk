@@ -83,7 +83,11 @@ FORMAT_RUNS := traffic:$(TOP_SIZE):1:+format=4,+pol_delay=9,+measure_symbols=500
 # symbol in PM-2-PPM-QPSK at 7.8 dB, and switches into and out of it on odd
 # lanes. Then repeated acquisitions: the singularity guard at a one-clock
 # gradient block near 45 degrees and after a loss of transmitted y near a
-# swap, PM-16-QAM at 45 degrees, and soft restarts with the LOS threshold at 0
+# swap, PM-16-QAM at 45 degrees, and soft restarts with the LOS threshold at 0.
+# Then PM-16-QAM with cpe windows of 200 symbols loaded by a switch at
+# 17.5 dB (25 s), switches into PS-QPSK and back at both x/y quarter-turn
+# parities (20 s), and two acquisitions at N = 64 at 9.3 dB from a random
+# phase and rate, the second of which slipped in its pull-in (30 s).
 CASE_RUNS := rotation:$(TOP_SIZE):1:+format=2,+pol_delay=16 rotation:$(TOP_SIZE):1:+format=3,+esn0_db=24 \
   rotation:$(TOP_SIZE):1:+format=4,+pol_delay=9 $(foreach seed,1 2 3,singularity:$(TOP_SIZE):$(seed):) \
   pdl_step:$(TOP_SIZE):1: \
@@ -91,7 +95,8 @@ CASE_RUNS := rotation:$(TOP_SIZE):1:+format=2,+pol_delay=16 rotation:$(TOP_SIZE)
   ppm_false_mark:$(TOP_SIZE):8: ppm_false_mark:$(TOP_SIZE):12: ppm_false_mark:$(TOP_SIZE):14: \
   switch:$(TOP_SIZE):1:+pol_delay=9,+order=04240,+lane_offset=1,+lane_step=2,+exact_lane \
   switch:$(TOP_SIZE):2:+pol_delay=9,+order=040,+lane_offset=3,+lane_step=2,+exact_lane \
-  guard_block:$(TOP_SIZE):1: guard_mixture:$(TOP_SIZE):1: qam16_diagonal:$(TOP_SIZE):1: los_zero:$(TOP_SIZE):1:
+  guard_block:$(TOP_SIZE):1: guard_mixture:$(TOP_SIZE):1: qam16_diagonal:$(TOP_SIZE):1: los_zero:$(TOP_SIZE):1: \
+  cpe_window:$(TOP_SIZE):1:+pol_delay=16 joint_switch:$(TOP_SIZE):1: pullin:64:6:+acquisitions=2
 
 # Acquisition near a polarization swap in every format that a D = 0 and a
 # D = 16 link allow, and PM-2-PPM-QPSK from an equal mix of the polarizations
@@ -361,7 +366,8 @@ ci-model:
 	@{ $(call leaf,whole,model selftest,$(TDR_ROOT)/dv/model/model.mk,test-model-selftest); \
 	   $(call leaf,runs,awgn ber,$(TDR_ROOT)/dv/model/model.mk,test-model-ber); \
 	   $(call leaf,runs,cdc selftest,$(TDR_ROOT)/dv/model/model.mk,test-model-cdc); \
-	   $(call leaf,runs,chain selftest,$(TDR_ROOT)/dv/model/model.mk,test-model-chain); } | $(call known_filter,model)
+	   $(call leaf,runs,chain selftest,$(TDR_ROOT)/dv/model/model.mk,test-model-chain); \
+	   $(call leaf,runs,pullin study,$(TDR_ROOT)/dv/model/model.mk,test-model-pullin); } | $(call known_filter,model)
 
 # The cpe and pal unit runs join as soon as their testbenches are in the tree
 UNIT_CPE_LEAF := $(if $(wildcard $(TDR_ROOT)/dv/unit/tb_cpe.sv),$(call \

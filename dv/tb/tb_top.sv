@@ -2889,6 +2889,7 @@ module tb;
   `include "../dv/tb/test_monitors.svh"
   `include "../dv/tb/test_cdc.svh"
   `include "../dv/tb/test_acquire.svh"
+  `include "../dv/tb/test_carrier.svh"
 
   initial begin
     rst_n = 1'b1;
@@ -3003,6 +3004,9 @@ module tb;
   `TB_TEST(guard_mixture)
   `TB_TEST(qam16_diagonal)
   `TB_TEST(los_zero)
+  `TB_TEST(cpe_window)
+  `TB_TEST(joint_switch)
+  `TB_TEST(pullin)
 
   `undef TB_TEST
 
