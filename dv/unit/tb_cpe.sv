@@ -12,7 +12,7 @@ module tb
   localparam int UPDATE_LANES = eq_update_lanes(SYM_PER_CLK);
   localparam int SIDE_FIELDS = 12;
   localparam int CFG_FIELDS = 3;
-  localparam int STAT_FIELDS = 3;
+  localparam int STAT_FIELDS = 5;
   localparam time PERIOD = 10ns;
 
   import "DPI-C" function int unit_cpe_init(
@@ -54,6 +54,7 @@ module tb
     input int phase_x[UPDATE_LANES],
     input int phase_y[UPDATE_LANES],
     input int phase_valid,
+    input int turn[N],
     input int stat[STAT_FIELDS]
   );
   import "DPI-C" function int unit_cpe_finish();
@@ -78,6 +79,9 @@ module tb
   phase_t [UPDATE_LANES-1:0] phase_x;
   phase_t [UPDATE_LANES-1:0] phase_y;
   logic phase_valid;
+  logic [N-1:0] turn;
+  logic signed [FREQ_W-1:0] freq;
+  logic freq_valid;
   cpe_stat_t stat;
 
   tdr_cpe #(
@@ -103,6 +107,9 @@ module tb
       .phase_x_o    (phase_x),
       .phase_y_o    (phase_y),
       .phase_valid_o(phase_valid),
+      .turn_o       (turn),
+      .freq_o       (freq),
+      .freq_valid_o (freq_valid),
       .stat_o       (stat)
   );
 
@@ -115,6 +122,7 @@ module tb
   `TDR_ASSERT_KNOWN(a_side_known, side_out, clk, rst_n)
   `TDR_ASSERT_KNOWN(a_stat_known, stat, clk, rst_n)
   `TDR_ASSERT_KNOWN(a_phase_valid_known, phase_valid, clk, rst_n)
+  `TDR_ASSERT_KNOWN(a_freq_known, {freq, freq_valid}, clk, rst_n)
   `TDR_ASSERT_KNOWN(a_data_known, side_out.valid ? {x_out, y_out, erase_out} : '0, clk, rst_n)
   `TDR_ASSERT_KNOWN(a_phase_known, phase_valid ? {phase_x, phase_y} : '0, clk, rst_n)
 
@@ -148,6 +156,7 @@ module tb
   int out_phase_x[UPDATE_LANES];
   int out_phase_y[UPDATE_LANES];
   int out_stat[STAT_FIELDS];
+  int out_turn[N];
   int running;
   int failures;
 
@@ -216,8 +225,11 @@ module tb
     out_stat[0] = int'(stat.locked);
     out_stat[1] = int'(stat.slip_x);
     out_stat[2] = int'(stat.slip_y);
+    out_stat[3] = int'(freq_valid);
+    out_stat[4] = int'(freq);
+    for (int k = 0; k < N; k++) out_turn[k] = int'(turn[k]);
     unit_cpe_check(out_x_re, out_x_im, out_y_re, out_y_im, out_erase, out_side, out_phase_x,
-                   out_phase_y, int'(phase_valid), out_stat);
+                   out_phase_y, int'(phase_valid), out_turn, out_stat);
   endtask
 
   initial begin

@@ -104,6 +104,10 @@ static struct {
   long phase_beats;
   long slips;
   long locked_beats;
+  /* Turned lanes and changes of the returned frequency while valid */
+  long turned;
+  long freq_changes;
+  long last_freq;
   long clears;
   long turns;
   long forces;
@@ -395,7 +399,7 @@ static void cpe_report(const char *field, int index, long expected, long seen)
 
 void unit_cpe_check(const int *x_re, const int *x_im, const int *y_re, const int *y_im,
                     const int *erase, const int *side, const int *phase_x, const int *phase_y,
-                    int phase_valid, const int *stat)
+                    int phase_valid, const int *turn, const int *stat)
 {
   if (!tb.have_expected) {
     return;
@@ -429,6 +433,12 @@ void unit_cpe_check(const int *x_re, const int *x_im, const int *y_re, const int
   if (e->data.side.valid) {
     tb.valid_beats++;
     for (int k = 0; k < tb.n; k++) {
+      int want_turn = (int)((e->turn >> k) & 1);
+      if (turn[k] != want_turn) {
+        cpe_report("turn", k, want_turn, turn[k]);
+        bad = 1;
+      }
+      tb.turned += want_turn;
       long want[4] = {(long)e->data.x[k].re, (long)e->data.x[k].im, (long)e->data.y[k].re,
                       (long)e->data.y[k].im};
       long seen[4] = {x_re[k], x_im[k], y_re[k], y_im[k]};
@@ -460,9 +470,10 @@ void unit_cpe_check(const int *x_re, const int *x_im, const int *y_re, const int
     }
   }
 
-  long want_stat[3] = {e->locked, e->slip_x, e->slip_y};
-  static const char *stat_names[3] = {"stat.locked", "stat.slip_x", "stat.slip_y"};
-  for (int i = 0; i < 3; i++) {
+  long want_stat[5] = {e->locked, e->slip_x, e->slip_y, e->freq_valid, (long)e->freq};
+  static const char *stat_names[5] = {"stat.locked", "stat.slip_x", "stat.slip_y", "freq_valid",
+                                      "freq"};
+  for (int i = 0; i < 5; i++) {
     if (stat[i] != want_stat[i]) {
       cpe_report(stat_names[i], 0, want_stat[i], stat[i]);
       bad = 1;
@@ -470,6 +481,10 @@ void unit_cpe_check(const int *x_re, const int *x_im, const int *y_re, const int
   }
   tb.slips += e->slip_x + e->slip_y;
   tb.locked_beats += e->locked;
+  if (e->freq_valid && (long)e->freq != tb.last_freq) {
+    tb.freq_changes++;
+  }
+  tb.last_freq = (long)e->freq;
 
   /*
    * Phase error of the RTL's own estimate. The return in this clock belongs
@@ -497,9 +512,10 @@ int unit_cpe_finish(void)
 {
   long matched = tb.checked - tb.mismatched;
   printf("unit cpe: %s: %ld beats matched, %ld mismatched (%ld valid, %ld phase returns, %ld slips, "
-         "%ld locked, %ld commits, %ld forces, %ld clears)\n",
+         "%ld locked, %ld commits, %ld forces, %ld clears, %ld turned lanes, %ld changes of the "
+         "returned frequency)\n",
          tb.test.name, matched, tb.mismatched, tb.valid_beats, tb.phase_beats, tb.slips,
-         tb.locked_beats, tb.commits, tb.forces, tb.clears);
+         tb.locked_beats, tb.commits, tb.forces, tb.clears, tb.turned, tb.freq_changes);
   int failed = tb.mismatched != 0 || tb.valid_beats == 0 || tb.phase_beats == 0;
   if (tb.test.mixed && (tb.commits == 0 || tb.forces == 0 || tb.clears == 0 || tb.slips == 0)) {
     printf("unit cpe: %s reached no commit, force, clear or slip\n", tb.test.name);
