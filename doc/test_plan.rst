@@ -846,13 +846,17 @@ A slip during the timing pull-in is rare, about one acquisition in ten to
 forty, so a single top-level run says little about it. The model study
 ``make -f dv/model/model.mk test-model-pullin`` (part of ``ci-model``)
 therefore runs fe, cdc and tr in closed loop over the testbench channel at
-N = 64 for 160 acquisitions, each from reset with its own link, a
-symbol-rate offset drawn in +/-50 ppm, a random sampling phase, a carrier
-offset in +/-0.078 Rs, random Jones matrix and linewidth 1e-5, at 9.3 dB. Each
-runs for 32,768 symbols, past the end of the pull-in, and any slip fails the
-study. It prints the rate, phase and first slip index of every acquisition
-that slipped, and takes about 40 s. The pullin test at the top level covers
-one such acquisition on the RTL, bit exact.
+N = 64 for 160 acquisitions on each of seeds 1 and 2, each from reset with its
+own link, a symbol-rate offset drawn in +/-50 ppm, a random sampling phase, a
+carrier offset in +/-0.078 Rs, random Jones matrix and linewidth 1e-5, at 9.3
+dB. Each runs for 32,768 symbols, past the end of the pull-in, and any slip
+fails the study. It prints the rate, phase and first slip index of every
+acquisition that slipped, and takes about 45 s per seed.
+``make -f dv/model/model.mk pullin-study`` gives the longer statistic outside
+CI, 320 acquisitions on each of seeds 1 to 5. The pullin test at the top level
+covers such acquisitions on the RTL, bit exact, on a seed whose second
+acquisition slipped before tr stopped its phase at the window edge during the
+boost.
 
 The link tests (report_ambiguous, report_rows, track_ramp, track_force and
 threshold_track) sit in ``dv/tb/test_link.svh`` and take ``+row``, ``+slip_rate_ppm``,

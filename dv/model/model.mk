@@ -238,15 +238,25 @@ $(TRACK_STUDY): $(TRACK_STUDY_SOURCES) $(CHANNEL_DIR)/tdr_channel.h $(MODEL_LIB)
 	$(MODEL_CC) $(MODEL_CFLAGS) -I$(CHANNEL_DIR) -I$(MODEL_DIR) $(TRACK_STUDY_SOURCES) $(MODEL_LIB) \
 	  $(MODEL_LIBS) -o $@
 
-.PHONY: track-study test-model-pullin
+.PHONY: track-study test-model-pullin pullin-study
 track-study: $(TRACK_STUDY)
 	$(TRACK_STUDY) | tee $(MODEL_BUILD)/track_study.txt
 
 # Pull-in of the same closed loop from many acquisitions at N = 64, each
 # from reset with the rate offset drawn in +/-50 ppm, a random sampling
 # phase and a carrier within +/-2 GHz, at the PM-QPSK Es/N0 of the BER
-# target. Any slip fails. About 40 s.
+# target. Any slip fails a seed. About 45 s per seed of 160 acquisitions.
+# pullin-study takes the longer statistic outside CI.
 PULLIN_ACQUISITIONS ?= 160
-PULLIN_SEED ?= 1
+PULLIN_SEEDS ?= 1 2
+PULLIN_STUDY_ACQUISITIONS ?= 320
+PULLIN_STUDY_SEEDS ?= 1 2 3 4 5
+
 test-model-pullin: $(TRACK_STUDY)
-	$(TRACK_STUDY) pullin $(PULLIN_ACQUISITIONS) $(PULLIN_SEED) 64
+	@status=0; \
+	for seed in $(PULLIN_SEEDS); do $(TRACK_STUDY) pullin $(PULLIN_ACQUISITIONS) $$seed 64 || status=1; done; \
+	exit $$status
+
+pullin-study: $(TRACK_STUDY)
+	@for seed in $(PULLIN_STUDY_SEEDS); do $(TRACK_STUDY) pullin $(PULLIN_STUDY_ACQUISITIONS) $$seed 64; done \
+	  | tee $(MODEL_BUILD)/pullin_study.txt
