@@ -194,6 +194,8 @@ endtask
 // and each further one (+acquisitions) from a soft restart. No slip may be
 // counted or marked in the +pullin_symbols after each start, the end of the
 // boosted pull-in with some margin.
+localparam int TAU_EDGE = 3 * 2 ** 17;
+
 task automatic test_pullin();
   int acquisitions;
   int drops;
@@ -202,6 +204,11 @@ task automatic test_pullin();
   int inserts_before;
   longint symbols;
   longint marks_before;
+  longint start;
+  int phase;
+  int low;
+  int high;
+  int at_edge;
   real rate;
   real offset;
   if (!$value$plusargs("acquisitions=%d", acquisitions)) acquisitions = 1;
@@ -223,12 +230,26 @@ task automatic test_pullin();
     if (i == 0) start_link();
     else soft_restart();
     while (stream_start == 0 || cycle < stream_start) @(clock_done);
-    wait_cycles(int'(symbols / SYM_L));
+
+    // Farrow phase through the pull-in, which stops at the window edge
+    // during the boost instead of wrapping
+    start = cycle;
+    low = 0;
+    high = 0;
+    at_edge = 0;
+    while ((cycle - start) * SYM_L < symbols) begin
+      reg_read("TR_PHASE", phase);
+      if (phase < low) low = phase;
+      if (phase > high) high = phase;
+      if (phase >= TAU_EDGE - 1 || phase <= -TAU_EDGE) at_edge++;
+    end
     reg_read("CNT_SLIP_DROP", drops);
     reg_read("CNT_SLIP_INSERT", inserts);
     $display("%s: acquisition %0d at %0.3f ppm, offset %0.4f Rs: %0d drops, %0d inserts, %0d marks",
              test_name, i, rate, offset, drops - drops_before, inserts - inserts_before,
              slip_marks - marks_before);
+    $display("%s: acquisition %0d: TR_PHASE from %0d to %0d, %0d reads at the window edge",
+             test_name, i, low, high, at_edge);
     check(drops == drops_before && inserts == inserts_before && slip_marks == marks_before,
           $sformatf("no slip in the %0d symbols of acquisition %0d at %0.3f ppm", symbols, i, rate
           ));
