@@ -665,7 +665,9 @@ target is at most 3.8e-3.
        (``+acquisitions``) from a soft restart
      - no slip counted in CNT_SLIP_DROP or CNT_SLIP_INSERT and no slip mark
        in the ``+pullin_symbols`` (20,000) after each start, which is past
-       the end of the boosted pull-in, model match
+       the end of the boosted pull-in, TR_PHASE read throughout and with
+       ``+edge_acquisition`` at the window edge in that acquisition, model
+       match
      - CI (cases, N = 64)
    * - cpe_window
      - PM-16-QAM at 17.5 dB on a D = 16 link (``+pol_delay``), carrier
@@ -848,15 +850,15 @@ forty, so a single top-level run says little about it. The model study
 therefore runs fe, cdc and tr in closed loop over the testbench channel at
 N = 64 for 160 acquisitions on each of seeds 1 and 2, each from reset with its
 own link, a symbol-rate offset drawn in +/-50 ppm, a random sampling phase, a
-carrier offset in +/-0.078 Rs, random Jones matrix and linewidth 1e-5, at 9.3
-dB. Each runs for 32,768 symbols, past the end of the pull-in, and any slip
-fails the study. It prints the rate, phase and first slip index of every
-acquisition that slipped, and takes about 45 s per seed.
-``make -f dv/model/model.mk pullin-study`` gives the longer statistic outside
-CI, 320 acquisitions on each of seeds 1 to 5. The pullin test at the top level
-covers such acquisitions on the RTL, bit exact, on a seed whose second
-acquisition slipped before tr stopped its phase at the window edge during the
-boost.
+carrier offset in +/-0.078 Rs, random Jones matrix and linewidth 1e-5, at
+9.3 dB. Each runs for 40,960 symbols, past the end of the pull-in and of the
+acquisition boost, and any slip fails the study. It prints the rate, phase and
+first slip index of every acquisition that slipped, and takes about a minute per
+seed. ``make -f dv/model/model.mk pullin-study`` gives the longer statistic
+outside CI, 320 acquisitions on each of seeds 1 to 5. The pullin test at the
+top level covers such acquisitions on the RTL, bit exact, on a seed whose
+second acquisition slipped before tr stopped its phase at the window edge
+during the boost.
 
 The link tests (report_ambiguous, report_rows, track_ramp, track_force and
 threshold_track) sit in ``dv/tb/test_link.svh`` and take ``+row``, ``+slip_rate_ppm``,
@@ -1547,13 +1549,14 @@ A single run is started with the simulator on ``rtl/tdr_sim.f``,
 and ``+los_gap`` (los_repeat), ``+captures`` (capture and
 capture_eq), ``+timing_symbols`` and ``+lock_bound`` (timing_lock),
 ``+jones_theta`` (swap_acquire), ``+pdl_db`` and ``+event_clocks``
-(singularity and pdl_step), ``+settle_frames`` (offset_switch), and
-``+foe_block_log2`` and ``+carrier_slew`` (offset_drift), ``+acquisitions``
-and ``+pullin_symbols`` (pullin), ``+window``, ``+window_fine`` and
-``+frames`` (cpe_window), and ``+other_format`` (joint_switch). The tests of the
-power-efficient formats and 128-SP-QAM sit in ``dv/tb/test_formats.svh``,
-and the tap snapshot, capture, interrupt and foe drift tests in
-``dv/tb/test_monitors.svh``, both of which ``tb_top.sv`` includes.
+(singularity and pdl_step), ``+settle_frames`` (offset_switch),
+``+foe_block_log2`` and ``+carrier_slew`` (offset_drift), ``+acquisitions``,
+``+pullin_symbols`` and ``+edge_acquisition`` (pullin), ``+window``,
+``+window_fine`` and ``+frames`` (cpe_window), and ``+other_format``
+(joint_switch). The tests of the power-efficient formats and 128-SP-QAM sit
+in ``dv/tb/test_formats.svh``, the tap snapshot, capture, interrupt and foe
+drift tests in ``dv/tb/test_monitors.svh``, and cpe_window, joint_switch and
+pullin in ``dv/tb/test_carrier.svh``, all of which ``tb_top.sv`` includes.
 
 ``make -f dv/dv.mk test`` runs its groups (``test-top``, ``test-control``,
 ``test-smoke``, ``test-qam16``, ``test-formats``, ``test-cases``,

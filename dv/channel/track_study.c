@@ -152,10 +152,11 @@ static void run_case(const track_case_t *c)
  * Pull-in from many acquisitions: each starts from reset on a fresh link with
  * the symbol-rate offset drawn in +/-50 ppm, a random sampling phase and a
  * carrier offset within +/-2 GHz (0.078 Rs), and runs past the end of the
- * pull-in (12,000 to 14,000 symbols at N = 64). tr's lock flag can rise
- * before the preset lands, so every slip of the run is counted.
+ * pull-in (12,000 to 14,000 symbols at N = 64) and of the acquisition boost
+ * (32,768 symbols). tr's lock flag can rise before the preset lands, so every
+ * slip of the run is counted.
  */
-#define PULLIN_SYMBOLS 32768
+#define PULLIN_SYMBOLS 40960
 
 typedef struct {
   long drops;

@@ -245,7 +245,7 @@ track-study: $(TRACK_STUDY)
 # Pull-in of the same closed loop from many acquisitions at N = 64, each
 # from reset with the rate offset drawn in +/-50 ppm, a random sampling
 # phase and a carrier within +/-2 GHz, at the PM-QPSK Es/N0 of the BER
-# target. Any slip fails a seed. About 45 s per seed of 160 acquisitions.
+# target. Any slip fails a seed. About a minute per seed of 160 acquisitions.
 # pullin-study takes the longer statistic outside CI.
 PULLIN_ACQUISITIONS ?= 160
 PULLIN_SEEDS ?= 1 2

@@ -193,7 +193,8 @@ endtask
 // drawn in +/-50 ppm and the carrier within +/-2 GHz, the first from reset
 // and each further one (+acquisitions) from a soft restart. No slip may be
 // counted or marked in the +pullin_symbols after each start, the end of the
-// boosted pull-in with some margin.
+// boosted pull-in with some margin. With +edge_acquisition the Farrow phase
+// of that acquisition must reach the window edge.
 localparam int TAU_EDGE = 3 * 2 ** 17;
 
 task automatic test_pullin();
@@ -209,10 +210,12 @@ task automatic test_pullin();
   int low;
   int high;
   int at_edge;
+  int edge_acquisition;
   real rate;
   real offset;
   if (!$value$plusargs("acquisitions=%d", acquisitions)) acquisitions = 1;
   if (!$value$plusargs("pullin_symbols=%d", symbols)) symbols = 20000;
+  if (!$value$plusargs("edge_acquisition=%d", edge_acquisition)) edge_acquisition = -1;
   set("random_jones", 1);
   set("linewidth", 1e-5);
   set("esn0_db", esn0_or(9.3));
@@ -250,6 +253,9 @@ task automatic test_pullin();
              slip_marks - marks_before);
     $display("%s: acquisition %0d: TR_PHASE from %0d to %0d, %0d reads at the window edge",
              test_name, i, low, high, at_edge);
+    if (i == edge_acquisition) begin
+      check(at_edge > 0, $sformatf("TR_PHASE reaches the window edge in acquisition %0d", i));
+    end
     check(drops == drops_before && inserts == inserts_before && slip_marks == marks_before,
           $sformatf("no slip in the %0d symbols of acquisition %0d at %0.3f ppm", symbols, i, rate
           ));
