@@ -76,6 +76,8 @@ struct tdr_tr {
   /* Loop registers */
   tdr_acc_t tau;
   int flag;
+  /* tau stood at the window edge in its last update */
+  int stop;
   tdr_acc_t pstep;
   tdr_acc_t istep;
   tdr_acc_t fstep;
@@ -191,6 +193,7 @@ static void tr_clear_state(tdr_tr_t *tr)
   memset(&tr->last_out, 0, sizeof(tr->last_out));
   tr->tau = 0;
   tr->flag = SLIP_NONE;
+  tr->stop = 0;
   tr->pstep = 0;
   tr->istep = 0;
   tr->fstep = 0;
@@ -489,7 +492,8 @@ void tdr_tr_step(tdr_tr_t *tr, const tdr_tr_in_t *in, tdr_tr_out_t *out)
   int64_t e_beat_cycle = t - TR_GARDNER_DELAY + 6;
   tdr_acc_t error = e_beat_cycle >= 1 ? tr->gardner[e_beat_cycle % TR_HISTORY] : 0;
   int kp = tr->boost ? tdr_max((int)cfg.kp_shift - 1, 0) : (int)cfg.kp_shift;
-  int ki = tr->boost ? tdr_max((int)cfg.ki_shift - 2, 0) : (int)cfg.ki_shift;
+  /* At the window edge the integrator alone closes the loop, so it keeps its tracking gain */
+  int ki = tr->boost && !tr->stop ? tdr_max((int)cfg.ki_shift - 2, 0) : (int)cfg.ki_shift;
   tdr_acc_t pstep = tr_clip(TDR_SHR(error, kp), -65536, 65536);
   tdr_acc_t istep = TDR_SHR(error * (tdr_acc_t)(1 << 24), ki);
   /* The loop stands still in the preset hold, while fe reports a loss of signal and for an invalid beat */
@@ -512,6 +516,7 @@ void tdr_tr_step(tdr_tr_t *tr, const tdr_tr_in_t *in, tdr_tr_out_t *out)
      the window edge instead of wrapping, so the pull-in cannot slip */
   int edge = tr->boost && !beyond;
   int flag = SLIP_NONE;
+  int stop = edge && (moved >= TR_TAU_EDGE || moved < -TR_TAU_EDGE);
   tdr_acc_t tau = moved;
   if (moved >= TR_TAU_EDGE) {
     tau = edge ? TR_TAU_EDGE - 1 : moved - TR_TAU_WRAP;
@@ -672,6 +677,7 @@ void tdr_tr_step(tdr_tr_t *tr, const tdr_tr_in_t *in, tdr_tr_out_t *out)
       if (cfg.preset_enable) {
         tau = tr->preset_tau;
         flag = SLIP_NONE;
+        stop = 0;
       }
       tr->preset_active = 0;
     }
@@ -691,6 +697,7 @@ void tdr_tr_step(tdr_tr_t *tr, const tdr_tr_in_t *in, tdr_tr_out_t *out)
 
   tr->tau = tau;
   tr->flag = flag;
+  tr->stop = stop;
   tr->word_hist[t % TR_WORD_HISTORY] = (tdr_acc_t)(word - TR_WORD_CENTER);
   tr->pstep = pstep;
   tr->istep = istep;
