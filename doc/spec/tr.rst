@@ -207,7 +207,9 @@ loss of signal, and ``avg`` keeps its value when beat b is invalid):
 
 ``kp`` and ``ki`` are the settings ``kp_shift`` and ``ki_shift`` of that
 cycle, except while the acquisition boost flag (below) is set, when they are
-``max(kp_shift - 1, 0)`` and ``max(ki_shift - 2, 0)``.
+``max(kp_shift - 1, 0)`` and ``max(ki_shift - 2, 0)``. In a cycle in which
+the stop flag (below) is held, ``ki`` is ``ki_shift`` even while the boost
+flag is set.
 
 In cycle b + 13 the Farrow phase and the frequency sum are updated. The
 recentring term ``centre`` is registered every cycle from the ``tau`` and
@@ -245,7 +247,8 @@ is kept, because the slide count at 4,500 ppm and N = 64 relies on it.
 
 A wrap down (t at or above 3 * 2^17 with ``edge`` low) is an insert and a
 wrap up (t below -3 * 2^17 with ``edge`` low) is a drop. A stop at the
-edge is not a wrap and flags nothing. The flag is held beside ``tau``. In a cycle in which
+edge (t outside the window with ``edge`` set) is not a wrap. The slip flag
+and a stop flag are held beside ``tau``, and the preset write clears both. In a cycle in which
 the slide flag (see Slides) is held and the loop is not held, ``fsum``
 takes the kick ``+2^(40 - L2N)`` for a drop or ``-2^(40 - L2N)`` for an
 insert instead of ``istep - centre``. In cycle b + 14 the
@@ -624,8 +627,9 @@ the input from the preset window to the end of the hold, by the drift
 while the integrator takes up the rate, and by the phase of the words that
 cdc holds. At 50 ppm and N = 64 that adds up to about 1.3 samples. From a
 preset near one edge the pull-in can therefore reach the wrap, and the
-wrap inserts or drops a symbol before the link is up. At N = 64 about one
-acquisition in ten across +/-50 ppm did so. A frequency preset cannot
+wrap inserts or drops a symbol before the link is up. At N = 64, 68 of
+1,000 acquisitions across +/-50 ppm did so (see the table below). A
+frequency preset cannot
 prevent it, because the block estimate is far too noisy to give the rate.
 Over 16 beats at N = 64 and 9.3 dB the angle has a standard deviation near
 0.1 symbol, while 50 ppm moves it by 0.05 symbol.
@@ -633,14 +637,62 @@ Over 16 beats at N = 64 and 9.3 dB the angle has a standard deviation near
 While the boost flag is set and the integrator is inside the synthesizer
 range, ``tau`` therefore stops at the edge of the window (``edge`` in
 Loop) and is never wrapped. The sampling phase then lags the symbols by
-the travel that ``tau`` could not take, which at +/-50 ppm stays well
-below the half symbol at which the detector would turn round. The larger
-detector error drives the integrator past the rate, and once the words
-have caught up with the phase ``tau`` leaves the edge and the pull-in
-ends as usual. Such a pull-in takes a few hundred beats more than one
-that stays inside the window. After the boost and beyond the synthesizer
-range the wrap is unchanged, so the slips of a drift that the loop cannot
-follow are counted exactly as before.
+the travel that ``tau`` could not take, the larger detector error drives
+the integrator past the rate, and once the words have caught up with the
+phase ``tau`` leaves the edge and the pull-in ends as usual, later than
+one that stays inside the window.
+
+With ``tau`` at the edge the proportional path no longer moves the phase,
+and the integrator alone closes the loop. At the boosted gain it then swung
+the word to three or four times the rate. The phase of those words inside
+cdc (see Synthesizer delay and predictor) held ``tau`` at the edge for a
+hundred beats and more, and when they arrived the sampling phase slid
+through a symbol in 3 of 1,000 acquisitions. The integral step therefore
+falls back to its tracking gain in every cycle in which the stop flag is
+held, which keeps the swing of the word small enough.
+
+After the boost and beyond the synthesizer range the wrap is unchanged, so
+the slips of a drift that the loop cannot follow are counted exactly as
+before.
+
+The table gives the acquisitions of the closed-loop models of fe, cdc and
+tr over the testbench channel, with PM-QPSK at 9.3 dB, a carrier offset of
+up to 0.06 of the symbol rate, a random sampling phase and a constant
+symbol-rate offset drawn uniformly in +/-50 ppm for each run. Each run
+starts from reset, acquires on tr's first valid beat and lasts 900 clocks
+at N = 64 and 1,500 at N = 8. The distance is that of the track study (see
+Tracking limits), from clock 120 on, so a run that stays within 1.5
+symbols has every symbol counted. The largest distance before the change
+at N = 64 is taken over 600 of its runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - N
+     - pull-in
+     - runs
+     - with a slip
+     - largest distance (symbols)
+   * - 64
+     - wrap at the edge
+     - 1,000
+     - 68
+     - 1.17
+   * - 64
+     - stop at the edge
+     - 1,000
+     - 0
+     - 0.83
+   * - 8
+     - wrap at the edge
+     - 200
+     - 3
+     - 2.79
+   * - 8
+     - stop at the edge
+     - 200
+     - 0
+     - 1.03
 
 Lock
 ----
