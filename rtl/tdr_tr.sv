@@ -304,6 +304,8 @@ module tdr_tr
   logic [SHIFT_W-1:0] ki_shift_d;
   logic [SHIFT_W-1:0] kp_shift_q;
   logic [SHIFT_W-1:0] ki_shift_q;
+  logic stop_d;
+  logic tau_stop_q;
 
   assign kp_setting = cfg_load_i ? cfg_pend_i.kp_shift : cfg_q.kp_shift;
   assign ki_setting = cfg_load_i ? cfg_pend_i.ki_shift : cfg_q.ki_shift;
@@ -330,6 +332,10 @@ module tdr_tr
     ki_shift_d = ki_setting;
     if (boost_d) begin
       kp_shift_d = (kp_setting > SHIFT_W'(1)) ? kp_setting - SHIFT_W'(1) : '0;
+    end
+    // With tau stopped at the window edge the integrator alone closes the
+    // loop, and at the boosted gain it swings the word far past the rate
+    if (boost_d && !stop_d) begin
       ki_shift_d = (ki_setting > SHIFT_W'(2)) ? ki_setting - SHIFT_W'(2) : '0;
     end
   end
@@ -472,6 +478,7 @@ module tdr_tr
   logic [STEP_CHOICES-1:0][TAU_W-1:0] tau_wrapped;
   logic [STEP_CHOICES-1:0] insert_choice;
   logic [STEP_CHOICES-1:0] drop_choice;
+  logic [STEP_CHOICES-1:0] stop_choice;
   logic step_high;
   logic step_low;
   logic beyond;
@@ -496,9 +503,11 @@ module tdr_tr
     always_comb begin
       insert_choice[c] = 1'b0;
       drop_choice[c]   = 1'b0;
+      stop_choice[c]   = 1'b0;
       if ($signed(tau_choice[c]) >= (TAU_W + 1)'(WINDOW_HIGH)) begin
         if (edge_stop) begin
           tau_wrapped[c] = WINDOW_HIGH - TAU_W'(1);
+          stop_choice[c] = 1'b1;
         end else begin
           tau_wrapped[c]   = TAU_W'(tau_choice[c] - WINDOW_SPAN);
           insert_choice[c] = 1'b1;
@@ -506,6 +515,7 @@ module tdr_tr
       end else if ($signed(tau_choice[c]) < (TAU_W + 1)'(WINDOW_LOW)) begin
         if (edge_stop) begin
           tau_wrapped[c] = WINDOW_LOW;
+          stop_choice[c] = 1'b1;
         end else begin
           tau_wrapped[c] = TAU_W'(tau_choice[c] + WINDOW_SPAN);
           drop_choice[c] = 1'b1;
@@ -521,14 +531,17 @@ module tdr_tr
       tau_d    = tau_wrapped[STEP_HIGH];
       insert_d = insert_choice[STEP_HIGH];
       drop_d   = drop_choice[STEP_HIGH];
+      stop_d   = stop_choice[STEP_HIGH];
     end else if (step_low) begin
       tau_d    = tau_wrapped[STEP_LOW];
       insert_d = insert_choice[STEP_LOW];
       drop_d   = drop_choice[STEP_LOW];
+      stop_d   = stop_choice[STEP_LOW];
     end else begin
       tau_d    = tau_wrapped[STEP_PLAIN];
       insert_d = insert_choice[STEP_PLAIN];
       drop_d   = drop_choice[STEP_PLAIN];
+      stop_d   = stop_choice[STEP_PLAIN];
     end
 
     // The preset replaces the loop's step in the beat it lands
@@ -536,6 +549,7 @@ module tdr_tr
       tau_d = preset_tau;
       insert_d = 1'b0;
       drop_d = 1'b0;
+      stop_d = 1'b0;
     end
   end
 
@@ -544,14 +558,17 @@ module tdr_tr
       tau_q <= '0;
       tau_insert_q <= 1'b0;
       tau_drop_q <= 1'b0;
+      tau_stop_q <= 1'b0;
     end else if (clear_i) begin
       tau_q <= '0;
       tau_insert_q <= 1'b0;
       tau_drop_q <= 1'b0;
+      tau_stop_q <= 1'b0;
     end else begin
       tau_q <= tau_d;
       tau_insert_q <= insert_d;
       tau_drop_q <= drop_d;
+      tau_stop_q <= stop_d;
     end
   end
 
@@ -854,6 +871,10 @@ module tdr_tr
   `TDR_ASSERT_NEVER(tau_in_window, (tau_q >= WINDOW_HIGH) || (tau_q < WINDOW_LOW), clk_i, rst_ni)
   `TDR_ASSERT_NEVER(slip_one_way, tau_insert_q && tau_drop_q, clk_i, rst_ni)
   `TDR_ASSERT_NEVER(no_wrap_at_edge, edge_stop && (insert_d || drop_d), clk_i, rst_ni)
+  `TDR_ASSERT(stop_at_edge,
+              tau_stop_q |-> (tau_q == WINDOW_HIGH - TAU_W'(1)) || (tau_q == WINDOW_LOW), clk_i,
+              rst_ni)
+  `TDR_ASSERT(stop_only_boosted, tau_stop_q |-> $past(boost_q), clk_i, rst_ni)
   `TDR_ASSERT_NEVER(fstep_range, (fstep_q > FSTEP_LIMIT) || (fstep_q < -FSTEP_LIMIT), clk_i, rst_ni)
   `TDR_ASSERT(insert_lands_inside,
               tau_insert_q |-> (tau_q >= -LANDING_FAR) && (tau_q < -LANDING_NEAR), clk_i, rst_ni)
