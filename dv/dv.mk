@@ -93,7 +93,8 @@ CASE_RUNS := rotation:$(TOP_SIZE):1:+format=2,+pol_delay=16 rotation:$(TOP_SIZE)
   ppm_false_mark:$(TOP_SIZE):8: ppm_false_mark:$(TOP_SIZE):12: ppm_false_mark:$(TOP_SIZE):14: \
   switch:$(TOP_SIZE):1:+pol_delay=9,+order=04240,+lane_offset=1,+lane_step=2,+exact_lane \
   switch:$(TOP_SIZE):2:+pol_delay=9,+order=040,+lane_offset=3,+lane_step=2,+exact_lane \
-  cpe_window:$(TOP_SIZE):1:+pol_delay=16 joint_switch:$(TOP_SIZE):1: pullin:64:6:+acquisitions=2,+edge_acquisition=1
+  cpe_window:$(TOP_SIZE):1:+pol_delay=16 joint_switch:$(TOP_SIZE):1: \
+  pullin:64:6:+acquisitions=2,+edge_acquisition=1
 
 # Acquisition near a polarization swap in every format that a D = 0 and a
 # D = 16 link allow, and PM-2-PPM-QPSK from an equal mix of the polarizations
