@@ -57,9 +57,6 @@ struct tdr_foe {
   int locked_out;
   /* F of this clock, chosen in the clock before */
   tdr_acc_t ramp_step;
-  /* cpe's frequency and its valid flag, registered at the input */
-  double cpe_freq;
-  int cpe_freq_valid;
   uint16_t base;
 
   tdr_pipe_t pipe;
@@ -93,8 +90,6 @@ void tdr_foe_reset(tdr_foe_t *foe)
   tdr_gen_track_reset(&foe->track);
   foe_clear_estimate(foe);
   foe->slewed = 0;
-  foe->cpe_freq = 0;
-  foe->cpe_freq_valid = 0;
   tdr_pipe_clear(&foe->pipe);
   foe->drop.left = 0;
 }
@@ -226,17 +221,15 @@ void tdr_foe_step(tdr_foe_t *foe, const tdr_foe_in_t *in, tdr_foe_out_t *out)
   int64_t c = foe->clock;
   const tdr_sym_beat_t *beat = &in->data;
 
-  /* F of the next clock: cpe's registered frequency while both units are locked, else e */
+  /* F of the next clock: cpe's frequency while both units are locked, else e */
   tdr_acc_t next_step = foe->freq;
-  if (foe->cpe_freq_valid && foe->locked_out) {
+  if (in->cpe_freq_valid && foe->locked_out) {
 #ifdef TDR_MODEL_DOUBLE
-    next_step = foe->cpe_freq;
+    next_step = in->cpe_freq;
 #else
-    next_step = (tdr_acc_t)llround(foe->cpe_freq);
+    next_step = (tdr_acc_t)llround(in->cpe_freq);
 #endif
   }
-  foe->cpe_freq = in->cpe_freq;
-  foe->cpe_freq_valid = in->cpe_freq_valid;
 
   /* The limit of this clock is that of the last lane of the beat before */
   unsigned limit = foe->track.active_cfg.foe.lo_slew;
