@@ -193,7 +193,10 @@ endtask
 // drawn in +/-50 ppm and the carrier within +/-2 GHz, the first from reset
 // and each further one (+acquisitions) from a soft restart. No slip may be
 // counted or marked in the +pullin_symbols after each start, the end of the
-// boosted pull-in with some margin.
+// boosted pull-in with some margin. With +edge_acquisition the Farrow phase
+// of that acquisition must reach the window edge.
+localparam int TAU_EDGE = 3 * 2 ** 17;
+
 task automatic test_pullin();
   int acquisitions;
   int drops;
@@ -202,10 +205,17 @@ task automatic test_pullin();
   int inserts_before;
   longint symbols;
   longint marks_before;
+  longint start;
+  int phase;
+  int low;
+  int high;
+  int at_edge;
+  int edge_acquisition;
   real rate;
   real offset;
   if (!$value$plusargs("acquisitions=%d", acquisitions)) acquisitions = 1;
   if (!$value$plusargs("pullin_symbols=%d", symbols)) symbols = 20000;
+  if (!$value$plusargs("edge_acquisition=%d", edge_acquisition)) edge_acquisition = -1;
   set("random_jones", 1);
   set("linewidth", 1e-5);
   set("esn0_db", esn0_or(9.3));
@@ -223,12 +233,29 @@ task automatic test_pullin();
     if (i == 0) start_link();
     else soft_restart();
     while (stream_start == 0 || cycle < stream_start) @(clock_done);
-    wait_cycles(int'(symbols / SYM_L));
+
+    // Farrow phase through the pull-in, which stops at the window edge
+    // during the boost instead of wrapping
+    start = cycle;
+    low = 0;
+    high = 0;
+    at_edge = 0;
+    while ((cycle - start) * SYM_L < symbols) begin
+      reg_read("TR_PHASE", phase);
+      if (phase < low) low = phase;
+      if (phase > high) high = phase;
+      if (phase >= TAU_EDGE - 1 || phase <= -TAU_EDGE) at_edge++;
+    end
     reg_read("CNT_SLIP_DROP", drops);
     reg_read("CNT_SLIP_INSERT", inserts);
     $display("%s: acquisition %0d at %0.3f ppm, offset %0.4f Rs: %0d drops, %0d inserts, %0d marks",
              test_name, i, rate, offset, drops - drops_before, inserts - inserts_before,
              slip_marks - marks_before);
+    $display("%s: acquisition %0d: TR_PHASE from %0d to %0d, %0d reads at the window edge",
+             test_name, i, low, high, at_edge);
+    if (i == edge_acquisition) begin
+      check(at_edge > 0, $sformatf("TR_PHASE reaches the window edge in acquisition %0d", i));
+    end
     check(drops == drops_before && inserts == inserts_before && slip_marks == marks_before,
           $sformatf("no slip in the %0d symbols of acquisition %0d at %0.3f ppm", symbols, i, rate
           ));
