@@ -176,6 +176,25 @@ module tdr_csr
   assign in_monitor = ((paddr_i >= APB_ADDR_W'(16'h0400)) && (paddr_i < APB_ADDR_W'(16'h0800)))
                    || (paddr_i >= APB_ADDR_W'(16'h8000));
 
+  // Bus sampled a clock ahead
+  logic bus_select_q;
+  logic bus_enable_q;
+  logic bus_ready_q;
+  logic access_ahead;
+
+  // APB holds the select, address and write data from the setup clock to the
+  // end of the access, so the first access clock is known from the clock
+  // before it: a setup, or an access that PREADY did not end. We sample
+  // without a reset, because an access phase that waits through the release
+  // must be seen in the first clock after it.
+  always_ff @(posedge clk_i) begin
+    bus_select_q <= psel_i;
+    bus_enable_q <= penable_i;
+    bus_ready_q  <= pready_o;
+  end
+
+  assign access_ahead = bus_select_q && (!bus_enable_q || !bus_ready_q) && !second_q;
+
   // Registers
   cfg_t shadow_q;
   cfg_t shadow;
@@ -542,6 +561,21 @@ module tdr_csr
   assign cdc_swap = local_write && (word == REG_CDC_CTRL) && pstrb_i[0] && pwdata_i[0];
   assign cdc_done_clear = local_write && (word == REG_CDC_STATUS) && pstrb_i[0] && pwdata_i[1];
 
+  // Table write and swap decoded a clock ahead, for cdc's port
+  logic table_write_q;
+  logic table_swap_q;
+  logic table_write_ahead;
+  logic table_swap_ahead;
+
+  always_ff @(posedge clk_i) begin
+    table_write_q <= pwrite_i && in_local && (word == REG_CDC_COEF);
+    table_swap_q  <= pwrite_i && in_local && !map_error && (word == REG_CDC_CTRL) && pstrb_i[0]
+                  && pwdata_i[0];
+  end
+
+  assign table_write_ahead = access_ahead && table_write_q;
+  assign table_swap_ahead  = access_ahead && table_swap_q;
+
   tdr_csr_cdc u_cdc (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -552,7 +586,8 @@ module tdr_csr
       .index_write_i(cdc_index_write),
       .index_i      (cdc_index_merged[CDC_INDEX_W-1:0]),
       .standby_i    (cdc_index_merged[CDC_INDEX_W]),
-      .swap_i       (cdc_swap),
+      .swap_i       (table_swap_ahead),
+      .write_ahead_i(table_write_ahead),
       .done_clear_i (cdc_done_clear),
       .index_o      (cdc_index),
       .standby_o    (cdc_standby),
@@ -626,15 +661,23 @@ module tdr_csr
 
   // Monitor regions are answered by mon in the second clock. mon also sees the
   // soft restart in the clock ctl does, to end a running capture.
+  logic monitor_read_q;
+  logic monitor_write_q;
+
+  always_ff @(posedge clk_i) begin
+    monitor_read_q  <= in_monitor && !pwrite_i;
+    monitor_write_q <= in_monitor && pwrite_i;
+  end
+
   always_comb begin
     mon_req_o = '0;
     mon_req_o.restart = cmd_q.soft_restart;
     mon_req_o.addr = paddr_i;
     mon_req_o.wdata = pwdata_i;
     mon_req_o.strb = pstrb_i;
-    if (access && in_monitor) begin
-      mon_req_o.read  = !pwrite_i;
-      mon_req_o.write = pwrite_i;
+    if (access_ahead) begin
+      mon_req_o.read  = monitor_read_q;
+      mon_req_o.write = monitor_write_q;
     end
   end
 
@@ -661,6 +704,14 @@ module tdr_csr
   // Status fields that software reads elsewhere
   logic unused_csr;
   assign unused_csr = ^{pprot_i, ctl_status_i.arm_accepted, ctl_status_i.report, merged};
+
+  // The early decodes match the bus
+  `TDR_ASSERT(access_ahead_right, access_ahead == access, clk_i, rst_ni)
+  `TDR_ASSERT(swap_ahead_right, table_swap_ahead == cdc_swap, clk_i, rst_ni)
+  `TDR_ASSERT(write_ahead_right, table_write_ahead == (cdc_coef_access && pwrite_i), clk_i, rst_ni)
+  `TDR_ASSERT(monitor_ahead_right,
+              (access_ahead && (monitor_read_q || monitor_write_q)) == (access && in_monitor),
+              clk_i, rst_ni)
 
   // APB4 protocol
   `TDR_ASSERT(enable_needs_select, penable_i |-> psel_i, clk_i, rst_ni)

@@ -22,6 +22,7 @@ module tdr_csr_cdc
     input  logic      [ CDC_INDEX_W-1:0] index_i,
     input  logic                         standby_i,
     input  logic                         swap_i,
+    input  logic                         write_ahead_i,
     input  logic                         done_clear_i,
     output logic      [ CDC_INDEX_W-1:0] index_o,
     output logic                         standby_o,
@@ -63,11 +64,12 @@ module tdr_csr_cdc
 
   // Table port. A write reads the standby entry whatever STANDBY says, and
   // the swap goes out in the first access clock, so that SWAP_DONE is set
-  // before the next transfer can read it.
+  // before the next transfer can read it. Both come from csr's decode of the
+  // clock before, which keeps the bus off cdc's port.
   always_comb begin
     req_o = '0;
     req_o.index = index_q;
-    req_o.read_standby = standby_q || (access_i && write_i);
+    req_o.read_standby = standby_q || write_ahead_i;
     req_o.swap = swap_i;
     if (write_q) begin
       req_o.write = 1'b1;
@@ -129,6 +131,7 @@ module tdr_csr_cdc
   `TDR_ASSERT(swap_reported, swap_i |=> (stat_i.swap_pending ##1 stat_i.swap_done), clk_i, rst_ni)
   `TDR_ASSERT(done_after_pending, stat_i.swap_done |-> $past(stat_i.swap_pending), clk_i, rst_ni)
   `TDR_ASSERT(write_reads_standby, (access_i && write_i) |-> req_o.read_standby, clk_i, rst_ni)
+  `TDR_ASSERT(write_ahead_right, write_ahead_i == (access_i && write_i), clk_i, rst_ni)
   `TDR_ASSERT(write_after_access, write_q |-> $past(access_i && write_i), clk_i, rst_ni)
   `TDR_ASSERT(index_advances,
               (read_q || write_q) |=> (index_q == $past(index_q) + CDC_INDEX_W'(1)), clk_i, rst_ni)
