@@ -57,17 +57,22 @@ module tdr_cdc_table
   assign index = req_i.index[INDEX_W-1:0];
 
   // Swap control. The command is registered before it reaches the tables,
-  // because it loads every table flop.
+  // because it loads every table flop. The status port has a copy of its own
+  // that stays off that load, which an attribute keeps apart from the equal
+  // one.
   logic pending_q;
+  (* keep *)logic pending_status_q;
   logic done_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q <= 1'b0;
-      done_q    <= 1'b0;
+      pending_status_q <= 1'b0;
+      done_q <= 1'b0;
     end else begin
       pending_q <= req_i.swap && !pending_q;
-      done_q    <= pending_q;
+      pending_status_q <= req_i.swap && !pending_q;
+      done_q <= pending_q;
     end
   end
 
@@ -117,11 +122,12 @@ module tdr_cdc_table
 
   assign active_o = active_q;
   assign coef_o = coef_q;
-  assign swap_pending_o = pending_q;
+  assign swap_pending_o = pending_status_q;
   assign swap_done_o = done_q;
 
   // Assertions
   `TDR_ASSERT_KNOWN(a_pending_known, pending_q, clk_i, rst_ni)
+  `TDR_ASSERT(a_pending_status, pending_status_q == pending_q, clk_i, rst_ni)
   `TDR_ASSERT_KNOWN(a_coef_known, coef_o, clk_i, rst_ni)
   `TDR_ASSERT(a_pending_one_clock, pending_q |=> !pending_q, clk_i, rst_ni)
   `TDR_ASSERT(a_swap_accepted, (req_i.swap && !pending_q) |=> pending_q, clk_i, rst_ni)
