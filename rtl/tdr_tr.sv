@@ -289,6 +289,7 @@ module tdr_tr
   logic signed [ISTEP_W-1:0] istep_q;
   logic signed [ERROR_W-1:0] avg_q;
   logic signed [ERROR_W:0] avg_error;
+  logic signed [ERROR_W-1:0] avg_next;
 
   // Acquisition boost: double proportional and quadruple integral gain for
   // the first cycles after acquire_i, which keeps the damping. The shifts
@@ -350,6 +351,7 @@ module tdr_tr
 
   assign pstep_shifted = timing_error >>> kp_shift_q;
   assign avg_error = (ERROR_W + 1)'(timing_error) - (ERROR_W + 1)'(avg_q);
+  assign avg_next = avg_q + ERROR_W'(avg_error >>> AVG_SHIFT);
 
   always_comb begin
     if (pstep_shifted > ERROR_W'(PSTEP_LIMIT)) begin
@@ -426,7 +428,7 @@ module tdr_tr
       avg_q   <= '0;
     end else begin
       if (loop_valid) begin
-        avg_q <= avg_q + ERROR_W'(avg_error >>> AVG_SHIFT);
+        avg_q <= avg_next;
       end
       if (loop_held) begin
         pstep_q <= '0;
@@ -807,24 +809,37 @@ module tdr_tr
   assign erase_o = N'(slip_insert);
   assign slip_o  = '{valid: slip_insert || slip_drop, drop: slip_drop, lane: '0};
 
-  logic signed [15:0] error_report;
+  // The reported error is saturated from the average's next value, so the
+  // port leaves a flop
+  function automatic logic signed [15:0] saturate_error(logic signed [ERROR_W-1:0] value);
+    if (value > ERROR_W'(32767)) begin
+      return 16'sd32767;
+    end else if (value < -ERROR_W'(32768)) begin
+      return -16'sd32768;
+    end
+    return 16'(value);
+  endfunction
 
-  always_comb begin
-    if (avg_q > ERROR_W'(32767)) begin
-      error_report = 16'sd32767;
-    end else if (avg_q < -ERROR_W'(32768)) begin
-      error_report = -16'sd32768;
-    end else begin
-      error_report = 16'(avg_q);
+  logic signed [15:0] error_report_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_report_q <= '0;
+    end else if (clear_i) begin
+      error_report_q <= '0;
+    end else if (loop_valid) begin
+      error_report_q <= saturate_error(avg_next);
     end
   end
+
+  `TDR_ASSERT(error_report_saturated, error_report_q == saturate_error(avg_q), clk_i, rst_ni)
 
   assign stat_o = '{
           locked: locked_q,
           track_lost: lost_q,
           slip_drop: slip_drop,
           slip_insert: slip_insert,
-          timing_error: error_report,
+          timing_error: error_report_q,
           synth_word: word_q,
           phase: valid_o ? TR_PHASE_W'($signed(phase_q[FARROW_DEPTH-1])) : '0
       };
