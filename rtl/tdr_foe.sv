@@ -585,19 +585,23 @@ module tdr_foe
 
   assign ramp_out = ramp_pipe_q[ROTATE_LATENCY-1];
 
-  // Sideband, with the beats in flight at a clear dropped
-  side_t side_late;
-  logic [N-1:0] erase_late;
+  // Sideband, with the beats in flight at a clear dropped. The last stage
+  // applies the drop, so the outputs leave from flops.
+  side_t side_early;
+  logic [N-1:0] erase_early;
   logic [LATENCY-1:0] fresh_q;
+  logic fresh_next;
+  side_t side_q;
+  logic [N-1:0] erase_q;
 
   tdr_delay #(
       .WIDTH($bits(side_t) + N),
-      .DEPTH(LATENCY)
+      .DEPTH(LATENCY - 1)
   ) u_side_delay (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .data_i({side_i, erase_i}),
-      .data_o({side_late, erase_late})
+      .data_o({side_early, erase_early})
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -610,11 +614,21 @@ module tdr_foe
     end
   end
 
-  always_comb begin
-    side_o = side_late;
-    side_o.valid = side_late.valid && fresh_q[LATENCY-1];
-    erase_o = fresh_q[LATENCY-1] ? erase_late : '0;
+  assign fresh_next = !clear_i && fresh_q[LATENCY-2];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      side_q  <= '0;
+      erase_q <= '0;
+    end else begin
+      side_q <= side_early;
+      side_q.valid <= side_early.valid && fresh_next;
+      erase_q <= fresh_next ? erase_early : '0;
+    end
   end
+
+  assign side_o  = side_q;
+  assign erase_o = erase_q;
 
   for (genvar lane = 0; lane < N; lane++) begin : g_out
     assign x_o[lane] = rotated[lane];
@@ -644,6 +658,7 @@ module tdr_foe
   for (genvar age = 1; age <= LATENCY; age++) begin : g_clear_drop
     `TDR_ASSERT(a_clear_drop, $past(clear_i, age) |-> !side_o.valid && erase_o == '0, clk_i, rst_ni)
   end
+  `TDR_ASSERT(a_fresh_drop, !fresh_q[LATENCY-1] |-> !side_o.valid && erase_o == '0, clk_i, rst_ni)
   `TDR_ASSERT(a_known_output, side_o.valid |-> !$isunknown({x_o, y_o, ramp_x_o, ramp_y_o}), clk_i,
               rst_ni)
   `TDR_ASSERT(a_known_status, !$isunknown({stat_o, lo_offset_o}), clk_i, rst_ni)
