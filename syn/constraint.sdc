@@ -138,11 +138,21 @@ if {$design eq "tdr_csr"} {
   set_false_path -from [get_ports {sym_per_clk_i* total_latency_i*}]
 }
 
-# The top's own logic between units, the tag delay after tr and the gate into
-# cfg_load_i, is timed in the top's run against the same arrivals, where the
-# units are black boxes
-set top_sources {u_ctl tdr_ctl {cfg_load_o cfg_force_o} u_tr tdr_tr {x_o y_o erase_o}}
-set top_sinks {u_fe tdr_fe {cfg_load_i} u_tr tdr_tr {cfg_load_i} u_eq tdr_eq {x_i y_i erase_i}}
+# The top's own logic between units (the tag delay after tr, the gate into
+# cfg_load_i and the delay of cpe's joint turn to dif) is timed in the top's
+# run against the same arrivals, where the units are black boxes. A pin that
+# the build lacks is passed over.
+set top_sources {
+  u_ctl tdr_ctl {cfg_load_o cfg_force_o}
+  u_tr tdr_tr {x_o y_o erase_o}
+  u_cpe tdr_cpe {turn_o}
+}
+set top_sinks {
+  u_fe tdr_fe {cfg_load_i}
+  u_tr tdr_tr {cfg_load_i}
+  u_eq tdr_eq {x_i y_i erase_i}
+  u_dif tdr_dif {turn_i}
+}
 
 proc box_pins {instance ports} {
   set cell [get_cells -quiet $instance]
