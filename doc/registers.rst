@@ -470,7 +470,7 @@ is always legal, and it is accepted when the strobed upper bytes are zero.
      - LINK_FLIP_TIMEOUT
      - ``link.flip_timeout``, clocks in ACQ_SEARCH before a flip, and a
        sixteenth of the time an acquisition may take before ctl restarts the
-       equalizer (0 never)
+       equalizer, with a floor of 1,024 clocks for that use (0 never)
      - [23:0]
      - 65536
 

@@ -53,6 +53,9 @@ module tdr_ctl
   // An acquisition may take sixteen search timeouts before eq restarts
   localparam int ESCAPE_SHIFT = 4;
   localparam int ESCAPE_W = FLIP_W + ESCAPE_SHIFT;
+  // Floor of the escape's timeout unit, so a short search timeout still
+  // leaves an acquisition time to reach ACQ_SEARCH
+  localparam int unsigned ESCAPE_FLOOR = 1024;
   localparam int IN_LATENCY = fe_latency(N) + cdc_latency(N) + tr_latency(N) + ctl_latency(N);
   localparam int TO_DET = total_latency(N) - IN_LATENCY - dif_latency(N);
   localparam logic signed [TRACK_W-1:0] LATE_LIMIT = TRACK_W'(N * total_latency(N));
@@ -159,6 +162,7 @@ module tdr_ctl
   logic acquiring_next;
   logic [ESCAPE_W-1:0] escape_timer_q;
   logic [ESCAPE_W-1:0] escape_limit_q;
+  logic [FLIP_W-1:0] escape_unit;
   eq_start_e start_q;
   eq_start_e start_next;
   logic link_up;
@@ -333,6 +337,8 @@ module tdr_ctl
     endcase
   end
 
+  assign escape_unit = (link_i.flip_timeout < FLIP_W'(ESCAPE_FLOOR)) ? FLIP_W'(ESCAPE_FLOOR) :
+      link_i.flip_timeout;
   assign escape = acquiring && flip_enable_q && (escape_timer_q == escape_limit_q)
                && !search_anchor;
 
@@ -436,7 +442,7 @@ module tdr_ctl
       end
       flip_enable_q  <= (link_i.flip_timeout != '0);
       flip_limit_q   <= link_i.flip_timeout - FLIP_W'(1);
-      escape_limit_q <= {link_i.flip_timeout, ESCAPE_SHIFT'(0)} - ESCAPE_W'(1);
+      escape_limit_q <= {escape_unit, ESCAPE_SHIFT'(0)} - ESCAPE_W'(1);
       if (acquiring && acquiring_next) begin
         escape_timer_q <= escape_timer_q + ESCAPE_W'(1);
       end else begin

@@ -674,12 +674,15 @@ The acquisition time A counts the clocks in ACQ_EQUALIZE, ACQ_CARRIER and
 ACQ_SEARCH. The clock in which the state enters one of them from any other
 state is the first, and the count goes on through every move among the three
 (the table, the singularity rule and every flip). A is zero in every other
-state. With T = ``link.flip_timeout`` and E = 16 T, rule 4 acts in the E-th
-clock, unless a report that is neither ambiguous nor stale reaches the
+state. With T = ``link.flip_timeout`` and E = 16 max(T, 1024), rule 4 acts
+in the E-th clock, unless a report that is neither ambiguous nor stale reaches the
 compare stage in that clock and brings the link up. A timeout of 0 never
 escapes. E is kept well above a good acquisition, which can take a wrong
 first assignment and its search timeout. With the usual timeout of eight
 frames a PM-16-QAM acquisition at 18 dB takes about three search timeouts.
+The floor of 1,024 keeps E at 16,384 clocks or more, because a short
+timeout (tests raise flips with T = 24) would otherwise escape before an
+acquisition reaches ACQ_SEARCH, about 3,000 clocks at N = 8.
 
 An escape puts the state in ACQ_TIMING after that clock. It does not clear
 the datapath, ``acquire_o`` does not pulse and ``pol_swap_o`` keeps its

@@ -332,7 +332,8 @@ void tdr_ctl_step(tdr_ctl_t *ctl, const tdr_ctl_in_t *in)
                     state == TDR_ACQ_SEARCH || state == TDR_ACQ_UP;
   int acquiring = state == TDR_ACQ_EQUALIZE || state == TDR_ACQ_CARRIER || state == TDR_ACQ_SEARCH;
   /* An acquisition still down after 16 search timeouts restarts eq */
-  uint64_t escape_limit = (uint64_t)in->link.flip_timeout * 16u;
+  uint64_t escape_unit = in->link.flip_timeout < 1024u ? 1024u : in->link.flip_timeout;
+  uint64_t escape_limit = escape_unit * 16u;
   int escaped = 0;
   int escape = acquiring && in->link.flip_timeout != 0 && ctl->acquire_timer + 1 == escape_limit &&
                !search_anchor;
