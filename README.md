@@ -29,11 +29,13 @@ and most simulation runs at N = 8.
   valid. Output: N symbols per beat with up to 8 decided bits, a 4-bit
   reliability and frame, commit, erasure and slip tags, no back-pressure.
 - fe: DC removal, per-lane fractional skew, Gram-Schmidt IQ
-  orthogonalization, AGC held through a loss of signal, gains of all four
-  lanes reported.
+  orthogonalization, AGC held through a loss of signal and trained on valid
+  beats only, gain preset from the first non-zero input power at or above
+  the loss-of-signal threshold, gains of all four lanes reported.
 - tr: Gardner detector over the whole block, PI loop closed on its own cubic
   Farrow output, integral and recentring paths to the 24-bit synthesizer word,
-  feed-forward preset at acquisition, counted slips with N symbols per clock
+  feed-forward preset at acquisition, a Farrow phase that stops at the
+  window edge instead of wrapping during the acquisition boost, counted slips with N symbols per clock
   kept, a slide detector that reports a slip where the sampling phase slides
   through a symbol faster than the loop follows, a track-lost flag with its
   interrupt, and a readout of the sampling instant with its symbol index.
@@ -41,7 +43,9 @@ and most simulation runs at N = 8.
   lane subset, with CMA, radius-directed and decision-directed rules, PS-CMA
   on the aligned PS-QPSK pair with the relative phase psi from cpe, and for
   PM-2-PPM-QPSK a slot-pair energy rule on the followed pair phase followed by
-  power decisions. Singularity guard and atomic tap snapshot.
+  power decisions. Singularity guard, which counts only steps taken with a
+  gradient, and atomic tap snapshot. A restart can load the direct, a linear
+  or a circular 45-degree initial set.
 - pal: polarization delay removal (D = 0 or 8 to 32) with fixed latency,
   pairs kept aligned through any sequence of slips, PS-QPSK lead test, PPM
   pair phase carried in the sideband.
@@ -53,17 +57,23 @@ and most simulation runs at N = 8.
   second stage turns the middle ring onto the QPSK points and sums every
   symbol in the input's frame, a parity-based joint x/y lock for 128-SP-QAM
   and PS-QPSK, parallel unwrap, counted cycle slips, carrier phase returned
-  to the equalizer.
+  to the equalizer, and the carrier frequency measured from the slope of
+  that phase returned to foe's ramp once both are locked, so that long
+  windows see no residual frequency.
 - det: Z4 rounding, D4 two-candidate even-parity decoding for 128-SP-QAM, the
   polarization-switched rule after a 45-degree 4D rotation for PS-QPSK, PPM
   slot decisions on the sideband pair phase, reliability from the candidate
-  margin. dif: differential decoding and bit demapping of all five formats.
+  margin. dif: differential decoding and bit demapping of all five formats,
+  with the y reference kept in the frame of cpe's joint turn, so a switch
+  into or out of the joint-lock formats costs no error.
 - ctl: shadow configuration committed at the first symbol of an armed frame
   through a token that travels with the data, slip-corrected frame tracker
   with exact re-anchoring rules for framer reports that a dropped symbol makes
   ambiguous, polarization assignment, acquisition sequencer with a
-  frame-search flag and a fall-back to timing acquisition when tr loses
-  track.
+  frame-search flag, a fall-back to timing acquisition when tr loses
+  track, and an escape that restarts the equalizer from the next initial
+  set when an acquisition stays down for 16 search timeouts (at least
+  16,384 clocks).
 - csr: APB4 register map with a C header (`sw/tdr_regs.h`) and a level
   interrupt. mon: EVM sums, readouts, event counters, tap readback and a
   4,096-symbol capture of the equalizer or cpe output from an exact symbol
@@ -107,11 +117,10 @@ the test plan in `doc/test_plan.rst`.
 `make lint test elab coverage formal mutants` is the check that CI runs.
 `.ci/run` installs what it needs first and runs the six targets side by
 side, with each target's jobs sized from the machine's cores and coverage,
-the longest chain, started first. With cdc in the chain it took
-35.5 minutes on the eight cores of the development machine, coverage
-being the longest at 35 minutes (13.3 minutes before cdc joined the
-chain). On two of the cores (`taskset -c 0,1`) release 1.0 took
-35.5 minutes, and this version was not timed there. `lint` lints the
+the longest chain, started first. On this version it took 21 minutes on
+the eight cores of the development machine, test and coverage being the
+longest at 21 minutes each. On two of the cores (`taskset -c 0,1`)
+release 1.0 took 35.5 minutes, and this version was not timed there. `lint` lints the
 design at N = 4, 8 and 64 and the testbench, `test` runs the self-checking tests
 (`dv/dv.mk`), `elab` reads the design for latches, loops and undriven or
 multiply driven nets, `coverage` measures line and branch coverage and the
@@ -161,6 +170,13 @@ figures come from the fixed seeds of that target.
 | polarization-dependent loss of 30 dB stepped in on a live PM-QPSK link, 16 dB | fails, a known failure: no singularity rebuild, because tr's slide detector reports a false slide on the weakened vector 5,276 clocks after the step (Known issues) and the link leaves ACQ_UP straight for ACQ_TIMING with one slip mark, where the run expects one rebuild of y and an exit through ACQ_CARRIER. Link up again 2,232 clocks after the loss ends, no bit error in 800,000 bits after, bit exact | link back | `make test` (cases, pdl_step) |
 | acquisition near a polarization swap, every format on D = 0 and D = 16, and PPM from a 45 degree mix | link up in every case, bit exact | link up | `make test` (swap) |
 | a drop mark with no symbol dropped, forced in ACQ_SEARCH, PM-2-PPM-QPSK at 7.8 dB on a D = 0 link, seeds 8, 12 and 14 | one pair phase correction in each, link up 620, 620 and 2,412 clocks after the mark with 0, 0 and 1 assignment flips, bit exact | correction counted, link up by the second assignment flip | `make test` (cases, ppm_false_mark) |
+| singularity guard with EQ_BLOCK_LOG2 = 0, PM-QPSK at 20 dB and 0.8 rad, five acquisitions | all five up in 3,357 to 5,553 clocks (none came up before the guard counted only gradient steps) | link up | `make test` (cases, guard_block) |
+| y weakened by 12 dB for 3,000 clocks on a live PM-QPSK link near a swap, 22 dB | link back 14,772 clocks after the loss ends through one escape, 37 rebuilds (rebuilt for ever before the escape) | link up | `make test` (cases, guard_mixture) |
+| PM-16-QAM at 45 degrees, 24 dB, eight acquisitions | eight of eight up, the slowest after one escape in 31,261 clocks (two of eight stalled for good before) | every acquisition up | `make test` (cases, qam16_diagonal) |
+| PM-2-PPM-QPSK with FE_LOS_THRESHOLD = 0, four soft restarts | every acquisition up in 1,581 to 2,861 clocks (every one stalled before) | link up | `make test` (cases, los_zero) |
+| PM-16-QAM with both cpe windows at 200 symbols, loaded by a switch, 17.5 dB, D = 16 | BER 3.0e-3 over 24 frames, worst frame 161 symbol errors, bit exact (4.9e-3, stretches 45 degrees off, before the frequency return) | below 3.8e-3 | `make test` (cases, cpe_window) |
+| switches into PS-QPSK and back at both x/y quarter-turn parities, 24 dB | no symbol error and no y slip at any of the four switches, bit exact | no error | `make test` (cases, joint_switch) |
+| acquisitions at N = 64 across +/-50 ppm from a random sampling phase, 9.3 dB, closed-loop model of fe, cdc and tr | no slip in 1,600 acquisitions (14 of 160 slipped before the stop at the window edge) | no slip | `make -f dv/model/model.mk test-model-pullin` (two seeds in CI), `pullin-study` |
 | switch into PS-QPSK after a carrier step to 2 GHz | no bit error in the frame after the switch | within target | `make test` (cases, offset_switch) |
 | carrier offset drifting at 1e-6 Rs per symbol through the Rs/8 edge, N = 8 and N = 64, outside the operating range at twice its drift (Known issues) | every FREQ read within 660 and 971 units of the true offset (half the alias spacing is 8,192), BER 1.5e-5 at N = 64 | no alias | `make test` (top, offset_edge; readouts, offset_drift) |
 | configuration commit at N = 8 on every start lane | first symbol of the armed frame, latency 197.497 to 197.504 clocks | exact, latency unchanged | `make test` (control, commit) |
@@ -202,11 +218,28 @@ figures come from the fixed seeds of that target.
 | pal's pair phase on PM-2-PPM-QPSK slot pairs whose phase moves by one symbol without a mark, with slips 8 symbols apart, D = 8, N = 8, 4 and 64 | every beat equal to the model (1,658, 3,003 and 496 beats), 11, 18 and 4 pair phase corrections, no pair lost | bit exact, phase corrected | `make test` (unit, pal pair_phase) |
 | D4 decision: even parity and nearest point | proved at 3-bit components over all 256 points, parity and tie rule at 6 bits, bounded depth 3, which covers the two-stage pipeline | proved | `make formal` |
 | PS-QPSK decision against the rotated polarization rule | checked for every one of the 1,048,576 inputs at 5-bit components by exhaustive simulation, no error | no error | `make formal` |
-| line and branch coverage of the CI runs at N = 8 | 93.1% of lines (1,566 of 1,682) and 94.8% of branches (899 of 948), cdc included, no exclusion. cdc_contention is left out of the coverage runs (Known issues) | 90% | `make coverage` |
+| line and branch coverage of the CI runs at N = 8 | 93.2% of lines (1,589 of 1,705) and 94.8% of branches (939 of 990), cdc included, no exclusion. cdc_contention is left out of the coverage runs (Known issues) | 90% | `make coverage` |
 | cover points of the test plan | 272 of 275 reached in 110 runs. Not reached, with their reason in the known-failures list: the three causes that the bus cannot meet with a clear in their event clock (ARM_REFUSED, ARM_LATE, LOAD_DONE) | every point | `make coverage` |
 | mutation table, 37 deliberate one-line test bugs, every one on a live line, 18 in control logic, six of them on cdc | 30 killed by their named tests, 5 equivalent (M39 on cdc proved on this version, M04, M08, M11 and M16 by earlier proofs on RTL that is the same or differs only in csr's reset value of the fine window), 2 waived | all caught | `make mutants`, and the proofs by `python3 dv/mutants/run_mutants.py run M39` (part of `make mutants-all`) |
 
 ### Synthesis and layout
+
+Every unit port has an arrival time, a share of the period
+(`syn/constraint.sdc`). The receiving unit takes it as its input delay and
+the driving unit as an output delay of the rest of the period, so the two
+checks of a path between units add up to the period. Most ports arrive at
+0.2 T and hold for 100 ps. csr's requests to mon and cdc arrive at 0.3 T,
+mon's answer at 0.6 T, and ctl's cfg_load_o and cfg_force_o at 0.16 T,
+which leaves 100 ps for the top's gate into fe and tr. The top's ports, and
+the unit ports wired straight to them, take 0.2 T in and out. `make
+synth-top` times the top's logic between the units. With these budgets,
+before the other changes of this version were merged, the full-size runs
+gave det +2.5, pal +2.5, mon +5.8, csr +3.5, cdc -7.3 and the top +346.4 ps
+on their final RTL, and ctl -0.1, dif +2.8, fe -233.4, eq -44.7 and cpe
++1.4 ps on RTL that has changed since (fe's gain status out of `gain_q`
+and eq's `side_o` are the worst ports). foe and tr were not run again
+after their status ports were registered. The table below holds the
+figures of the earlier budgets and is not true of this version.
 
 `make synth` synthesizes each unit of the N = 64 design alone and the top
 with the units as black boxes, because one run of the whole design went past
@@ -279,10 +312,10 @@ from the package, cdc's latency among them.
 
 | unit | N | placed cells | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) | equivalence | make target |
 |---|---|---|---|---|---|---|---|---|
-| det | 8 | 35,288 | +516.4 | +35.7 | +1,447.7 | +10.2 | proved | `make pnr-det` |
+| det | 8 | 35,336 | +148.0 | +36.1 | +283.1 | +8.6 | proved | `make pnr-det` |
 | dif | 8 | 1,861 | +1,663.1 | +10.1 | +1,818.0 | +14.3 | proved | `make pnr-dif` |
-| pal | 8 | 26,063 | +677.0 | +43.8 | +1,464.2 | +13.1 | proved | `make pnr-pal` |
-| mon | 8 | 24,812 | +287.8 | +49.0 | +1,379.9 | +27.3 | proved | `make pnr-mon` |
+| pal | 8 | 25,863 | +54.2 | +26.9 | +248.3 | +12.7 | proved | `make pnr-pal` |
+| mon | 8 | 22,962 | +128.4 | +52.6 | +278.5 | +26.5 | proved | `make pnr-mon` |
 | ctl | 8 | 10,853 | +314.8 | +28.6 | +1,229.4 | +22.6 | proved | `make pnr-ctl` |
 | csr | | 2,807 | +1,027.7 | +48.1 | +1,259.6 | +24.3 | proved | `make pnr-csr` |
 | foe | 4 | 59,653 | +336.8 | +39.5 | +1,396.3 | +9.4 | proved | `make pnr-foe` |
@@ -290,6 +323,11 @@ from the package, cdc's latency among them.
 | eq | 4 | 612,756 | +304.2 | +14.8 | +1,222.0 | +4.1 | proved | `make pnr-eq` |
 | fe | 4 | 107,569 | +371.1 | +52.5 | +1,223.2 | +16.5 | proved | `make pnr-fe` |
 | cpe | 4 | 272,303 | +627.9 | +37.7 | +1,369.4 | +14.4 | proved | `make pnr-cpe` |
+
+The det, pal and mon rows are layouts of this version's RTL with the port
+budgets above. The other rows were laid out under the earlier budgets, and
+none of them was laid out again with these budgets. `make gls` and `make
+gls-xstart` were not run on this version.
 
 Placed cells count the taps but not the fill. The layout at N = 4 has
 shorter paths than N = 64 (narrower prefix trees and sums), so it does not
@@ -358,6 +396,17 @@ says why.
   11.8 GB.
 
 ### Timing margin
+
+- Under the port budgets that add up to the period, fe misses at N = 64 by
+  233 ps on its gain status, driven from the gain registers that also feed
+  every sample multiply, eq by 44.7 ps on its registered `side_o`, and ctl
+  by 0.1 ps, all in the synthesis estimate of runs made before this
+  version's other changes were merged (`make synth-full-fe`,
+  `synth-full-eq`, `synth-full-ctl`). tr's slip and phase status ports are
+  logic after a register and miss by 53 ps at N = 4. Eleven units have not
+  been laid out under these budgets (`make pnr`), so none of these is
+  settled. csr samples PSEL, PENABLE and PREADY into flops without a reset,
+  so that an access waiting at the release of reset is still seen.
 
 - Timing at 400 MHz at N = 64 rests on the synthesis estimate, which moves
   by several picoseconds from run to run. Every unit synthesized on this
@@ -471,6 +520,15 @@ says why.
 
 ### Runs that fail, and test limits
 
+- `pullin` at N = 64, seed 6 (known failure), no longer exercises the stop
+  at the window edge: since fe trains its loops on valid beats only, its
+  second acquisition takes another trajectory and its Farrow phase stays
+  inside the window, so the run's own precondition fails. It has no slip
+  and is bit exact. The model's pull-in study covers the edge.
+- ctl's acquisition escape acts after 16 search timeouts (24,000 clocks at
+  a timeout of 1,500), and a good PM-16-QAM acquisition near 45 degrees took
+  up to about 19,300 clocks, so a slower one escapes once and comes up from
+  the next initial set instead.
 - `track_ramp` at N = 8 (known failure) loses one symbol without a report,
   as described under the limits of tr above.
 - `pdl_step` (known failure) steps a 30 dB loss into y on a live link. fe's
