@@ -403,14 +403,14 @@ says why.
   by 0.1 ps, all in the synthesis estimate of runs made before this
   version's other changes were merged (`make synth-full-fe`,
   `synth-full-eq`, `synth-full-ctl`). tr's slip and phase status ports are
-  logic after a register and miss by 53 ps at N = 4. Eleven units have not
+  logic after a register and miss by 53 ps at N = 4. Nine units have not
   been laid out under these budgets (`make pnr`), so none of these is
   settled. csr samples PSEL, PENABLE and PREADY into flops without a reset,
   so that an access waiting at the release of reset is still seen.
 
 - Timing at 400 MHz at N = 64 rests on the synthesis estimate, which moves
   by several picoseconds from run to run. Every unit synthesized on this
-  version meets it at N = 64 except cdc, which misses it by 7.3 ps (see the
+  version under the earlier port budgets met it at N = 64 except cdc, which misses it by 7.3 ps (see the
   limits of the dispersion equalizer above). cpe meets it by only 1.4 ps
   (`make synth-full-cpe`), and eq, tr, foe, fe and csr by 4.5, 0.1, 1.0,
   1.7 and 2.4 ps, all within that spread, so these margins are not
