@@ -390,6 +390,11 @@ module tdr_fe
   sample_t [LANES-1:0][SAMPLES-1:0] out_d;
   sample_t [LANES-1:0][SAMPLES-1:0] out_q;
 
+  // The output ports read a copy of the output register of their own,
+  // because out_q also feeds the power and correlation products. The
+  // attribute stops synthesis from joining the two equal registers.
+  (* keep *) sample_t [LANES-1:0][SAMPLES-1:0] out_port_q;
+
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       for (int j = 0; j < SAMPLES; j++) begin
@@ -407,6 +412,7 @@ module tdr_fe
         end
       end
       out_q <= '0;
+      out_port_q <= '0;
     end else if (clear_i) begin
       for (int l = 0; l < LANES; l++) begin
         for (int j = 0; j < SAMPLES; j++) begin
@@ -414,6 +420,7 @@ module tdr_fe
         end
       end
       out_q <= '0;
+      out_port_q <= '0;
     end else begin
       for (int l = 0; l < LANES; l++) begin
         for (int j = 0; j < SAMPLES; j++) begin
@@ -421,14 +428,15 @@ module tdr_fe
         end
       end
       out_q <= out_d;
+      out_port_q <= out_d;
     end
   end
 
   for (genvar j = 0; j < SAMPLES; j++) begin : g_out
-    assign x_o[j].re = out_q[LANE_XI][j];
-    assign x_o[j].im = out_q[LANE_XQ][j];
-    assign y_o[j].re = out_q[LANE_YI][j];
-    assign y_o[j].im = out_q[LANE_YQ][j];
+    assign x_o[j].re = out_port_q[LANE_XI][j];
+    assign x_o[j].im = out_port_q[LANE_XQ][j];
+    assign y_o[j].re = out_port_q[LANE_YI][j];
+    assign y_o[j].im = out_port_q[LANE_YQ][j];
   end
 
   // Output power and correlation, with the product registers in the sums
@@ -483,20 +491,28 @@ module tdr_fe
   logic [FILL_W-1:0] fill_q;
   logic valid_q;
 
+  // The port reads a copy of the mark of its own, because valid_q also drives
+  // the fill count and the loop marks. The attribute stops synthesis from
+  // joining the two equal registers.
+  (* keep *) logic valid_port_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fill_q  <= '0;
+      fill_q <= '0;
       valid_q <= 1'b0;
+      valid_port_q <= 1'b0;
     end else if (clear_i) begin
-      fill_q  <= '0;
+      fill_q <= '0;
       valid_q <= 1'b0;
+      valid_port_q <= 1'b0;
     end else if (!valid_q) begin
-      fill_q  <= fill_q + FILL_W'(1);
+      fill_q <= fill_q + FILL_W'(1);
       valid_q <= (fill_q == FILL_W'(LATENCY - 1));
+      valid_port_q <= (fill_q == FILL_W'(LATENCY - 1));
     end
   end
 
-  assign valid_o = valid_q;
+  assign valid_o = valid_port_q;
 
   // AGC and orthogonalization updates. The gains hold while the input is
   // below the loss-of-signal threshold after a signal was seen, so an outage
@@ -511,6 +527,11 @@ module tdr_fe
   stat_t [POLS-1:0] correlation_q;
   logic [LANES-1:0][GAIN_W-1:0] gain_d;
   coef_t [POLS-1:0] coef_d;
+
+  // The status port reads a copy of the gains of its own, written with gain_q
+  // in every clock, because gain_q drives every sample multiply. The attribute
+  // stops synthesis from joining the two equal registers.
+  (* keep *) logic [LANES-1:0][GAIN_W-1:0] gain_status_q;
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
@@ -543,11 +564,13 @@ module tdr_fe
       power_error_q <= '0;
       correlation_q <= '0;
       gain_q <= {LANES{GAIN_W'(GAIN_ONE)}};
+      gain_status_q <= {LANES{GAIN_W'(GAIN_ONE)}};
       coef_q <= '0;
     end else if (clear_i) begin
       power_error_q <= '0;
       correlation_q <= '0;
       gain_q <= {LANES{GAIN_W'(GAIN_ONE)}};
+      gain_status_q <= {LANES{GAIN_W'(GAIN_ONE)}};
       coef_q <= '0;
     end else begin
       for (int l = 0; l < LANES; l++) begin
@@ -559,8 +582,10 @@ module tdr_fe
       end
       if (preset_valid) begin
         gain_q <= {LANES{preset_gain}};
+        gain_status_q <= {LANES{preset_gain}};
       end else if (loop_mark_q[MARK_DELAY-1] && !gain_hold) begin
         gain_q <= gain_d;
+        gain_status_q <= gain_d;
       end
       if (loop_mark_q[MARK_DELAY-1]) begin
         coef_q <= coef_d;
@@ -587,6 +612,11 @@ module tdr_fe
   logic signed [POWER_SUM_W-1:0] power_scaled;
   logic [15:0] power_d;
   logic [15:0] power_q;
+
+  // The status port reads a copy of the power of its own, because power_q
+  // also drives the loss-of-signal compares. The attribute stops synthesis
+  // from joining the two equal registers.
+  (* keep *) logic [15:0] power_status_q;
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
@@ -617,13 +647,16 @@ module tdr_fe
     if (!rst_ni) begin
       power_total_q <= '0;
       power_q <= '0;
+      power_status_q <= '0;
     end else if (clear_i) begin
       power_total_q <= '0;
       power_q <= '0;
+      power_status_q <= '0;
     end else begin
       power_total_q <= POWER_SUM_W'(vsquare_sum[0]) + POWER_SUM_W'(vsquare_sum[1])
           + POWER_SUM_W'(vsquare_sum[2]) + POWER_SUM_W'(vsquare_sum[3]);
       power_q <= power_d;
+      power_status_q <= power_d;
     end
   end
 
@@ -684,11 +717,11 @@ module tdr_fe
 
   assign stat_o = '{
           los: los_q,
-          power: power_q,
-          gain_xi: gain_q[LANE_XI],
-          gain_xq: gain_q[LANE_XQ],
-          gain_yi: gain_q[LANE_YI],
-          gain_yq: gain_q[LANE_YQ]
+          power: power_status_q,
+          gain_xi: gain_status_q[LANE_XI],
+          gain_xq: gain_status_q[LANE_XQ],
+          gain_yi: gain_status_q[LANE_YI],
+          gain_yq: gain_status_q[LANE_YQ]
       };
 
   // Invariants
@@ -699,6 +732,10 @@ module tdr_fe
   `TDR_ASSERT(gains_wait_for_mark,
               !loop_mark_q[MARK_DELAY-1] && !preset_valid && !clear_i |=> $stable(gain_q), clk_i,
               rst_ni)
+  `TDR_ASSERT_NEVER(gain_status_copy, gain_status_q != gain_q, clk_i, rst_ni)
+  `TDR_ASSERT_NEVER(out_port_copy, out_port_q != out_q, clk_i, rst_ni)
+  `TDR_ASSERT_NEVER(power_status_copy, power_status_q != power_q, clk_i, rst_ni)
+  `TDR_ASSERT_NEVER(valid_port_copy, valid_port_q != valid_q, clk_i, rst_ni)
   `TDR_ASSERT(fill_in_range, fill_q <= FILL_W'(LATENCY), clk_i, rst_ni)
   `TDR_ASSERT(valid_after_fill, valid_q == (fill_q == FILL_W'(LATENCY)), clk_i, rst_ni)
   `TDR_ASSERT(clear_drops_valid, clear_i |=> !valid_o, clk_i, rst_ni)

@@ -367,4 +367,8 @@ Status
    * - ``gain_xi``, ``gain_xq``, ``gain_yi``, ``gain_yq``
      - the gain ``g`` of each real lane, Q12, as used in stage 10
 
-All status fields are register outputs, and so is ``valid_o``.
+All status fields are register outputs, and so is ``valid_o``. The gain
+fields and the samples on ``x_o`` and ``y_o`` come from copies of the gain
+and output registers, written in the same cycles. The registers themselves
+drive the stage 10 products and the power and correlation products, and the
+copies keep that load off the ports.
