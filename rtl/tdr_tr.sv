@@ -186,14 +186,28 @@ module tdr_tr
   assign valid_o = mark_q[OUT_STAGE-1];
 
   // An invalid beat leaves the interpolator as zeros, for the ports and for
-  // the detectors, which read its last samples with the next beat
-  logic farrow_zero;
+  // the detectors, which read its last samples with the next beat. The flag
+  // into the Farrow is a flop of its own, the complement of the mark it
+  // follows, which the attribute keeps apart.
+  logic out_zero;
+  (* keep *)logic farrow_zero_q;
 
-  assign farrow_zero = !mark_q[OUT_STAGE-2];
+  assign out_zero = !mark_q[OUT_STAGE-2];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      farrow_zero_q <= 1'b1;
+    end else if (clear_i) begin
+      farrow_zero_q <= 1'b1;
+    end else begin
+      farrow_zero_q <= !mark_q[OUT_STAGE-3];
+    end
+  end
 
   // Stages 2 to 6: interpolation at the current phase
   logic signed [TAU_W-1:0] tau_q;
   block_t farrow_out;
+  block_t farrow_round;
 
   tdr_tr_farrow #(
       .SYM_PER_CLK(N),
@@ -203,11 +217,28 @@ module tdr_tr
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(clear_i),
-      .zero_i (farrow_zero),
+      .zero_i (farrow_zero_q),
       .block_i(in_q),
       .tau_i  (tau_q),
-      .block_o(farrow_out)
+      .block_o(farrow_out),
+      .round_o(farrow_round)
   );
+
+  // The data ports take a copy of the Farrow output register of their own,
+  // off the detectors' multipliers. It sits here rather than in the Farrow,
+  // because synthesis keeps the Farrow whole and would time its border
+  // between the flop and the port. The attribute keeps the two apart.
+  (* keep *) block_t port_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_q <= '0;
+    end else if (clear_i || out_zero) begin
+      port_q <= '0;
+    end else begin
+      port_q <= farrow_round;
+    end
+  end
 
   // Slip flags travel with the beat that first uses the wrapped phase
   logic tau_insert_q;
@@ -231,16 +262,21 @@ module tdr_tr
     end
   end
 
-  // Phase of the beat on the outputs, for the sampling instant readout
-  logic [FARROW_DEPTH-1:0][TAU_W-1:0] phase_q;
+  // Phase of the beat on the outputs, for the sampling instant readout. The
+  // last stage is the readout itself, zero unless the beat is valid.
+  logic [FARROW_DEPTH-2:0][TAU_W-1:0] phase_q;
+  logic [TAU_W-1:0] phase_report_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       phase_q <= '0;
+      phase_report_q <= '0;
     end else if (clear_i) begin
       phase_q <= '0;
+      phase_report_q <= '0;
     end else begin
-      phase_q <= {phase_q[FARROW_DEPTH-2:0], tau_q};
+      phase_q <= {phase_q[FARROW_DEPTH-3:0], tau_q};
+      phase_report_q <= mark_q[OUT_STAGE-2] ? phase_q[FARROW_DEPTH-2] : '0;
     end
   end
 
@@ -404,23 +440,27 @@ module tdr_tr
   logic lost_q;
   logic slide;
   logic slide_drop;
+  logic slide_next;
+  logic slide_drop_next;
   logic armed;
 
   tdr_tr_slide #(
       .SYM_PER_CLK(N),
       .PARTS      (PARTS)
   ) u_slide (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .clear_i  (clear_i),
-      .acquire_i(acquire_i),
-      .held_i   (loop_held),
-      .locked_i (locked_q),
-      .lost_i   (lost_q),
-      .block_i  (farrow_out),
-      .slide_o  (slide),
-      .drop_o   (slide_drop),
-      .armed_o  (armed)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear_i),
+      .acquire_i   (acquire_i),
+      .held_i      (loop_held),
+      .locked_i    (locked_q),
+      .lost_i      (lost_q),
+      .block_i     (farrow_out),
+      .slide_o     (slide),
+      .drop_o      (slide_drop),
+      .slide_next_o(slide_next),
+      .drop_next_o (slide_drop_next),
+      .armed_o     (armed)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -731,7 +771,20 @@ module tdr_tr
     end
   end
 
-  assign synth_word_o = word_q;
+  // The word ports take a copy of their own, off the predictor's load
+  (* keep *) logic [SYNTH_W-1:0] word_port_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_port_q <= WORD_NOMINAL;
+    end else if (clear_i) begin
+      word_port_q <= WORD_NOMINAL;
+    end else begin
+      word_port_q <= word_d;
+    end
+  end
+
+  assign synth_word_o = word_port_q;
 
   // Lock on the filtered detector output
   logic [ERROR_W-1:0] avg_magnitude;
@@ -761,12 +814,17 @@ module tdr_tr
     end
   end
 
+  // The status port takes a copy of its own, off the recentring term's load
+  (* keep *) logic lost_port_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lost_q <= 1'b0;
+      lost_port_q <= 1'b0;
       lost_count_q <= '0;
     end else begin
       lost_q <= lost_d;
+      lost_port_q <= lost_d;
       if (clear_i || acquire_i || lost_cause) begin
         lost_count_q <= '0;
       end else if (lost_q) begin
@@ -798,46 +856,55 @@ module tdr_tr
   end
 
   // A slide goes with the beat on the outputs, or with the next one when
-  // this beat carries a wrap
-  logic wrap_beat;
-  logic pending_q;
-  logic pending_drop_q;
-  logic slide_report;
-  logic slide_report_drop;
+  // this beat carries a wrap. The marks are formed a clock ahead from the
+  // next values of their sources and registered at the ports.
+  logic next_valid;
+  logic next_insert;
+  logic next_drop;
+  logic next_pending;
+  logic next_report;
+  logic next_report_drop;
+  logic slip_insert_d;
+  logic slip_drop_d;
+  logic slip_insert_q;
+  logic slip_drop_q;
+  logic slip_valid_q;
 
-  assign wrap_beat = out_insert || out_drop;
-  assign slide_report = pending_q || (slide && !wrap_beat);
-  assign slide_report_drop = pending_q ? pending_drop_q : slide_drop;
+  assign next_valid = mark_q[OUT_STAGE-2];
+  assign next_insert = insert_q[FARROW_DEPTH-2];
+  assign next_drop = drop_q[FARROW_DEPTH-2];
+  assign next_pending = slide && (out_insert || out_drop);
+  assign next_report = next_pending || (slide_next && !(next_insert || next_drop));
+  assign next_report_drop = next_pending ? slide_drop : slide_drop_next;
+  assign slip_insert_d = next_valid && (next_insert || (next_report && !next_report_drop));
+  assign slip_drop_d = next_valid && (next_drop || (next_report && next_report_drop));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pending_q <= 1'b0;
-      pending_drop_q <= 1'b0;
+      slip_insert_q <= 1'b0;
+      slip_drop_q   <= 1'b0;
+      slip_valid_q  <= 1'b0;
     end else if (clear_i) begin
-      pending_q <= 1'b0;
-      pending_drop_q <= 1'b0;
+      slip_insert_q <= 1'b0;
+      slip_drop_q   <= 1'b0;
+      slip_valid_q  <= 1'b0;
     end else begin
-      pending_q <= slide && wrap_beat;
-      pending_drop_q <= slide_drop;
+      slip_insert_q <= slip_insert_d;
+      slip_drop_q   <= slip_drop_d;
+      slip_valid_q  <= slip_insert_d || slip_drop_d;
     end
   end
 
   // Outputs
-  logic slip_insert;
-  logic slip_drop;
-
-  assign slip_insert = valid_o && (out_insert || (slide_report && !slide_report_drop));
-  assign slip_drop   = valid_o && (out_drop || (slide_report && slide_report_drop));
-
   for (genvar j = 0; j < SAMPLES; j++) begin : g_out
-    assign x_o[j].re = farrow_out[PART_X_RE][j];
-    assign x_o[j].im = farrow_out[PART_X_IM][j];
-    assign y_o[j].re = farrow_out[PART_Y_RE][j];
-    assign y_o[j].im = farrow_out[PART_Y_IM][j];
+    assign x_o[j].re = port_q[PART_X_RE][j];
+    assign x_o[j].im = port_q[PART_X_IM][j];
+    assign y_o[j].re = port_q[PART_Y_RE][j];
+    assign y_o[j].im = port_q[PART_Y_IM][j];
   end
 
-  assign erase_o = N'(slip_insert);
-  assign slip_o  = '{valid: slip_insert || slip_drop, drop: slip_drop, lane: '0};
+  assign erase_o = N'(slip_insert_q);
+  assign slip_o  = '{valid: slip_valid_q, drop: slip_drop_q, lane: '0};
 
   // The reported error is saturated from the average's next value, so the
   // port leaves a flop
@@ -866,12 +933,12 @@ module tdr_tr
 
   assign stat_o = '{
           locked: locked_q,
-          track_lost: lost_q,
-          slip_drop: slip_drop,
-          slip_insert: slip_insert,
+          track_lost: lost_port_q,
+          slip_drop: slip_drop_q,
+          slip_insert: slip_insert_q,
           timing_error: error_report_q,
-          synth_word: word_q,
-          phase: valid_o ? TR_PHASE_W'($signed(phase_q[FARROW_DEPTH-1])) : '0
+          synth_word: word_port_q,
+          phase: TR_PHASE_W'($signed(phase_report_q))
       };
 
   if (FARROW_DEPTH + GARDNER_DEPTH + TREE_DEPTH + STEP_DEPTH != TR_LOOP_DELAY) begin : g_bad_delay
@@ -905,7 +972,14 @@ module tdr_tr
               rst_ni)
   `TDR_ASSERT(held_while_invalid, !loop_valid |=> (pstep_q == '0) && (istep_q == '0), clk_i, rst_ni)
   `TDR_ASSERT_NEVER(lost_unlocked, lost_q && locked_q, clk_i, rst_ni)
-  `TDR_ASSERT_NEVER(pending_alone, pending_q && (slide || wrap_beat), clk_i, rst_ni)
+  `TDR_ASSERT_NEVER(pending_alone,
+                    !clear_i && next_pending && (slide_next || next_insert || next_drop), clk_i,
+                    rst_ni)
+  `TDR_ASSERT(zero_copy, farrow_zero_q == out_zero, clk_i, rst_ni)
+  `TDR_ASSERT(port_copies,
+              (port_q == farrow_out) && (word_port_q == word_q) && (lost_port_q == lost_q), clk_i,
+              rst_ni)
+  `TDR_ASSERT_NEVER(phase_only_valid, !valid_o && (phase_report_q != '0), clk_i, rst_ni)
   `TDR_ASSERT_KNOWN(word_known, synth_word_o, clk_i, rst_ni)
   `TDR_ASSERT_KNOWN(output_known, {x_o, y_o, erase_o, slip_o, valid_o}, clk_i, rst_ni)
 

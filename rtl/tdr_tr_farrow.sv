@@ -20,7 +20,8 @@ module tdr_tr_farrow
     input logic zero_i,
     input logic [PARTS-1:0][2*SYM_PER_CLK-1:0][SMP_W-1:0] block_i,
     input logic signed [TAU_W-1:0] tau_i,
-    output logic [PARTS-1:0][2*SYM_PER_CLK-1:0][SMP_W-1:0] block_o
+    output logic [PARTS-1:0][2*SYM_PER_CLK-1:0][SMP_W-1:0] block_o,
+    output logic [PARTS-1:0][2*SYM_PER_CLK-1:0][SMP_W-1:0] round_o
 );
 
   `include "tdr_assert.svh"
@@ -171,7 +172,9 @@ module tdr_tr_farrow
     end
   end
 
+  // The rounded samples also leave unregistered, for tr's port copy of out_q
   assign block_o = out_q;
+  assign round_o = out_d;
 
   if (TAU_W != TAU_FRAC + SHIFT_W) begin : g_bad_tau
     $error("tdr_tr_farrow: the phase must have exactly two whole-sample bits");

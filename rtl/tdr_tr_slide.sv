@@ -26,6 +26,8 @@ module tdr_tr_slide
     input logic [PARTS-1:0][2*SYM_PER_CLK-1:0][SMP_W-1:0] block_i,
     output logic slide_o,
     output logic drop_o,
+    output logic slide_next_o,
+    output logic drop_next_o,
     output logic armed_o
 );
 
@@ -311,6 +313,7 @@ module tdr_tr_slide
   logic test;
   logic forget;
   logic slide_d;
+  logic drop_d;
   logic slide_q;
   logic drop_q;
 
@@ -321,6 +324,7 @@ module tdr_tr_slide
       && (sector == SECTOR_LATE || sector == SECTOR_EARLY);
   assign slide_d = test && (previous_q == SECTOR_HALF) && side_valid_q
       && (side_early_q != (sector == SECTOR_EARLY));
+  assign drop_d = slide_d && (sector == SECTOR_EARLY);
 
   // A confident vector back on time drops the side of an old excursion
   assign forget = armed_q && on_time_q && !held_i && !acquire_i && confident
@@ -349,7 +353,7 @@ module tdr_tr_slide
       on_time_q <= !acquire_i && (on_time_q
           || (armed_q && !held_i && settled && (sector == SECTOR_ON_TIME)));
       slide_q <= slide_d;
-      drop_q <= slide_d && (sector == SECTOR_EARLY);
+      drop_q <= drop_d;
       if (acquire_i) begin
         side_valid_q <= 1'b0;
         side_early_q <= 1'b0;
@@ -366,8 +370,11 @@ module tdr_tr_slide
     end
   end
 
+  // The next values let tr register its slip marks right at its ports
   assign slide_o = slide_q;
-  assign drop_o  = drop_q;
+  assign drop_o = drop_q;
+  assign slide_next_o = slide_d;
+  assign drop_next_o = drop_d;
   assign armed_o = armed_q;
 
   if (TREE_W - LOG2_N > VECTOR_W) begin : g_bad_width

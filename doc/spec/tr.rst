@@ -318,6 +318,11 @@ the outputs, and the status pulses ``slip_drop`` and ``slip_insert`` are
 high in the same cycle. Slips, erasures and their pulses are suppressed
 while ``valid_o`` is low.
 
+Every output port of tr is driven from a flop. The slip report, the erase
+mask and the pulses are formed a cycle ahead from the wrap and slide flags
+of the next beat, and ``phase`` from that beat's ``tau``, so each is
+registered in the cycle of its beat.
+
 Slides
 ~~~~~~
 
@@ -503,12 +508,12 @@ symbol at N = 8 in the unit stimulus.
 
 A slide is reported on the outputs as a slip, in the same way as a wrap
 (see Slips). The slide flag held in cycle c goes with the beat on the
-outputs in cycle c, unless that beat carries a wrap. It then waits one
-cycle in a pending register and goes with the next beat, which never
-carries a wrap because wraps are at least three beats apart. The symbol that
-was lost or repeated left some beats earlier, so the report is late by the
-delay and averaging of the detector. A slide never masks lane 0 of
-the Gardner detector, because no lane of the reporting beat spans it.
+outputs in cycle c, unless that beat carries a wrap. It then goes with the
+next beat, which never carries a wrap because wraps are at least three
+beats apart. The symbol that was lost or repeated left some beats earlier,
+so the report is late by the delay and averaging of the detector. A slide
+never masks lane 0 of the Gardner detector, because no lane of the
+reporting beat spans it.
 
 The kick is the frequency of one symbol per 256 beats. ``2^(40 - L2N)`` in
 the integrator is ``2^(24 - L2N)`` word LSB, which moves the sampling phase
