@@ -490,19 +490,26 @@ module tdr_foe
   // The held flag marks every block end, dropped or not, because the residue
   // around the end of an outage can average to zero and would otherwise leave
   // the old lock standing.
+  logic [LOCK_W-1:0] lock_count_d;
+
+  always_comb begin
+    lock_count_d = lock_count_q;
+    if (clear_i || updated_held_q) begin
+      lock_count_d = '0;
+    end else if (updated_q) begin
+      if (!small_step) begin
+        lock_count_d = '0;
+      end else if (lock_count_q != LOCK_W'(LOCK_BLOCKS)) begin
+        lock_count_d = lock_count_q + 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lock_count_q <= '0;
-    end else if (clear_i) begin
-      lock_count_q <= '0;
-    end else if (updated_held_q) begin
-      lock_count_q <= '0;
-    end else if (updated_q) begin
-      if (!small_step) begin
-        lock_count_q <= '0;
-      end else if (lock_count_q != LOCK_W'(LOCK_BLOCKS)) begin
-        lock_count_q <= lock_count_q + 1'b1;
-      end
+    end else begin
+      lock_count_q <= lock_count_d;
     end
   end
 
@@ -520,7 +527,27 @@ module tdr_foe
       .lo_offset_o(lo_offset_o)
   );
 
-  assign stat_o = '{locked: locked, freq: estimate_q};
+  // Status registers. The port has its own copy of the estimate and of the
+  // lock, loaded with the same values, so that it stays off their load inside
+  // the unit. The estimate's copy equals it, so an attribute keeps it apart.
+  (* keep *) logic signed [FREQ_W-1:0] stat_freq_q;
+  logic stat_locked_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stat_freq_q   <= '0;
+      stat_locked_q <= 1'b0;
+    end else begin
+      if (clear_i) begin
+        stat_freq_q <= '0;
+      end else if (update) begin
+        stat_freq_q <= estimate_next;
+      end
+      stat_locked_q <= lock_count_d == LOCK_W'(LOCK_BLOCKS);
+    end
+  end
+
+  assign stat_o = '{locked: stat_locked_q, freq: stat_freq_q};
 
   // Ramp frequency, lane offsets and base. Once both units are locked the ramp
   // takes cpe's frequency, which is far quieter than a block estimate.
@@ -673,5 +700,6 @@ module tdr_foe
               rst_ni)
   `TDR_ASSERT(a_known_status, !$isunknown({stat_o, lo_offset_o}), clk_i, rst_ni)
   `TDR_ASSERT(a_held_unlock, updated_held_q |=> !locked, clk_i, rst_ni)
+  `TDR_ASSERT(a_status_copy, stat_o.locked == locked && stat_o.freq == estimate_q, clk_i, rst_ni)
 
 endmodule
