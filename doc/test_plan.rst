@@ -898,9 +898,11 @@ acquisition boost, and any slip fails the study. It prints the rate, phase and
 first slip index of every acquisition that slipped, and takes about a minute per
 seed. ``make -f dv/model/model.mk pullin-study`` gives the longer statistic
 outside CI, 320 acquisitions on each of seeds 1 to 5. The pullin test at the
-top level covers such acquisitions on the RTL, bit exact, on a seed whose
-second acquisition slipped before tr stopped its phase at the window edge
-during the boost.
+top level covers such acquisitions on the RTL, bit exact. On seed 14 its first
+acquisition stops tr's phase at the window edge during the boost, where a tr
+that wrapped instead would count a slip. Seed 6, whose second acquisition
+slipped there before tr stopped at the edge, no longer reaches it and is
+listed as a known failure.
 
 The link tests (report_ambiguous, report_rows, track_ramp, track_force and
 threshold_track) sit in ``dv/tb/test_link.svh`` and take ``+row``, ``+slip_rate_ppm``,

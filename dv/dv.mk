@@ -86,9 +86,11 @@ FORMAT_RUNS := traffic:$(TOP_SIZE):1:+format=4,+pol_delay=9,+measure_symbols=500
 # swap, PM-16-QAM at 45 degrees, and soft restarts with the LOS threshold at 0.
 # Then PM-16-QAM with cpe windows of 200 symbols loaded by a switch at
 # 17.5 dB (25 s), switches into PS-QPSK and back at both x/y quarter-turn
-# parities (20 s), and two acquisitions at N = 64 at 9.3 dB from a random
-# phase and rate, the second of which slipped in its pull-in and now stops
-# at the window edge (30 s).
+# parities (20 s), and acquisitions at N = 64 at 9.3 dB from a random
+# phase and rate. On seed 14 the first acquisition stops tr's phase at the
+# window edge, where a tr that wrapped instead would slip (45 s). Seed 6,
+# whose second acquisition once slipped there, now draws another rate for
+# it, no longer reaches the edge and is a known failure.
 CASE_RUNS := rotation:$(TOP_SIZE):1:+format=2,+pol_delay=16 rotation:$(TOP_SIZE):1:+format=3,+esn0_db=24 \
   rotation:$(TOP_SIZE):1:+format=4,+pol_delay=9 $(foreach seed,1 2 3,singularity:$(TOP_SIZE):$(seed):) \
   pdl_step:$(TOP_SIZE):1: \
@@ -98,7 +100,7 @@ CASE_RUNS := rotation:$(TOP_SIZE):1:+format=2,+pol_delay=16 rotation:$(TOP_SIZE)
   switch:$(TOP_SIZE):2:+pol_delay=9,+order=040,+lane_offset=3,+lane_step=2,+exact_lane \
   guard_block:$(TOP_SIZE):1: guard_mixture:$(TOP_SIZE):1: qam16_diagonal:$(TOP_SIZE):1: los_zero:$(TOP_SIZE):1: \
   cpe_window:$(TOP_SIZE):1:+pol_delay=16 joint_switch:$(TOP_SIZE):1: \
-  pullin:64:6:+acquisitions=2,+edge_acquisition=1
+  pullin:64:14:+acquisitions=1,+edge_acquisition=0 pullin:64:6:+acquisitions=2,+edge_acquisition=1
 
 # Acquisition near a polarization swap in every format that a D = 0 and a
 # D = 16 link allow, and PM-2-PPM-QPSK from an equal mix of the polarizations
