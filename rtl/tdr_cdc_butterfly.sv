@@ -1,13 +1,18 @@
-// One registered radix-2 stage of the transform, with the -j of radix-2
-// squared on the second stage of each pair
+// One radix-2 stage of the transform, with the -j of radix-2 squared on the
+// second stage of each pair. The stage is registered unless REGISTERED is
+// cleared.
 module tdr_cdc_butterfly #(
     parameter  int POINTS_LOG2 = 5,
     parameter  int STAGE       = 1,
     parameter  int IN_W        = 17,
+    parameter  bit REGISTERED  = 1'b1,
     localparam int POINTS      = 1 << POINTS_LOG2,
     localparam int OUT_W       = IN_W + 1
 ) (
+    // Unused in the unregistered build
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                           clk_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic [POINTS-1:0][ 2*IN_W-1:0] data_i,
     output logic [POINTS-1:0][2*OUT_W-1:0] data_o
 );
@@ -27,7 +32,6 @@ module tdr_cdc_butterfly #(
   } out_t;
 
   out_t [POINTS-1:0] sum_d;
-  out_t [POINTS-1:0] sum_q;
 
   for (genvar p = 0; p < POINTS; p++) begin : g_point
     if (((p >> SPAN_BIT) & 1) == 0) begin : g_pair
@@ -55,10 +59,16 @@ module tdr_cdc_butterfly #(
   end
 
   // Data only, the valid mark travels beside it
-  always_ff @(posedge clk_i) begin
-    sum_q <= sum_d;
-  end
+  if (REGISTERED) begin : g_register
+    out_t [POINTS-1:0] sum_q;
 
-  assign data_o = sum_q;
+    always_ff @(posedge clk_i) begin
+      sum_q <= sum_d;
+    end
+
+    assign data_o = sum_q;
+  end else begin : g_wire
+    assign data_o = sum_d;
+  end
 
 endmodule

@@ -4,7 +4,8 @@
 // that halves the values, except the last pair of an even-sized transform.
 // An odd size ends on a single radix-2 stage. The output is in bit-reversed
 // order, and the inverse transform is the same module between two re/im
-// swaps. Every stage is registered.
+// swaps. Every stage is registered but the first, whose register stands at
+// the input instead.
 module tdr_cdc_fft
   import tdr_cdc_pkg::*;
 #(
@@ -28,7 +29,16 @@ module tdr_cdc_fft
   logic [LAYERS:0][POINTS-1:0][2*W-1:0] link;
   logic [LAYERS-1:0] saturated;
 
-  assign link[0] = data_i;
+  // Input register. The first stage's adds run in the clock of the second,
+  // so the input border reaches a register and not the adders, whose pairs
+  // lie half a transform apart.
+  logic [POINTS-1:0][2*W-1:0] data_q;
+
+  always_ff @(posedge clk_i) begin
+    data_q <= data_i;
+  end
+
+  assign link[0] = data_q;
 
   // Pairs with a twiddle layer
   for (genvar pair = 0; pair < LAYERS; pair++) begin : g_pair
@@ -39,7 +49,8 @@ module tdr_cdc_fft
     tdr_cdc_butterfly #(
         .POINTS_LOG2(POINTS_LOG2),
         .STAGE      (2 * pair + 1),
-        .IN_W       (W)
+        .IN_W       (W),
+        .REGISTERED (pair > 0)
     ) u_first (
         .clk_i (clk_i),
         .data_i(link[pair]),
