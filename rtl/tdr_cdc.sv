@@ -190,14 +190,18 @@ module tdr_cdc
     );
   end
 
-  // Saturation flags, aligned with the inverse transform's output
+  // Saturation flags, aligned with the inverse transform's output. Each
+  // product's flag is registered alone before the OR, so the wire from the
+  // product ends on a register and not on the gate, and the transform's flag
+  // waits one clock more to match.
   logic transform_flag;
+  logic [POLS-1:0] product_saturated_q;
   logic product_flag;
   logic path_flag;
 
   tdr_delay #(
       .WIDTH(1),
-      .DEPTH(2),
+      .DEPTH(3),
       .RESET(1'b0)
   ) u_transform_flag_delay (
       .clk_i (clk_i),
@@ -206,14 +210,18 @@ module tdr_cdc
       .data_o(transform_flag)
   );
 
+  always_ff @(posedge clk_i) begin
+    product_saturated_q <= product_saturated;
+  end
+
   tdr_delay #(
       .WIDTH(1),
-      .DEPTH(STAGES),
+      .DEPTH(STAGES - 1),
       .RESET(1'b0)
   ) u_product_flag_delay (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .data_i(transform_flag || (|product_saturated)),
+      .data_i(transform_flag || (|product_saturated_q)),
       .data_o(product_flag)
   );
 
