@@ -227,6 +227,18 @@ module tdr_cdc
 
   assign path_flag = product_flag || (|inverse_saturated);
 
+  // The inverse transform's last stage, registered here for the output
+  // samples only
+  wide_t [POLS-1:0][SAMPLES-1:0] kept_q;
+
+  for (genvar pol = 0; pol < POLS; pol++) begin : g_kept
+    for (genvar m = 0; m < SAMPLES; m++) begin : g_sample
+      always_ff @(posedge clk_i) begin
+        kept_q[pol][m] <= wide_t'(inverse[pol][cdc_bitrev(SAMPLES+m, POINTS_LOG2)]);
+      end
+    end
+  end
+
   // Output samples, the last 2N of the inverse transform, swapped back
   beat_t rounded;
   logic [POLS-1:0][SAMPLES-1:0] clipped;
@@ -239,7 +251,7 @@ module tdr_cdc
       logic signed [ROUNDED_W-1:0] re_shifted;
       logic signed [ROUNDED_W-1:0] im_shifted;
 
-      assign value = wide_t'(inverse[pol][cdc_bitrev(SAMPLES+m, POINTS_LOG2)]);
+      assign value = kept_q[pol][m];
       assign re_sum = (TRANSFORM_W + 1)'(value.im) + OUTPUT_HALF;
       assign im_sum = (TRANSFORM_W + 1)'(value.re) + OUTPUT_HALF;
       assign re_shifted = ROUNDED_W'(re_sum >>> OUTPUT_SHIFT);

@@ -4,8 +4,9 @@
 // that halves the values, except the last pair of an even-sized transform.
 // An odd size ends on a single radix-2 stage. The output is in bit-reversed
 // order, and the inverse transform is the same module between two re/im
-// swaps. Every stage is registered but the first, whose register stands at
-// the input instead.
+// swaps. Every stage is registered, but the first stage's register stands at
+// the input, and the last stage is registered by the reader, so that both
+// borders end on a register.
 module tdr_cdc_fft
   import tdr_cdc_pkg::*;
 #(
@@ -78,8 +79,8 @@ module tdr_cdc_fft
         .saturated_o(layer_saturated)
     );
 
-    // Saturation flag of the layer, one clock short of the output, because
-    // the OR of the layers is registered below
+    // Saturation flag of the layer, one clock short of the register that
+    // holds the last stage, because the OR of the layers is registered below
     localparam int SATURATED_DEPTH = STAGES - PAIR_STAGES * (pair + 1) - 1;
 
     if (SATURATED_DEPTH > 0) begin : g_saturated_delay
@@ -98,7 +99,9 @@ module tdr_cdc_fft
     end
   end
 
-  // Last pair, or the single last stage
+  // Last pair, or the single last stage. The last stage is left to the
+  // reader's register, so the output wire ends on a register there and the
+  // saturation flag below is aligned with that register.
   if (POINTS_LOG2 % 2 == 0) begin : g_last_pair
     logic [POINTS-1:0][2*(W+1)-1:0] first;
 
@@ -115,7 +118,8 @@ module tdr_cdc_fft
     tdr_cdc_butterfly #(
         .POINTS_LOG2(POINTS_LOG2),
         .STAGE      (POINTS_LOG2),
-        .IN_W       (W + 1)
+        .IN_W       (W + 1),
+        .REGISTERED (1'b0)
     ) u_second (
         .clk_i (clk_i),
         .data_i(first),
@@ -125,7 +129,8 @@ module tdr_cdc_fft
     tdr_cdc_butterfly #(
         .POINTS_LOG2(POINTS_LOG2),
         .STAGE      (POINTS_LOG2),
-        .IN_W       (W)
+        .IN_W       (W),
+        .REGISTERED (1'b0)
     ) u_last (
         .clk_i (clk_i),
         .data_i(link[LAYERS]),

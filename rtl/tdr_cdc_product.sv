@@ -1,6 +1,7 @@
-// Product of every bin with its coefficient from the active table. The four
-// products are registered, then their sums are rounded, halved and
-// saturated.
+// Product of every bin with its coefficient from the active table. The bins
+// arrive unregistered from the transform's last stage and are registered
+// here, the four products are registered, then their sums are rounded,
+// halved and saturated.
 module tdr_cdc_product
   import tdr_pkg::*;
   import tdr_cdc_pkg::*;
@@ -41,6 +42,7 @@ module tdr_cdc_product
     logic signed [PRODUCT_W-1:0] im_re;
   } product_t;
 
+  in_t      [POINTS-1:0] data_q;
   product_t [POINTS-1:0] product_d;
   product_t [POINTS-1:0] product_q;
   out_t     [POINTS-1:0] result_d;
@@ -48,15 +50,17 @@ module tdr_cdc_product
   logic     [POINTS-1:0] clipped;
   logic                  saturated_q;
 
+  // Input register, the transform's last stage
+  always_ff @(posedge clk_i) begin
+    data_q <= data_i;
+  end
+
   // Products
   for (genvar k = 0; k < POINTS; k++) begin : g_product
-    in_t value;
-
-    assign value = in_t'(data_i[k]);
-    assign product_d[k].re_re = value.re * coef_i[k].re;
-    assign product_d[k].im_im = value.im * coef_i[k].im;
-    assign product_d[k].re_im = value.re * coef_i[k].im;
-    assign product_d[k].im_re = value.im * coef_i[k].re;
+    assign product_d[k].re_re = data_q[k].re * coef_i[k].re;
+    assign product_d[k].im_im = data_q[k].im * coef_i[k].im;
+    assign product_d[k].re_im = data_q[k].re * coef_i[k].im;
+    assign product_d[k].im_re = data_q[k].im * coef_i[k].re;
   end
 
   // Sums

@@ -186,7 +186,9 @@ Fixed-point plan
 The data are signed integers in units of 2^-2 of the ``smp_t`` LSB (two
 fraction bits, ``F_d`` = 2). Each stage is registered, but the register of
 a transform's first butterfly stage stands before it, at the transform's
-input, so the first two butterfly stages share one clock. The widths are the
+input, so the first two butterfly stages share one clock. The last butterfly
+stage is registered where it is read, at the input of the table product and,
+for the output samples, before the output rounding. The widths are the
 signed widths of the stage values.
 
 .. list-table::
