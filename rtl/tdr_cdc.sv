@@ -190,14 +190,18 @@ module tdr_cdc
     );
   end
 
-  // Saturation flags, aligned with the inverse transform's output
+  // Saturation flags, aligned with the inverse transform's output. Each
+  // product's flag is registered alone before the OR, so the wire from the
+  // product ends on a register and not on the gate, and the transform's flag
+  // waits one clock more to match.
   logic transform_flag;
+  logic [POLS-1:0] product_saturated_q;
   logic product_flag;
   logic path_flag;
 
   tdr_delay #(
       .WIDTH(1),
-      .DEPTH(2),
+      .DEPTH(3),
       .RESET(1'b0)
   ) u_transform_flag_delay (
       .clk_i (clk_i),
@@ -206,18 +210,34 @@ module tdr_cdc
       .data_o(transform_flag)
   );
 
+  always_ff @(posedge clk_i) begin
+    product_saturated_q <= product_saturated;
+  end
+
   tdr_delay #(
       .WIDTH(1),
-      .DEPTH(STAGES),
+      .DEPTH(STAGES - 1),
       .RESET(1'b0)
   ) u_product_flag_delay (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .data_i(transform_flag || (|product_saturated)),
+      .data_i(transform_flag || (|product_saturated_q)),
       .data_o(product_flag)
   );
 
   assign path_flag = product_flag || (|inverse_saturated);
+
+  // The inverse transform's last stage, registered here for the output
+  // samples only
+  wide_t [POLS-1:0][SAMPLES-1:0] kept_q;
+
+  for (genvar pol = 0; pol < POLS; pol++) begin : g_kept
+    for (genvar m = 0; m < SAMPLES; m++) begin : g_sample
+      always_ff @(posedge clk_i) begin
+        kept_q[pol][m] <= wide_t'(inverse[pol][cdc_bitrev(SAMPLES+m, POINTS_LOG2)]);
+      end
+    end
+  end
 
   // Output samples, the last 2N of the inverse transform, swapped back
   beat_t rounded;
@@ -231,7 +251,7 @@ module tdr_cdc
       logic signed [ROUNDED_W-1:0] re_shifted;
       logic signed [ROUNDED_W-1:0] im_shifted;
 
-      assign value = wide_t'(inverse[pol][cdc_bitrev(SAMPLES+m, POINTS_LOG2)]);
+      assign value = kept_q[pol][m];
       assign re_sum = (TRANSFORM_W + 1)'(value.im) + OUTPUT_HALF;
       assign im_sum = (TRANSFORM_W + 1)'(value.re) + OUTPUT_HALF;
       assign re_shifted = ROUNDED_W'(re_sum >>> OUTPUT_SHIFT);
