@@ -182,6 +182,8 @@ module tdr_ctl
   logic [FRAME_NUM_W-1:0] x_number;
   logic signed [TRACK_W-1:0] unused_y_count;
   logic [FRAME_NUM_W-1:0] unused_y_number;
+  logic [FRAME_NUM_W-1:0] x_number_next;
+  logic [FRAME_NUM_W-1:0] unused_y_number_next;
   logic x_agree;
   logic mismatch;
   logic confirm;
@@ -203,6 +205,7 @@ module tdr_ctl
   logic candidate_later;
   mark_t unused_candidate_mark;
   logic [FRAME_NUM_W-1:0] unused_candidate_start;
+  logic [FRAME_NUM_W-1:0] unused_candidate_number_next;
 
   // Both sides are a count plus a pending slip, so the report agrees with a
   // prediction that lies offset symbols after the implied start when
@@ -697,7 +700,8 @@ module tdr_ctl
       .count_o        (x_count),
       .delta_o        (x_delta),
       .after_start_o  (x_after_start),
-      .number_o       (x_number)
+      .number_o       (x_number),
+      .number_next_o  (x_number_next)
   );
 
   tdr_ctl_track #(
@@ -721,7 +725,8 @@ module tdr_ctl
       .count_o        (unused_y_count),
       .delta_o        (unused_y_delta),
       .after_start_o  (unused_y_after_start),
-      .number_o       (unused_y_number)
+      .number_o       (unused_y_number),
+      .number_next_o  (unused_y_number_next)
   );
 
   tdr_ctl_track #(
@@ -745,7 +750,8 @@ module tdr_ctl
       .count_o        (candidate_count),
       .delta_o        (candidate_delta),
       .after_start_o  (candidate_after_start),
-      .number_o       (candidate_number)
+      .number_o       (candidate_number),
+      .number_next_o  (unused_candidate_number_next)
   );
 
   // Sideband of the beat
@@ -850,17 +856,44 @@ module tdr_ctl
   assign eq_start_o = start_side_q;
   assign sym_count_o = count_q;
 
+  // Status levels. The acquisition and arm states and the x tracker's number
+  // fan out into the arm, report and acquisition logic, and a decode of them
+  // at the port missed its budget, so the port reads copies of its own,
+  // loaded from the same next values. The attribute keeps synthesis from
+  // joining each copy with its equal.
+  (* keep *) acq_e status_acq_q;
+  (* keep *) logic status_link_up_q;
+  (* keep *) logic status_arm_pending_q;
+  (* keep *) logic status_in_flight_q;
+  (* keep *) logic [FRAME_NUM_W-1:0] status_next_frame_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      status_acq_q <= ACQ_RESET;
+      status_link_up_q <= 1'b0;
+      status_arm_pending_q <= 1'b0;
+      status_in_flight_q <= 1'b0;
+      status_next_frame_q <= '0;
+    end else begin
+      status_acq_q <= acq_d;
+      status_link_up_q <= (acq_d == ACQ_UP);
+      status_arm_pending_q <= (arm_d == ARM_PENDING);
+      status_in_flight_q <= (arm_d == ARM_FLIGHT);
+      status_next_frame_q <= x_number_next;
+    end
+  end
+
   always_comb begin
     status_o = '0;
-    status_o.acq = acq_q;
-    status_o.link_up = link_up;
+    status_o.acq = status_acq_q;
+    status_o.link_up = status_link_up_q;
     status_o.los = los_q;
     status_o.track_lost = track_lost_q;
-    status_o.arm_pending = (arm_q == ARM_PENDING);
-    status_o.in_flight = (arm_q == ARM_FLIGHT);
+    status_o.arm_pending = status_arm_pending_q;
+    status_o.in_flight = status_in_flight_q;
     status_o.pol_swap = pol_swap_q;
     status_o.pend_frame = pend_frame_q;
-    status_o.next_frame = x_number;
+    status_o.next_frame = status_next_frame_q;
     status_o.commit_index = commit_index_q;
     status_o.commit_lane = commit_lane_q;
     status_o.arm_accepted = arm_accepted_q;
@@ -886,7 +919,8 @@ module tdr_ctl
                          det_side_i.commit_x.lane, det_side_i.commit_y, det_side_i.frame_x,
                          det_side_i.frame_y, det_side_i.slip, det_side_i.slip_drop, det_side_i.pair_phase,
                          det_side_i.acq, frame_number_i, unused_y_count, unused_y_delta, unused_y_after_start,
-                         unused_y_number, unused_candidate_mark, unused_candidate_start};
+                         unused_y_number, unused_y_number_next, unused_candidate_mark,
+                         unused_candidate_start, unused_candidate_number_next};
 
   // Commands arrive one at a time
   `TDR_ASSERT(one_command, $onehot0({cmd_i.arm, cmd_i.disarm, cmd_i.load_now, cmd_i.soft_restart}),
@@ -937,6 +971,14 @@ module tdr_ctl
   `TDR_ASSERT(start_code_known, start_q inside {START_DIRECT, START_LINEAR, START_CIRCULAR}, clk_i,
               rst_ni)
   `TDR_ASSERT(count_on_beats, side_o.valid |-> (sym_count_o[$clog2(N)-1:0] == '0), clk_i, rst_ni)
+
+  // The status copies follow the registers they copy
+  `TDR_ASSERT(status_acq_copy, {status_acq_q, status_link_up_q} == {acq_q, link_up}, clk_i, rst_ni)
+  `TDR_ASSERT(
+      status_arm_copy,
+      {status_arm_pending_q, status_in_flight_q} == {(arm_q == ARM_PENDING), (arm_q == ARM_FLIGHT)},
+      clk_i, rst_ni)
+  `TDR_ASSERT(status_number_copy, status_next_frame_q == x_number, clk_i, rst_ni)
 
   `TDR_ASSERT_KNOWN(side_known, side_o, clk_i, rst_ni)
   `TDR_ASSERT_KNOWN(control_known, {cfg_force_o, cfg_load_o, clear_o, acquire_o, pol_swap_o,

@@ -33,7 +33,8 @@ module tdr_ctl_track
     output logic signed [    TRACK_W-1:0] count_o,
     output logic signed [            1:0] delta_o,
     output logic                          after_start_o,
-    output logic        [FRAME_NUM_W-1:0] number_o
+    output logic        [FRAME_NUM_W-1:0] number_o,
+    output logic        [FRAME_NUM_W-1:0] number_next_o
 );
 
   `include "tdr_assert.svh"
@@ -298,6 +299,8 @@ module tdr_ctl_track
   assign delta_o = delta_q;
   assign after_start_o = after_start_q;
   assign number_o = number_q;
+  // The parent keeps its own copy of the number for its status port
+  assign number_next_o = clear_i ? '0 : number_d;
 
   if (N < (1 << LANE_W)) begin : g_lane_check
     `TDR_ASSERT(slip_lane_in_beat, slip_i.valid |-> (slip_i.lane < lane_t'(N)), clk_i, rst_ni)
