@@ -383,9 +383,12 @@ module tdr_eq
     assign regressor_y[lane] = window(last_y_q, tail_y_q, following_y_q, lane);
   end
 
-  // Butterfly lanes
+  // Butterfly lanes, with a copy of each output for our own rows and lead
+  // pick
   regressor_t [N-1:0] lane_regressor_x;
   regressor_t [N-1:0] lane_regressor_y;
+  sym_t [N-1:0] x_local;
+  sym_t [N-1:0] y_local;
 
   for (genvar lane = 0; lane < N; lane++) begin : g_lane
     assign lane_regressor_x[lane] = span_window(span_x_q[lane/TAP_GROUP], lane % TAP_GROUP);
@@ -393,13 +396,13 @@ module tdr_eq
 
     tdr_eq_lane u_lane (
         .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
         .regressor_x_i(lane_regressor_x[lane]),
         .regressor_y_i(lane_regressor_y[lane]),
         .taps_i       (copy_q[lane/TAP_GROUP]),
-        .valid_i      (side_o.valid),
         .x_o          (x_o[lane]),
-        .y_o          (y_o[lane])
+        .y_o          (y_o[lane]),
+        .x_local_o    (x_local[lane]),
+        .y_local_o    (y_local[lane])
     );
   end
 
@@ -408,8 +411,17 @@ module tdr_eq
   // switch generation where we did.
   eq_pipe_t pipe_in;
   eq_pipe_t [LATENCY-1:0] pipe_d;
-  eq_pipe_t [LATENCY-1:0] pipe_q;
+  eq_pipe_t [LATENCY-2:0] pipe_q;
+  logic kept_q;
+  eq_lane_meta_t [UPDATE_LANES-1:0] meta_q;
   logic kept_out;
+
+  // The last stage holds the sideband and erasures as their complements. The
+  // library's flops with a reset have an inverting output only, and at N = 64
+  // the clock tree leaves an output too little time for an inverter behind
+  // the flop, so the flop's own output drives the port.
+  side_t side_n_q;
+  logic [N-1:0] erase_n_q;
 
   assign pipe_in = '{side: side_i, kept: 1'b1, erase: erase_i, meta: meta};
 
@@ -434,15 +446,23 @@ module tdr_eq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pipe_q <= '0;
+      kept_q <= 1'b0;
+      meta_q <= '0;
+      side_n_q <= side_t'('1);
+      erase_n_q <= '1;
     end else begin
-      pipe_q <= pipe_d;
+      pipe_q <= pipe_d[LATENCY-2:0];
+      kept_q <= pipe_d[LATENCY-1].kept;
+      meta_q <= pipe_d[LATENCY-1].meta;
+      side_n_q <= side_t'(~pipe_d[LATENCY-1].side);
+      erase_n_q <= ~pipe_d[LATENCY-1].erase;
     end
   end
 
-  assign side_o   = pipe_q[LATENCY-1].side;
-  assign erase_o  = pipe_q[LATENCY-1].erase;
-  assign meta_out = pipe_q[LATENCY-1].meta;
-  assign kept_out = pipe_q[LATENCY-1].kept;
+  assign side_o   = side_t'(~side_n_q);
+  assign erase_o  = ~erase_n_q;
+  assign meta_out = meta_q;
+  assign kept_out = kept_q;
 
   // History rows
   regressor_t [UPDATE_LANES-1:0][1:0] update_regressor;
@@ -479,8 +499,8 @@ module tdr_eq
       last_x_out_q <= '0;
       last_y_out_q <= '0;
     end else begin
-      last_x_out_q <= kept_out ? x_o[N-1] : '0;
-      last_y_out_q <= kept_out ? y_o[N-1] : '0;
+      last_x_out_q <= kept_out ? x_local[N-1] : '0;
+      last_y_out_q <= kept_out ? y_local[N-1] : '0;
     end
   end
 
@@ -505,8 +525,8 @@ module tdr_eq
       .delay_i      (delay_q),
       .window_x_i   (regressor_x),
       .window_y_i   (regressor_y),
-      .x_i          (x_o),
-      .y_i          (y_o),
+      .x_i          (x_local),
+      .y_i          (y_local),
       .kept_i       (kept_out),
       .lead_i       (lead_out),
       .regressor_x_o(lead_regressor_x),
@@ -518,16 +538,16 @@ module tdr_eq
     for (int u = 0; u < UPDATE_LANES; u++) begin
       row_in[u].regressor_x = update_regressor_out[u][0];
       row_in[u].regressor_y = update_regressor_out[u][1];
-      row_in[u].out_x = x_o[u*LANE_STRIDE];
-      row_in[u].out_y = y_o[u*LANE_STRIDE];
-      row_in[u].next_x = x_o[u*LANE_STRIDE+1];
-      row_in[u].next_y = y_o[u*LANE_STRIDE+1];
+      row_in[u].out_x = x_local[u*LANE_STRIDE];
+      row_in[u].out_y = y_local[u*LANE_STRIDE];
+      row_in[u].next_x = x_local[u*LANE_STRIDE+1];
+      row_in[u].next_y = y_local[u*LANE_STRIDE+1];
       if (u == 0) begin
         row_in[u].prev_x = last_x_out_q;
         row_in[u].prev_y = last_y_out_q;
       end else begin
-        row_in[u].prev_x = x_o[u*LANE_STRIDE-1];
-        row_in[u].prev_y = y_o[u*LANE_STRIDE-1];
+        row_in[u].prev_x = x_local[u*LANE_STRIDE-1];
+        row_in[u].prev_y = y_local[u*LANE_STRIDE-1];
       end
       row_in[u].lead_regressor_x = lead_regressor_x[u];
       row_in[u].lead_regressor_y = lead_regressor_y[u];
@@ -733,6 +753,7 @@ module tdr_eq
 
   `TDR_ASSERT_KNOWN(SideKnown_A, side_o.valid, clk_i, rst_ni)
   `TDR_ASSERT_KNOWN(OutputKnown_A, side_o.valid ? {x_o, y_o, erase_o} : '0, clk_i, rst_ni)
+  `TDR_ASSERT(LocalCopy_A, side_o.valid |-> ({x_local, y_local} == {x_o, y_o}), clk_i, rst_ni)
   `TDR_ASSERT_KNOWN(PhaseKnown_A, phase_valid_i ? {phase_x_i, phase_y_i} : '0, clk_i, rst_ni)
   `TDR_ASSERT_KNOWN(StatKnown_A, stat_o, clk_i, rst_ni)
 

@@ -207,7 +207,10 @@ module tdr_eq_adapt
   logic step_taken_q;
   split_set_t step_q;
   logic [SHIFT_W-1:0] shift_q;
-  logic [ACC_W-1:0] half_q;
+  // The rounding half reaches both adders of every tap. A copy per adder
+  // keeps that fan-out off their front, and the attribute keeps synthesis
+  // from joining the equal copies.
+  (* keep *) logic [FILTERS-1:0][TAPS-1:0][1:0][ACC_W-1:0] half_q;
   logic round_valid_q;
   logic round_taken_q;
   acc_set_t round_q;
@@ -226,13 +229,19 @@ module tdr_eq_adapt
   logic small_q;
   logic [CHECK_DEPTH-1:0] check_q;
   logic [RUN_W-1:0] run_q;
-  logic singular_q;
 
+  logic snapshot_take;
   logic snapshot_pending_q;
-  logic snapshot_done_q;
-  tap_set_t taps_q;
   logic [FILTERED_W-1:0] filtered_q;
-  logic converged_q;
+
+  // The port registers hold the complements of the ports. The library's flops
+  // with a reset have an inverting output only, and at N = 64 the clock tree
+  // leaves an output too little time for an inverter behind the flop, so the
+  // flop's own output drives the port.
+  tap_set_t taps_n_q;
+  logic snapshot_done_n_q;
+  logic singular_n_q;
+  logic converged_n_q;
 
   // Restart and gate. A beat gradient that arrives while accept is low is
   // registered as zero, so the accumulator needs no gate of its own.
@@ -316,7 +325,13 @@ module tdr_eq_adapt
   always_ff @(posedge clk_i) begin
     step_q  <= acc_sum;
     shift_q <= shift;
-    half_q  <= round_half(shift);
+    for (int f = 0; f < FILTERS; f++) begin
+      for (int j = 0; j < TAPS; j++) begin
+        for (int part = 0; part < 2; part++) begin
+          half_q[f][j][part] <= round_half(shift);
+        end
+      end
+    end
   end
 
   // Step: round, then shift and clamp. A block that ended before the gate
@@ -338,8 +353,8 @@ module tdr_eq_adapt
   always_ff @(posedge clk_i) begin
     for (int f = 0; f < FILTERS; f++) begin
       for (int j = 0; j < TAPS; j++) begin
-        round_q[f][j].re <= round_split(step_q[f][j].re, half_q);
-        round_q[f][j].im <= round_split(step_q[f][j].im, half_q);
+        round_q[f][j].re <= round_split(step_q[f][j].re, half_q[f][j][0]);
+        round_q[f][j].im <= round_split(step_q[f][j].im, half_q[f][j][1]);
         delta_q[f][j].re <= shift_clamp(round_q[f][j].re, round_shift_q);
         delta_q[f][j].im <= shift_clamp(round_q[f][j].im, round_shift_q);
       end
@@ -402,9 +417,9 @@ module tdr_eq_adapt
     if (!rst_ni) begin
       check_q <= '0;
       run_q <= '0;
-      singular_q <= 1'b0;
+      singular_n_q <= 1'b1;
     end else begin
-      singular_q <= rebuild;
+      singular_n_q <= !rebuild;
       if (restart) begin
         check_q <= '0;
         run_q   <= '0;
@@ -419,29 +434,29 @@ module tdr_eq_adapt
 
   // Snapshot at the next tap write
   assign snapshot_pending = snapshot_i || snapshot_pending_q;
+  assign snapshot_take = snapshot_pending && (restart || write_step);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       snapshot_pending_q <= 1'b0;
-      snapshot_done_q <= 1'b0;
-      taps_q <= '0;
-    end else if (snapshot_pending && (restart || write_step)) begin
-      snapshot_pending_q <= 1'b0;
-      snapshot_done_q <= 1'b1;
-      taps_q <= filter_taps(master_d);
+      snapshot_done_n_q <= 1'b1;
+      taps_n_q <= '1;
     end else begin
-      snapshot_pending_q <= snapshot_pending;
-      snapshot_done_q <= 1'b0;
+      snapshot_pending_q <= snapshot_pending && !snapshot_take;
+      snapshot_done_n_q  <= !snapshot_take;
+      if (snapshot_take) begin
+        taps_n_q <= tap_set_t'(~filter_taps(master_d));
+      end
     end
   end
 
   // Filtered modulus error
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      filtered_q  <= FILTERED_RESET;
-      converged_q <= 1'b0;
+      filtered_q <= FILTERED_RESET;
+      converged_n_q <= 1'b1;
     end else begin
-      converged_q <= filtered_q < threshold_i;
+      converged_n_q <= !(filtered_q < threshold_i);
       if (hold_i) begin
         filtered_q <= FILTERED_RESET;
       end else if (gate && sample_valid_i) begin
@@ -452,10 +467,10 @@ module tdr_eq_adapt
     end
   end
 
-  assign taps_o = taps_q;
-  assign converged_o = converged_q;
-  assign singular_o = singular_q;
-  assign snapshot_done_o = snapshot_done_q;
+  assign taps_o = ~taps_n_q;
+  assign converged_o = !converged_n_q;
+  assign singular_o = !singular_n_q;
+  assign snapshot_done_o = !snapshot_done_n_q;
 
   `TDR_ASSERT(HoldLoadsStart_A, hold_i |=> master_q == start_taps($past(hold_start_i)), clk_i,
               rst_ni)
