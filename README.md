@@ -35,10 +35,11 @@ and most simulation runs at N = 8.
 - tr: Gardner detector over the whole block, PI loop closed on its own cubic
   Farrow output, integral and recentring paths to the 24-bit synthesizer word,
   feed-forward preset at acquisition, a Farrow phase that stops at the
-  window edge instead of wrapping during the acquisition boost, counted slips with N symbols per clock
-  kept, a slide detector that reports a slip where the sampling phase slides
-  through a symbol faster than the loop follows, a track-lost flag with its
-  interrupt, and a readout of the sampling instant with its symbol index.
+  window edge instead of wrapping during the acquisition boost, counted
+  slips with N symbols per clock kept, a slide detector that reports a slip
+  where the sampling phase slides through a symbol faster than the loop
+  follows, a track-lost flag with its interrupt, and a readout of the
+  sampling instant with its symbol index.
 - eq: 2x2 butterfly with 9 T/2-spaced taps, block delayed LMS on a decimated
   lane subset, with CMA, radius-directed and decision-directed rules, PS-CMA
   on the aligned PS-QPSK pair with the relative phase psi from cpe, and for
@@ -117,10 +118,11 @@ the test plan in `doc/test_plan.rst`.
 `make lint test elab coverage formal mutants` is the check that CI runs.
 `.ci/run` installs what it needs first and runs the six targets side by
 side, with each target's jobs sized from the machine's cores and coverage,
-the longest chain, started first. On this version it took 21 minutes on
-the eight cores of the development machine, test and coverage being the
-longest at 21 minutes each. On two of the cores (`taskset -c 0,1`)
-release 1.0 took 35.5 minutes, and this version was not timed there. `lint` lints the
+the longest chain, started first. On this version it took 35 minutes on
+the eight cores of the development machine while synthesis runs shared
+them, coverage being the longest at 35 minutes and test taking 29. On two
+of the cores (`taskset -c 0,1`) release 1.0 took 35.5 minutes, and this
+version was not timed there. `lint` lints the
 design at N = 4, 8 and 64 and the testbench, `test` runs the self-checking tests
 (`dv/dv.mk`), `elab` reads the design for latches, loops and undriven or
 multiply driven nets, `coverage` measures line and branch coverage and the
@@ -140,11 +142,11 @@ versions, is in `tools/` (`tools/README.rst`).
 ## Results
 
 Every figure below names the make target that measured it. The `make test`
-figures were measured on this version with cdc in the chain, at N = 8
-unless the row says otherwise. A row or paragraph whose figures come from an
-earlier run says so: some are release 1.0's, and some come from this
-version before cdc joined the chain and were not run again. Simulation
-figures come from the fixed seeds of that target.
+figures were measured on this version, at N = 8 unless the row says
+otherwise. A row or paragraph whose figures come from an earlier run says
+so: some are release 1.0's, and some come from this version before cdc
+joined the chain and were not run again. Simulation figures come from the
+fixed seeds of that target.
 
 ### Traffic, switching and acquisition
 
@@ -152,19 +154,19 @@ figures come from the fixed seeds of that target.
 |---|---|---|---|
 | double-precision model against closed-form AWGN BER at 3.8e-3, PM-QPSK | 9.33 against 9.23 dB | within 0.2 dB | `make test` (model, awgn ber) |
 | the same, PM-16-QAM | 15.80 against 15.75 dB | within 0.2 dB | `make test` (model, awgn ber) |
-| BER crossing of 3.8e-3 with every use-case impairment, fixed-point against double chain, N = 8: PM-QPSK, PM-16-QAM, PS-QPSK (D = 16), 128-SP-QAM, PM-2-PPM-QPSK | 10.13/10.13, 17.16/17.12, 8.05/8.04, 15.23/15.23 and 7.72/7.73 dB, every sweep point with the link up, and the RTL bit exact at each crossing rounded to 0.1 dB (BER 3.96e-3, 3.67e-3, 3.66e-3, 4.05e-3 and 3.88e-3), this version's run before cdc joined the chain, not run again with cdc | within 0.3 dB | `make -f dv/dv.mk accept-ber` |
+| BER crossing of 3.8e-3 with every use-case impairment, fixed-point against double chain, N = 8: PM-QPSK, PM-16-QAM, PS-QPSK (D = 16), 128-SP-QAM, PM-2-PPM-QPSK | 10.14/10.12, 17.15/17.10, 8.04/8.04, 15.20/15.17 and 7.70/7.75 dB, every sweep point with the link up, and the RTL bit exact at each crossing rounded to 0.1 dB (BER 3.96e-3, 3.95e-3, 4.09e-3, 3.87e-3 and 3.83e-3) | within 0.3 dB | `make -f dv/dv.mk accept-ber` |
 | PM-QPSK at N = 8 with every use-case impairment, 12 dB | BER 3.5e-4, every output beat equal to the bit-exact model | bit exact | `make test` (top, traffic) |
 | the same at N = 64 | BER 3.3e-4, bit exact | bit exact | `make test` (smoke) |
 | PM-16-QAM at N = 8, use-case impairments, 18 dB | BER 2.0e-3, bit exact | bit exact, below 3.8e-3 | `make test` (qam16) |
 | PS-QPSK at N = 8, use-case impairments, 12 dB, D = 16 and D = 9 | no bit error in 150,000 bits each, bit exact | bit exact | `make test` (formats) |
 | 128-SP-QAM at N = 8, use-case impairments, 18 dB, D = 0 and D = 16 | BER 1.0e-4 and 4.3e-5, bit exact | bit exact | `make test` (formats) |
 | PM-2-PPM-QPSK at N = 8, use-case impairments, 12 dB, D = 0, 9 and 16 | no bit error in 150,000 bits each, bit exact | bit exact | `make test` (formats) |
-| N = 64 traffic, PM-16-QAM (18 dB), PS-QPSK (12 dB), 128-SP-QAM (18 dB), PPM (12 dB) | BER 1.6e-3, no error in 150,144 bits, 4.3e-5 and no error in 150,144 bits, bit exact (this version's run before cdc joined the chain, not run again with cdc) | bit exact | `make -f dv/dv.mk test-long` |
-| PM-16-QAM decision-directed tracking at 2 GHz on a D = 32 link, 18 dB | BER 1.9e-3 over 1.6 million bits, bit exact (this version's run before cdc joined the chain, not run again with cdc) | below 3.8e-3 | `make -f dv/dv.mk test-long` |
-| phase error of the PM-16-QAM two-stage estimator, RTL against the double model, windows of 20 and 200 symbols, 6 to 20 dB | every one of 16 points within 0.5% (0.48% at most), and the two-stage estimate better than the coarse stage alone at 16 dB (0.04529 against 0.06592 rad at W = 20, 0.03485 against 0.03637 rad at W = 200), this version's run before cdc joined the chain, not run again with cdc | within 10%, fine better | `make -f dv/dv.mk accept-phase` |
+| N = 64 traffic, PM-16-QAM (18 dB), PS-QPSK (12 dB), 128-SP-QAM (18 dB), PPM (12 dB) | BER 1.48e-3 over 400,384 bits, no error in 150,144 bits, 2.85e-6 over 350,336 bits and no error in 150,144 bits, bit exact | bit exact | `make -f dv/dv.mk test-long` |
+| PM-16-QAM decision-directed tracking at 2 GHz on a D = 32 link, 18 dB | BER 1.89e-3 over 1.6 million bits, bit exact | below 3.8e-3 | `make -f dv/dv.mk test-long` |
+| phase error of the PM-16-QAM two-stage estimator, RTL against the double model, windows of 20 and 200 symbols, 6 to 20 dB | every one of 16 points within 0.5% (0.48% at most), and the two-stage estimate better than the coarse stage alone at 16 dB (0.04529 against 0.06592 rad at W = 20, 0.03485 against 0.03637 rad at W = 200) | within 10%, fine better | `make -f dv/dv.mk accept-phase` |
 | pi/2 rotation of one polarization: PM-QPSK, PM-16-QAM, PS-QPSK, 128-SP-QAM, PPM | 1, 1, 0, 2 and 1 symbol errors, counted as a y slip in PS-QPSK and 128-SP-QAM | at most 4, counted where visible | `make test` (top, qam16, cases) |
 | two forced drops and two inserts: PM-QPSK D = 16, PS-QPSK D = 8 and 32, 128-SP-QAM D = 0 and 8 (24 dB) | 3, 2, 3, 3 and 5 symbol errors over the run against a background of 0, at most 3 in any slip's window, every frame mark kept, bit exact; the other format and D combinations within the target too, PM-16-QAM on D = 0, 8, 16 and 32 with 7, 14, 6 and 3 (2, 5, 0 and 1 of them outside the slip windows, at most 6 in a window) | at most 8 per slip above the background, in each slip's window and over the run | `make test` (top, formats) |
-| PM-16-QAM slip links without the forcing, D = 0, 8, 16 and 32 (24 dB) | no symbol error in 205,760 symbols each (this version's run before cdc joined the chain, not run again with cdc) | background | `make -f dv/dv.mk test-long` |
+| PM-16-QAM slip links without the forcing, D = 0, 8, 16 and 32 (24 dB) | no symbol error in 205,760 symbols each | background | `make -f dv/dv.mk test-long` |
 | four forced slips in PPM on a D = 9 link | pair phase right without a correction, no bit error after | bounded, counted | `make test` (cases, ppm_slips) |
 | PS-QPSK start at the CMA singularity, seeds 1 to 3 | one rebuild of y in each, link up 288, 368 and 408 clocks after the loss ends, no bit error in 600,000 bits after | link up | `make test` (cases, singularity) |
 | polarization-dependent loss of 30 dB stepped in on a live PM-QPSK link, 16 dB | fails, a known failure: no singularity rebuild, because tr's slide detector reports a false slide on the weakened vector 5,276 clocks after the step (Known issues) and the link leaves ACQ_UP straight for ACQ_TIMING with one slip mark, where the run expects one rebuild of y and an exit through ACQ_CARRIER. Link up again 2,232 clocks after the loss ends, no bit error in 800,000 bits after, bit exact | link back | `make test` (cases, pdl_step) |
@@ -177,11 +179,12 @@ figures come from the fixed seeds of that target.
 | PM-16-QAM with both cpe windows at 200 symbols, loaded by a switch, 17.5 dB, D = 16 | BER 3.0e-3 over 24 frames, worst frame 161 symbol errors, bit exact (4.9e-3, stretches 45 degrees off, before the frequency return) | below 3.8e-3 | `make test` (cases, cpe_window) |
 | switches into PS-QPSK and back at both x/y quarter-turn parities, 24 dB | no symbol error and no y slip at any of the four switches, bit exact | no error | `make test` (cases, joint_switch) |
 | acquisitions at N = 64 across +/-50 ppm from a random sampling phase, 9.3 dB, closed-loop model of fe, cdc and tr | no slip in 1,600 acquisitions (14 of 160 slipped before the stop at the window edge) | no slip | `make -f dv/model/model.mk test-model-pullin` (two seeds in CI), `pullin-study` |
+| the same in the RTL, seed 14, whose first acquisition draws -49.732 ppm | the Farrow phase stops at the window edge (20 reads there), no slip, bit exact. A model with the wrap instead of the stop inserts a slip at the same step | no slip | `make test` (cases, pullin) |
 | switch into PS-QPSK after a carrier step to 2 GHz | no bit error in the frame after the switch | within target | `make test` (cases, offset_switch) |
 | carrier offset drifting at 1e-6 Rs per symbol through the Rs/8 edge, N = 8 and N = 64, outside the operating range at twice its drift (Known issues) | every FREQ read within 660 and 971 units of the true offset (half the alias spacing is 8,192), BER 1.5e-5 at N = 64 | no alias | `make test` (top, offset_edge; readouts, offset_drift) |
 | configuration commit at N = 8 on every start lane | first symbol of the armed frame, latency 197.497 to 197.504 clocks | exact, latency unchanged | `make test` (control, commit) |
 | switches among all five formats at N = 8 on a D = 9 link, into and out of PPM on odd lanes, and the ten pairs that complete the 20 | each on the first symbol of its frame, latency 197.498 to 197.502 clocks, no bit error in the frame after. In the exact-lane run of seed 1 two switches (PM-QPSK to PPM and PPM to PS-QPSK) committed on lanes 2 and 4 where lanes 1 and 3 were aimed at, so that run failed. The testbench has since changed that run's aim, and no run with the new aim is in these results | exact | `make test` (qam16, cases) |
-| format switches at N = 64, all 20 ordered pairs, D = 8 and 32, four lane offsets together reaching 53 of the 64 lanes, and with a forced slip between every arm and commit | 20 of 20 exact in each of seeds 1 to 5, latency 145.000 clocks, and 144.994 to 145.006 with a slip between arm and commit, no bit error in the frame after (this version's run before cdc joined the chain, not run again with cdc) | all 20 exact | `make -f dv/dv.mk accept-switch` |
+| format switches at N = 64, all 20 ordered pairs, D = 8 and 32, four lane offsets together reaching 53 of the 64 lanes, and with a forced slip between every arm and commit | 20 of 20 exact in each of seeds 1 to 5, latency 177.500 clocks, and 177.492 to 177.508 with a slip between arm and commit, no bit error in the frame after. At N = 8 on a D = 9 link 20 of 20, latency 197.499 to 197.502 clocks | all 20 exact | `make -f dv/dv.mk accept-switch` |
 | a second arm whose command reaches ctl in the clock of the token's insertion, two switches (to PM-16-QAM and back) on a D = 16 link, 18 dB | ARM_REFUSED and COMMITTED without ARM_LATE in both switches, two commit marks, bit exact | refused, armed frame committed | `make test` (control, arm_insertion) |
 | exit from ACQ_UP while the token is on det's output or one or two clocks later, by a soft restart and by a loss of signal, three switches between PM-QPSK and PM-16-QAM on a D = 16 link, 18 dB | the flight ended with no token left and no COMMIT_DONE, link up again after 2,021 to 3,558 clocks (soft restart) and 2,021 to 4,836 clocks (loss of signal) in the new format, bit exact | COMMITTED without COMMIT_DONE, link back in the new format | `make test` (control, exit_in_dif) |
 | switches armed across slips (drop and insert, before, in and after the boundary beat, inside D) | every commit exact | exact | `make test` (control, slip_switch) |
@@ -193,11 +196,11 @@ figures come from the fixed seeds of that target.
 | figure | result | target | make target |
 |---|---|---|---|
 | timing at N = 64 with cdc in place (zero-dispersion table), random sampling phase, rate ramping across +/-50 ppm, 9.3 dB, 3 seeds | within 0.15 symbol from symbol 9,024 on (readouts come about 1,300 symbols apart), RMS error 0.0141, 0.0121 and 0.0154 symbol, no slip in 10^6 symbols. Not run at the reach | 16,384 symbols, 0.02 symbol, no slip | `make -f dv/dv.mk accept-timing` |
-| timing at N = 8, the same test: random sampling phase, no carrier offset or phase noise, rate starting at random within +/-50 ppm and ramping between -50 and +50 ppm at 2e-4 ppm per symbol, 10^6 symbols, 4 seeds at 11 and 9.3 dB. TR_PHASE and its index are read every 20 clocks against the channel's sampling times, and the RMS is taken about the mean over the second half of the readouts | RMS error 0.0314, 0.0298, 0.0315 and 0.0299 symbol at 11 dB and 0.0385, 0.0361, 0.0384 and 0.0360 at 9.3 dB, so every run fails the RMS check (Known issues). Within 0.15 symbol from symbol 1,368 on, except seed 1 at 9.3 dB, where a readout leaves that bound until symbol 85,208. No slip in 10^6 symbols, bit exact | 16,384 symbols, 0.02 symbol, no slip | `make -f dv/dv.mk accept-timing-n8` |
+| timing at N = 8, the same test: random sampling phase, no carrier offset or phase noise, rate starting at random within +/-50 ppm and ramping between -50 and +50 ppm at 2e-4 ppm per symbol, 10^6 symbols, 4 seeds at 11 and 9.3 dB. TR_PHASE and its index are read every 20 clocks against the channel's sampling times, and the RMS is taken about the mean over the second half of the readouts | RMS error 0.0314, 0.0298, 0.0315 and 0.0299 symbol at 11 dB and 0.0385, 0.0361, 0.0383 and 0.0360 at 9.3 dB, so every run fails the RMS check (Known issues). Within 0.15 symbol from symbol 1,368 on, except seed 1 at 9.3 dB, where a readout leaves that bound until symbol 85,208. No slip in 10^6 symbols, bit exact | 16,384 symbols, 0.02 symbol, no slip | `make -f dv/dv.mk accept-timing-n8` |
 | PM-2-PPM-QPSK held up for 10^6 symbols near the threshold (7.8 dB, D = 0, use-case impairments), N = 8, seeds 1 and 7 | no slip counted or marked in 125,012 clocks with the link up, TR_TRACK_LOST clear and STATUS in ACQ_UP in all 15,625 reads, distance 0 to +1 symbol (settled -0.037 and -0.001), BER 3.48e-3 and 3.61e-3 over 3,000,288 bits, bit exact | no slip and no track loss | `make test` (link, threshold_track) |
 | rate ramp of 0.05 ppm per symbol to 1,500 ppm at N = 64, ten times steeper than tr's loop follows, 18 dB | 26 drops marked, and on seed 1 every sent symbol accounted for by the marks (distance 0 to +2 symbols, settled distance +0.006 symbol from its start), TR_TRACK_LOST and its interrupt, state back to ACQ_TIMING only, link back 1,372 clocks after, no bit error, bit exact | every symbol counted, link back | `make test` (link, track_ramp) |
 | the same ramp scaled by (64/N)^2 at N = 16, 8 and 4 (0.8, 3.2 and 12.8 ppm per symbol), 18 dB | 6, 3 and 1 drops marked, distance -1 to +1, 0 to +3 and 0 to +2 symbols, settled distance -0.001, +1.015 and +0.030 symbols from its start, no bit error after, bit exact; TR_TRACK_LOST at every N. At N = 8 the settled distance moves by 1.015 symbols, so one symbol at the onset is lost without a mark (known failure) | every symbol counted, link back | `make test` (link, track_ramp) |
-| forcing at 4,500 ppm at N = 64, 18 dB | 1,658 drops and 42 inserts marked, distance -2 to +1 symbols (settled -0.004), lock and track lost, link back after the forcing with BER 3.6e-4, bit exact (this version's run before cdc joined the chain, not run again with cdc) | every symbol counted, link back | `make -f dv/dv.mk test-long` (track_force) |
+| forcing at 4,500 ppm at N = 64, 18 dB | 1,663 drops and 46 inserts marked, distance -1 to +2 symbols and 0 at the end, lock and track lost, link back after the forcing with BER 2.5e-6 over 800,000 bits, bit exact | every symbol counted, link back | `make -f dv/dv.mk test-long` (track_force) |
 | forcing at 4,500 ppm at N = 16, 8 and 4 (0.05 ppm per symbol), 18 dB | 215 drops and 4 inserts, 170 drops and 150 drops marked, distance -1 to +1, 0 to +2 and 0 to +2 symbols (settled +0.001, +0.006 and +0.014), lock and track lost, no bit error after, bit exact | every symbol counted, link back | `make test` (link, track_force) |
 | slip accounting of the chain model beyond tr's follow range, N = 64, 18 dB, 12 dB and 9.3 dB, and the track tests' ramps and forcing at N = 4, 8 and 16, 18 dB | every symbol counted at 18 dB at every N and on the N = 64 ramp at 12 dB; at N = 64 up to 3 symbols missed on the ramp at 9.3 dB and up to 3 and 14 at 4,500 ppm at 12 and 9.3 dB (release 1.0's run, before cdc joined the chain, not run on this version) | every symbol counted (missed below 18 dB) | `make -f dv/model/model.mk track-study` |
 | the +/-50 ppm use case at 9.3 dB, N = 64 (3 seeds), 16, 8 and 4 | no slip and no track loss in 10^6 symbols (release 1.0's run, before cdc joined the chain, not run on this version) | no slip | `make -f dv/model/model.mk track-study` |
@@ -205,7 +208,7 @@ figures come from the fixed seeds of that target.
 | first framer report made ambiguous by a drop on the frame's first symbol | no link-up on it, link up on the next report, the next frame marked on its exact symbol | exact | `make test` (link, report_ambiguous) |
 | the rows of ctl's candidate table with an ambiguous report or candidate, on drops of a link at about 2,440 ppm: anchor on the candidate one symbol before the report's implied start, anchor on the implied start, two ambiguous reports, an ambiguous candidate met exactly, and an ambiguous report on the x prediction | the next frame marked on the start the table gives and on neither neighbour (no move for two ambiguous reports), one mismatch per report and none for the report that agrees with the prediction one symbol earlier, equal to the model, bit exact | as specified | `make test` (link, report_rows) |
 | tap snapshot read over APB against the model, every equalizer rule (PM-16-QAM, PS-QPSK D = 16, PPM D = 9), N = 8 and 64 | every one of the 36 words equal in 14 to 128 snapshots a run. The PM-16-QAM run at N = 8 fails, a known failure: none of its 128 snapshots shows a radius-directed step (14 CMA, 113 decision-directed), because the RDE phase lasts one clock at N = 8, where the run wants all three rules. The N = 64 run shows all three (8, 3 and 17 snapshots) | equal | `make test` (readouts, tap_snapshot) |
-| capture of the equalizer and cpe outputs from a random lane with a random shift | 3 x 4,096 words equal to the model at N = 8, and two captures at N = 64 (`test-long`, this version's run before cdc joined the chain, not run again with cdc) | equal | `make test` (readouts, capture_eq), `make -f dv/dv.mk test-long` |
+| capture of the equalizer and cpe outputs from a random lane with a random shift | 3 x 4,096 words equal to the model at N = 8, and the eq and cpe captures at N = 64 (`test-long`) | equal | `make test` (readouts, capture_eq), `make -f dv/dv.mk test-long` |
 | interrupts: every cause set and cleared, and raised again in the clock of its clear where the bus can reach it | every cause set and cleared, ten of the 13 met by a clear in their event clock (the other three cannot be, see Known issues), irq_o equal to the register mirror in every one of 85,158 clocks, bit exact | equal | `make test` (readouts, interrupts) |
 | each of the ten causes that the link raises set, then raised again by an event in the first access clock of the W1C that clears it | the bit read back set and irq_o high after all ten meetings, irq_o equal to the register mirror in all 45,448 clocks, bit exact | bit stays set | `make test` (readouts, irq_again) |
 | EVM windows, across a soft restart and under hold | equal to the model's sums | equal | `make test` (readouts, evm) |
@@ -218,8 +221,8 @@ figures come from the fixed seeds of that target.
 | pal's pair phase on PM-2-PPM-QPSK slot pairs whose phase moves by one symbol without a mark, with slips 8 symbols apart, D = 8, N = 8, 4 and 64 | every beat equal to the model (1,658, 3,003 and 496 beats), 11, 18 and 4 pair phase corrections, no pair lost | bit exact, phase corrected | `make test` (unit, pal pair_phase) |
 | D4 decision: even parity and nearest point | proved at 3-bit components over all 256 points, parity and tie rule at 6 bits, bounded depth 3, which covers the two-stage pipeline | proved | `make formal` |
 | PS-QPSK decision against the rotated polarization rule | checked for every one of the 1,048,576 inputs at 5-bit components by exhaustive simulation, no error | no error | `make formal` |
-| line and branch coverage of the CI runs at N = 8 | 93.2% of lines (1,589 of 1,705) and 94.8% of branches (939 of 990), cdc included, no exclusion. cdc_contention is left out of the coverage runs (Known issues) | 90% | `make coverage` |
-| cover points of the test plan | 272 of 275 reached in 110 runs. Not reached, with their reason in the known-failures list: the three causes that the bus cannot meet with a clear in their event clock (ARM_REFUSED, ARM_LATE, LOAD_DONE) | every point | `make coverage` |
+| line and branch coverage of the CI runs at N = 8 | 93.3% of lines (1,607 of 1,723) and 95.0% of branches (956 of 1,006), cdc included, no exclusion. cdc_contention is left out of the coverage runs (Known issues) | 90% | `make coverage` |
+| cover points of the test plan | 272 of 275 reached in 116 coverage runs. Not reached, with their reason in the known-failures list: the three causes that the bus cannot meet with a clear in their event clock (ARM_REFUSED, ARM_LATE, LOAD_DONE) | every point | `make coverage` |
 | mutation table, 37 deliberate one-line test bugs, every one on a live line, 18 in control logic, six of them on cdc | 30 killed by their named tests, 5 equivalent (M39 on cdc proved on this version, M04, M08, M11 and M16 by earlier proofs on RTL that is the same or differs only in csr's reset value of the fine window), 2 waived | all caught | `make mutants`, and the proofs by `python3 dv/mutants/run_mutants.py run M39` (part of `make mutants-all`) |
 
 ### Synthesis and layout
@@ -232,14 +235,14 @@ checks of a path between units add up to the period. Most ports arrive at
 mon's answer at 0.6 T, and ctl's cfg_load_o and cfg_force_o at 0.16 T,
 which leaves 100 ps for the top's gate into fe and tr. The top's ports, and
 the unit ports wired straight to them, take 0.2 T in and out. `make
-synth-top` times the top's logic between the units. With these budgets,
-before the other changes of this version were merged, the full-size runs
-gave det +2.5, pal +2.5, mon +5.8, csr +3.5, cdc -7.3 and the top +346.4 ps
-on their final RTL, and ctl -0.1, dif +2.8, fe -233.4, eq -44.7 and cpe
-+1.4 ps on RTL that has changed since (fe's gain status out of `gain_q`
-and eq's `side_o` are the worst ports). foe and tr were not run again
-after their status ports were registered. The table below holds the
-figures of the earlier budgets and is not true of this version.
+synth-top` times the top's logic between the units. Every output port of
+fe, tr, eq, ctl, foe and cdc now leaves a flop of its own with no other
+load (copies of the internal registers, written from the same next value
+and checked against them by assertions), so every port keeps its value
+and clock. The budgets count the delays from an ideal clock at the unit's
+clock pin, though, so the clock tree of the driving unit is charged to its
+0.2 T, and in the large units even such a flop misses it (Known issues,
+port budgets and clock latency).
 
 `make synth` synthesizes each unit of the N = 64 design alone and the top
 with the units as black boxes, because one run of the whole design went past
@@ -258,102 +261,91 @@ are timed from register to register:
 | tr | the Farrow interpolator and the adder trees | most of tr's cells; the Gardner detector, the preset with its CORDIC, the weight table and the slide detector pass the loop's sum, the preset's valid, the Farrow phase and the Farrow output between their ports without a register |
 | eq | the butterfly lanes and the error lanes | 83% of eq's cells, every output from a register; the rotators, the lead pick, the history, the adaptation and the delay lines have combinational ports |
 | foe | the fourth powers, the beat sums, the CORDIC and the rotator's multipliers | outputs from registers; the phase ramp reaches the table rotator's coefficient register through its fold, table read and signs |
-| cdc | the transforms and the table products | built once for the four transforms and the two polarizations, every output from a register; the butterflies, twiddle layers, delay lines and coefficient tables are flattened, so the wires between stages are timed from register to register |
+| cdc | the transforms and the table products | built once for the four transforms and the two polarizations; the samples and bins between them, and the product's saturation flag, go straight into a register on the receiving side |
 | every other unit | every module | |
 
-| unit | cells at N = 64 | worst estimated setup slack at 400 MHz, N = 64 (ps) | N = 8 (ps) | make target |
-|---|---|---|---|---|
-| fe | 1,494,618 | +1.7 | +24.0 | `make synth-full-fe`, `make synth-unit-fe` |
-| cdc | 4,329,325 | -7.3 | not run | `make synth-full-cdc` |
-| tr | 1,100,373 | +0.1 | +13.0 | `make synth-full-tr`, `make synth-unit-tr` |
-| eq | 3,940,316 | +4.5 | +44.8 | `make synth-full-eq`, `make synth-unit-eq` |
-| pal | 65,463 | +9.9 | | `make synth-full-pal` |
-| foe | 761,773 | +1.0 | +4.5 | `make synth-full-foe`, `make synth-unit-foe` |
-| cpe | 4,351,250 | +1.4 | not run on this version | `make synth-full-cpe`, `make synth-unit-cpe` |
-| det | 251,318 | +3.0 | | `make synth-full-det` |
-| dif | 10,201 | +2.8 | | `make synth-full-dif` |
-| ctl | 9,211 | +1.7 | +50.0 | `make synth-full-ctl`, `make synth-unit-ctl` |
-| mon | 59,844 | +11.8 | | `make synth-full-mon` |
-| csr | 2,395 | +2.4 | | `make synth-full-csr` |
-| top, units as black boxes | 10,386 | +349.0 | | `make synth-top` |
+Every row below was run on this version's RTL and constraints.
 
-The N = 64 rows of fe, cdc, tr, foe, mon and csr come from runs on this
-version, with cdc between fe and tr. The N = 64 rows of eq, pal, cpe, det,
-dif, ctl and the top were not run again after cdc was put in the chain. Of
-those, ctl (cdc's latency in its input latency) and the top (cdc in place)
-have RTL that has changed since their runs. The N = 8 column was not run again either, so its
-figures are release 1.0's. fe, tr, foe and ctl have changed since then, as
-has eq by its deeper history and lane spans, and cpe has not been
-synthesized at N = 8 on this version.
+| unit | cells at N = 64 | worst estimated setup slack at 400 MHz, N = 64 (ps) | worst path | make target |
+|---|---|---|---|---|
+| fe | 1,496,491 | -49.2 | a skew tap register into its interpolator product (`tap_q` to `product_q`); the worst port is -29.1 on `x_o` from its own flop | `make synth-full-fe` |
+| cdc | 4,270,794 | +4.0 | the inverse transform's output into cdc's register of the kept samples | `make synth-full-cdc` |
+| tr | 1,128,509 | -12.5 | the Farrow's clear flag into the kept Farrow (`farrow_zero_q` to `u_farrow/zero_i`); the other ports have +8.2 or more | `make synth-full-tr` |
+| eq | 3,871,355 | -1.7 | a butterfly lane's output flop to `y_o` across the lane's kept border; eq's own logic +7.4, the error lanes +4.5 | `make synth-full-eq` |
+| pal | 65,483 | +2.5 | | `make synth-full-pal` |
+| foe | 752,147 | -15.8 | `ramp_pipe_q` to bits 0 and 1 of `ramp_y_o`, a flop with one inverter to the port; next `u_lo/word_q` at -7.3 | `make synth-full-foe` |
+| cpe | 4,351,968 | -3.5 | `locked_q` into the frequency tracker across its kept border (`u_track/locked_i`) | `make synth-full-cpe` |
+| det | 251,300 | +2.5 | | `make synth-full-det` |
+| dif | 10,161 | +2.8 | | `make synth-full-dif` |
+| ctl | 9,579 | +1.3 | the report unit's valid into the tracker across a kept border; every port +56 or more | `make synth-full-ctl` |
+| mon | 59,877 | +5.8 | | `make synth-full-mon` |
+| csr | 2,368 | +3.5 | | `make synth-full-csr` |
+| top, units as black boxes | 10,771 | +347.4 | | `make synth-top` |
+
+The estimate moves by up to about 30 ps from run to run on the same paths,
+so margins of a few picoseconds either way are not settled. cdc also ran
+at N = 8 and N = 32 by the same target (`make synth-full-cdc
+SYNTH_SIZE=8`, `SYNTH_SIZE=32`): 364,315 cells at +4.0 ps and 1,936,151
+cells at +1.6 ps. `make synth-units` (N = 8) was not run on this version.
 
 `make pnr` lays out the twelve units one at a time from one configuration
 (`syn/config.mk`, with the few settings of a single unit in
 `syn/units/<unit>.mk`) and one SDC (`syn/constraint.sdc`), then proves each
 routed netlist equal to its RTL. det, dif, pal, mon and ctl are laid out at
-N = 8 (csr has no N). eq, cpe, fe, tr, foe and cdc are laid out at N = 4, because
-at N = 8 each passes 40,000 cells by far (their layouts at N = 4 already
-place 60,000 to 613,000 cells). Timing is read at the slow (WC) and the fast
-(BC) corner on the routed design, and every input and output port has a
-minimum and a maximum delay. The run ends with `syn/pnr_summary.py`, which
-fails on a missing report or a line it cannot read, an unrouted net, a
-router DRC violation, negative slack at either corner or an equivalence
-verdict other than proved. Every row below has every net routed and no
-router DRC violation. csr and cpe were laid out on this version before cdc
-joined the chain, cpe before its rotate tables took their address registers
-and its lock delay became a register pipeline, which are the two ways its
-RTL now differs from its layout. The other nine rows are release 1.0's
-layouts. None was run again with cdc in the chain, and cdc has no layout.
-pal, det and dif have the same RTL as their layouts. fe, tr, foe, csr and
-mon changed with cdc (fe's beat-valid mark, tr's valid input and Smith
-predictor, foe's LO slew limit, csr's cdc registers and table port, and
-mon's saturation counter). eq's RTL differs from its layout by the deeper
-history and the lane spans, and ctl's by the latency constants it takes
-from the package, cdc's latency among them.
+N = 8 (csr has no N). eq, cpe, fe, tr, foe and cdc are laid out at N = 4,
+because at N = 8 each passes 40,000 cells by far. Timing is read at the
+slow (WC) and the fast (BC) corner on the routed design, and every input
+and output port has a minimum and a maximum delay. The run ends with
+`syn/pnr_summary.py`, which fails on a missing report or a line it cannot
+read, an unrouted net, a router DRC violation, negative slack at either
+corner or an equivalence verdict other than proved. Every row below is a
+layout of this version's RTL under these budgets, with every net routed,
+no router DRC violation and every routed netlist proved equal to its RTL.
+eq and cpe fail setup at WC on their output ports, and `make pnr` fails on
+them.
 
 | unit | N | placed cells | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) | equivalence | make target |
 |---|---|---|---|---|---|---|---|---|
 | det | 8 | 35,336 | +148.0 | +36.1 | +283.1 | +8.6 | proved | `make pnr-det` |
-| dif | 8 | 1,861 | +1,663.1 | +10.1 | +1,818.0 | +14.3 | proved | `make pnr-dif` |
+| dif | 8 | 1,938 | +194.6 | +6.6 | +323.6 | +9.0 | proved | `make pnr-dif` |
 | pal | 8 | 25,863 | +54.2 | +26.9 | +248.3 | +12.7 | proved | `make pnr-pal` |
 | mon | 8 | 22,962 | +128.4 | +52.6 | +278.5 | +26.5 | proved | `make pnr-mon` |
-| ctl | 8 | 10,853 | +314.8 | +28.6 | +1,229.4 | +22.6 | proved | `make pnr-ctl` |
-| csr | | 2,807 | +1,027.7 | +48.1 | +1,259.6 | +24.3 | proved | `make pnr-csr` |
-| foe | 4 | 59,653 | +336.8 | +39.5 | +1,396.3 | +9.4 | proved | `make pnr-foe` |
-| tr | 4 | 103,578 | +419.8 | +53.2 | +1,463.3 | +17.2 | proved | `make pnr-tr` |
-| eq | 4 | 612,756 | +304.2 | +14.8 | +1,222.0 | +4.1 | proved | `make pnr-eq` |
-| fe | 4 | 107,569 | +371.1 | +52.5 | +1,223.2 | +16.5 | proved | `make pnr-fe` |
-| cpe | 4 | 272,303 | +627.9 | +37.7 | +1,369.4 | +14.4 | proved | `make pnr-cpe` |
+| ctl | 8 | 11,312 | +93.8 | +18.3 | +213.8 | +7.0 | proved | `make pnr-ctl` |
+| csr | | 3,499 | +74.6 | +10.2 | +148.0 | +1.7 | proved | `make pnr-csr` |
+| foe | 4 | 59,849 | +128.5 | +35.3 | +267.7 | +7.8 | proved | `make pnr-foe` |
+| tr | 4 | 106,446 | +80.0 | +45.8 | +244.7 | +14.5 | proved | `make pnr-tr` |
+| fe | 4 | 108,909 | +70.1 | +52.8 | +237.1 | +16.0 | proved | `make pnr-fe` |
+| cdc | 4 | 146,280 | +37.6 | +36.4 | +219.1 | +9.5 | proved | `make pnr-cdc` |
+| eq | 4 | 613,998 | -155.8 | +37.7 | +103.3 | +0.8 | proved | `make pnr-eq` (fails) |
+| cpe | 4 | 273,419 | -83.4 | +32.6 | +159.8 | +7.4 | proved | `make pnr-cpe` (fails) |
 
-The det, pal and mon rows are layouts of this version's RTL with the port
-budgets above. The other rows were laid out under the earlier budgets, and
-none of them was laid out again with these budgets. `make gls` and `make
-gls-xstart` were not run on this version.
+Placed cells count the taps but not the fill. In eq the worst path is a
+butterfly lane's output flop to `y_o`, whose clock arrives 435 ps after the
+edge, and in cpe every one of its 327 outputs misses by 56 to 83 ps behind
+a clock tree of 385 ps, while no path between registers misses in either.
+The layout at N = 4 has shorter paths than N = 64 (narrower prefix trees
+and sums), so it does not settle the N = 64 estimate above. cpe repairs
+hold with a margin of 20 ps (`syn/units/cpe.mk`), because without it a flop
+that feeds a look-ahead RAM macro directly missed hold at the fast corner
+by 4.8 ps (the macro needs 50 ps of hold there).
 
-Placed cells count the taps but not the fill. The layout at N = 4 has
-shorter paths than N = 64 (narrower prefix trees and sums), so it does not
-settle the N = 64 estimate above. cpe repairs hold with a margin of 20 ps
-(`syn/units/cpe.mk`), because without it a flop that feeds a look-ahead RAM
-macro directly missed hold at the fast corner by 4.8 ps (the macro needs
-50 ps of hold there).
-
-`make gls` synthesizes the whole design at N = 8 in one run (1,674,538
-cells) and runs the top-level PM-QPSK traffic test on the netlist with the
-PDK's cell models, cut short to 7,463 clocks but past link-up, with every
-output beat checked against the model. `make gls-xstart` starts the same
-netlist with every flop unknown and checks the control outputs from reset
-on. Both ran on this version before cdc joined the chain and were not run
-again with cdc. The netlist stays in `build/`.
+`make gls` synthesizes the whole design at N = 8 in one run and runs the
+top-level PM-QPSK traffic test on the netlist with the PDK's cell models,
+cut short but past link-up, with every output beat checked against the
+model. `make gls-xstart` starts the same netlist with every flop unknown
+and checks the control outputs from reset on. The netlist stays in
+`build/`.
 
 | figure | result | target | make target |
 |---|---|---|---|
-| gate-level netlist of the whole design at N = 8, PM-QPSK traffic with every use-case impairment | link up after 3,725 cycles as in RTL simulation, BER 4.5e-4 over 80,000 bits, each of 7,262 output beats equal to the bit-exact model (this version's run before cdc joined the chain, not run again with cdc) | bit exact | `make gls` |
-| the same netlist started with every flop unknown, reset, then an ID read in the first cycle after reset | every control output (TVALID, TUSER, PREADY, PSLVERR, the interrupt, the synthesizer and LO words) known from the first clock after reset for 400 clocks, ID read right (this version's run before cdc joined the chain, not run again with cdc) | known | `make gls-xstart` |
+| gate-level netlist of the whole design at N = 8 (2,014,078 cells), PM-QPSK traffic with every use-case impairment | link up after 5,516 cycles, BER 4.5e-4 over 80,000 bits, 9,053 valid output beats in 9,277 cycles with all 50 checks against the bit-exact model passed | bit exact | `make gls` |
+| the same netlist started with every flop unknown, reset, then an ID read in the first cycle after reset | every control output (TVALID, TUSER, PREADY, PSLVERR, the interrupt, the synthesizer and LO words) known from the first clock after reset for 400 clocks, ID read right, 4 of 4 checks | known | `make gls-xstart` |
 
 
 ## Known issues
 
 The chain has every feature of the specification. The list below holds
-the thin timing margins, the limits of the design, the runs that fail and
+the layout and timing misses of the port budgets, the limits of the design, the runs that fail and
 the checks that were not run. None of them hands wrong or lost data to the
 FEC without a flag, or stalls the link, while the input stays inside the
 operating range of the specification: a symbol-rate offset of at most
@@ -383,57 +375,38 @@ says why.
   3.5e-5 at N = 64 in the model's `predictor_frozen_word`, a known failure
   against its own bound of 5% of the uncompensated figure). This is a small
   phase error that the loop takes up like noise, not a lost symbol.
-- cdc misses 400 MHz at N = 64 by 7.3 ps in the synthesis estimate
-  (`make synth-full-cdc`, 4,329,325 cells). The worst path is a table
-  product's saturation register out to the product's border (`saturated_q`
-  to `saturated_o` in `tdr_cdc_product`), and the next misses by 6.0 ps on
-  the wire from a table product's output to the inverse transform's input
-  (`u_product/data_o` to `u_inverse/data_i`). Both run from a register to a
-  kept border with no logic between, so the miss comes from the share of
-  the period that the estimate gives each kept border rather than from
-  logic depth. cdc has not been laid out (`make pnr-cdc`),
-  which is where these paths would be settled. Its full-size run peaks at
-  11.8 GB.
 
-### Timing margin
+### Port budgets and clock latency
 
-- Under the port budgets that add up to the period, fe misses at N = 64 by
-  233 ps on its gain status, driven from the gain registers that also feed
-  every sample multiply, eq by 44.7 ps on its registered `side_o`, and ctl
-  by 0.1 ps, all in the synthesis estimate of runs made before this
-  version's other changes were merged (`make synth-full-fe`,
-  `synth-full-eq`, `synth-full-ctl`). tr's slip and phase status ports are
-  logic after a register and miss by 53 ps at N = 4. Nine units have not
-  been laid out under these budgets (`make pnr`), so none of these is
-  settled. csr samples PSEL, PENABLE and PREADY into flops without a reset,
-  so that an access waiting at the release of reset is still seen.
-
-- Timing at 400 MHz at N = 64 rests on the synthesis estimate, which moves
-  by several picoseconds from run to run. Every unit synthesized on this
-  version under the earlier port budgets met it at N = 64 except cdc, which misses it by 7.3 ps (see the
-  limits of the dispersion equalizer above). cpe meets it by only 1.4 ps
-  (`make synth-full-cpe`), and eq, tr, foe, fe and csr by 4.5, 0.1, 1.0,
-  1.7 and 2.4 ps, all within that spread, so these margins are not
-  settled. Every module of cpe takes its inputs into registers and drives
-  its outputs from registers, and the rotate tables that cpe reads register
-  their own addresses, so the fold in front of a table ends on a flop just
-  behind the table's border. That removed the last miss of 8.2 ps, in the
-  fine stage's back rotation, where the estimate had left the fold only
-  about 123 ps before the border of a combinational table. cpe's worst path
-  is now the wire from the first look-ahead delay to the second
-  (`u_early_delay/data_o` into `u_data_delay/data_i`), which crosses two
-  kept borders. eq's butterfly lanes read the last beat from a span
-  register per group of four lanes, which took the path into a lane's
-  regressor input from a miss of 0.4 ps on `last_y_q` to +22.1 ps, and
-  eq's margin is left on a history row into an error lane's row register
-  (`row_i` to `row_in_q`, `make synth-full-eq`). tr's margin is on a Farrow
-  weight register into its products. foe's is on a coefficient register of
-  the table rotator into its multipliers' border (`u_rotate/u_core/coef_q`
-  to `u_mult/sin_i`), fe's on a coefficient register into its projection
-  register and csr's on the coefficient word of its cdc registers (`coef_i`
-  to `coef_word_o` in `tdr_csr_cdc`).
-- cpe's full-size run peaks at 10.3 GB with every module kept, more than the
-  8 GB budget of a unit run. This limits the flow, not the design.
+- The port budgets of `syn/constraint.sdc` count every port delay from an
+  ideal clock edge at the unit's clock pin. The driving unit's clock tree
+  is then charged to its 0.2 T output share, while the receiving unit's
+  tree, which delays its capture by about as much on a balanced chip
+  tree, is credited to no one. In the large units the tree takes most of
+  the 0.2 T, so an output that leaves a flop of its own through one
+  inverter still misses. In layout eq misses setup at WC by 155.8 ps
+  (clock at the flop 435 ps after the edge) and cpe by 83.4 ps on all 327
+  of its outputs (tree of 385 ps), with no path between registers missing
+  (`make pnr-eq`, `make pnr-cpe`, both at N = 4), so `make pnr` fails on
+  these two units. At N = 64 the synthesis estimate puts the tree at 240 to
+  285 ps, and fe (-49.2 ps, its ports -29.1), foe (-15.8 ps), tr (-12.5 ps),
+  cpe (-3.5 ps) and eq (-1.7 ps) miss on register-to-port paths or on the
+  border shares that follow from them (`make synth-full-<unit>`). These
+  checks are pessimistic by about the receiving unit's tree. The mend is in
+  the constraints: port delays taken from a clock with the tree's latency
+  on both sides of each boundary, after which every unit must be
+  synthesized and laid out again. It was not made in this version.
+- The estimate moves by up to about 30 ps from run to run on the same
+  paths, so ctl (+1.3 ps), pal, det, dif (+2.5 to +2.8 ps), csr (+3.5 ps)
+  and cdc (+4.0 ps) meet it with margins that are not settled.
+- cpe's and cdc's full-size runs peak at about 10 and 11.5 GB, and the
+  whole design at N = 8 (`make gls`) at 12.4 GB, more than the 8 GB budget
+  of a unit run. This limits the flow, not the design.
+- csr samples PSEL, PENABLE and PREADY into flops without a reset, so that
+  an access waiting at the release of reset is still seen in the first
+  clock after it, as the interface specification requires. The flops are
+  written on every clock, also during reset, and `make gls-xstart` shows
+  every control output known from the first clock after reset.
 
 ### Limits of the design
 
@@ -521,10 +494,14 @@ says why.
 ### Runs that fail, and test limits
 
 - `pullin` at N = 64, seed 6 (known failure), no longer exercises the stop
-  at the window edge: since fe trains its loops on valid beats only, its
-  second acquisition takes another trajectory and its Farrow phase stays
-  inside the window, so the run's own precondition fails. It has no slip
-  and is bit exact. The model's pull-in study covers the edge.
+  at the window edge. The testbench's random stream has changed since the
+  seed was chosen, so its second acquisition now draws -19.239 ppm instead
+  of the -46.875 ppm that once slipped, and its Farrow phase stays inside
+  the window. The run's own precondition fails, and it has no slip and is
+  bit exact. Seed 14 (`make test`, cases) reaches the edge in its first
+  acquisition at -49.732 ppm, stops there and does not slip. A later change
+  of the testbench's draws can move that seed off the edge too, which its
+  precondition check then reports.
 - ctl's acquisition escape acts after 16 search timeouts (24,000 clocks at
   a timeout of 1,500), and a good PM-16-QAM acquisition near 45 degrees took
   up to about 19,300 clocks, so a slower one escapes once and comes up from
@@ -577,11 +554,12 @@ says why.
   each is equivalent by the argument written in `dv/mutants/mutants.tsv`,
   but their proofs did not finish within 40 minutes.
 - The acceptance runs (`accept-ber`, `accept-phase`, `accept-timing`,
-  `accept-switch`) and `test-long` run outside CI, on one seed per format
-  or link. `accept-timing` and `accept-timing-n8` ran on this version with
-  cdc in the chain.
-  `accept-ber`, `accept-phase`, `accept-switch` and `test-long` last ran on
-  the version before cdc joined the chain and were not run again.
+  `accept-timing-n8`, `accept-switch`) and `test-long` run outside CI, on
+  one seed per format or link. All of them ran on this version's RTL
+  before its port registers were added (fe, tr, foe, eq, ctl and cdc, see
+  Synthesis and layout), which keep every port's value and clock, and were
+  not run again after them. Of those runs only `accept-timing` ran again,
+  on tr's port registers, and passed.
   The RTL run of `accept-ber` draws its own channel, so it shows bit
   exactness at the crossing, and the crossing itself comes from the
   fixed-point sweep.
