@@ -345,8 +345,8 @@ and checks the control outputs from reset on. The netlist stays in
 ## Known issues
 
 The chain has every feature of the specification. The list below holds
-the layout and timing misses of the port budgets, the limits of the design, the runs that fail and
-the checks that were not run. None of them hands wrong or lost data to the
+the layout and timing misses of the port budgets, the limits of the
+design, the runs that fail and the checks that were not run. None of them hands wrong or lost data to the
 FEC without a flag, or stalls the link, while the input stays inside the
 operating range of the specification: a symbol-rate offset of at most
 50 ppm that moves like the use case's Doppler ramp (about 1e-4 ppm per
