@@ -8,18 +8,33 @@ create_clock -name clk -period $clock_period $clock_port
 set_clock_uncertainty -setup 50 [get_clocks clk]
 set_clock_uncertainty -hold 10 [get_clocks clk]
 
+create_clock -name clk_port -period $clock_period
+set_clock_uncertainty -setup 50 [get_clocks clk_port]
+set_clock_uncertainty -hold 10 [get_clocks clk_port]
+
 # Port budgets
 #
 # Synthesis and layout take one unit at a time, so a path from one unit to the
 # next is checked in two pieces, and the two budgets of each boundary must add
 # up to the period. We give every unit port an arrival time, a share of the
-# period after the edge. The receiving unit takes it as its input delay, and
-# the driving unit as an output delay of the rest of the period, so its output
-# must arrive by then. Most ports arrive at 0.2 T, which in practice means an
-# output straight from a register. The earliest change is 100 ps after the
-# edge (the launching flop's clock tree latency and clock-to-output delay at
-# the fast corner), so inputs take a minimum delay of 100 ps and outputs one of
-# -100 ps.
+# period after the clock edge at the unit's registers. The receiving unit takes
+# it as its input delay, and the driving unit as an output delay of the rest of
+# the period, so its output must arrive by then. Most ports arrive at 0.2 T,
+# which in practice means an output straight from a register.
+#
+# Unit ports are timed on the virtual clock clk_port, not on clk. Synthesis
+# counts port delays on a virtual clock from the edge at the registers, and
+# layout gives clk_port the arrival of the unit's own clock tree as its source
+# latency once the tree is built. Each unit then meets its share measured from
+# its own registers' clock, so the two checks of a boundary add up to the
+# period on a chip tree that delivers the clock to every unit's registers at
+# the same time. On clk, the driving unit's tree would count against its
+# output share and the receiving unit's tree would be credited to it instead.
+#
+# Hold is measured from the same clock. An output changes no earlier than a
+# flop's clock-to-output delay at the fast corner after its registers' clock
+# (about 20 ps), so inputs take a minimum delay of 20 ps and outputs one of
+# -20 ps.
 #
 # A few ports cannot come from a register without changing what they carry,
 # and arrive later:
@@ -31,12 +46,13 @@ set_clock_uncertainty -hold 10 [get_clocks clk]
 #   ORs them into cfg_load_i of fe and tr, which gives the gate 100 ps.
 #
 # The ports of tdr_top face the chip's neighbours (ADC lanes, framer reports,
-# APB master, FEC stream, synthesizer, LO and interrupt). Their inputs arrive
-# by 0.2 T and hold for 100 ps, and their outputs must arrive by 0.8 T and
-# hold for 0 ps. A unit port wired straight to a top port keeps that budget in
-# the unit's own run, so the top and the unit check it alike.
+# APB master, FEC stream, synthesizer, LO and interrupt) and are timed on clk
+# from its source, tree included. Their inputs arrive by 0.2 T and hold for
+# 100 ps, and their outputs must arrive by 0.8 T and hold for 0 ps. A unit
+# port wired straight to a top port keeps that budget in the unit's own run,
+# so the top and the unit check it alike.
 set unit_share 0.2
-set unit_min 100
+set unit_min 20
 
 set chip_input_max [expr {0.2 * $clock_period}]
 set chip_input_min 100
@@ -124,12 +140,12 @@ if {[llength $chip_outputs] > 0} {
   set_output_delay -min $chip_output_min -clock clk $chip_outputs
 }
 dict for {share ports} $unit_inputs {
-  set_input_delay -max [expr {$share * $clock_period}] -clock clk $ports
-  set_input_delay -min $unit_min -clock clk $ports
+  set_input_delay -max [expr {$share * $clock_period}] -clock clk_port $ports
+  set_input_delay -min $unit_min -clock clk_port $ports
 }
 dict for {share ports} $unit_outputs {
-  set_output_delay -max [expr {(1.0 - $share) * $clock_period}] -clock clk $ports
-  set_output_delay -min [expr {-$unit_min}] -clock clk $ports
+  set_output_delay -max [expr {(1.0 - $share) * $clock_period}] -clock clk_port $ports
+  set_output_delay -min [expr {-$unit_min}] -clock clk_port $ports
 }
 
 # csr's build parameters are tied to constants in the top, so no path starts
@@ -180,8 +196,8 @@ if {$design eq "tdr_top"} {
       set pins [box_pins $instance $port]
       if {[llength $pins] > 0} {
         set share [port_share $port_shares $unit $port $unit_share]
-        set_input_delay -max [expr {$share * $clock_period}] -clock clk $pins
-        set_input_delay -min $unit_min -clock clk $pins
+        set_input_delay -max [expr {$share * $clock_period}] -clock clk_port $pins
+        set_input_delay -min $unit_min -clock clk_port $pins
       }
     }
   }
@@ -190,8 +206,8 @@ if {$design eq "tdr_top"} {
       set pins [box_pins $instance $port]
       if {[llength $pins] > 0} {
         set share [port_share $port_shares $unit $port $unit_share]
-        set_output_delay -max [expr {(1.0 - $share) * $clock_period}] -clock clk $pins
-        set_output_delay -min [expr {-$unit_min}] -clock clk $pins
+        set_output_delay -max [expr {(1.0 - $share) * $clock_period}] -clock clk_port $pins
+        set_output_delay -min [expr {-$unit_min}] -clock clk_port $pins
       }
     }
   }
