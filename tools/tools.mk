@@ -47,8 +47,6 @@ endef
 
 # Layout of one unit by the stock flow on the router. Without the router the
 # flow would fall back to its own executable, so a missing one stops here.
-# The router gives the virtual clock of the unit ports the latency of the
-# unit's clock tree at every step from then on.
 # $(1) unit, $(2) work folder, $(3) netlist, $(4) flow target
 define run_layout
 	test -x "$(LAYPNR)" || { echo "laypnr is not on PATH" >&2; exit 1; }
@@ -56,7 +54,6 @@ define run_layout
 	  DESIGN_CONFIG=$(TDR_ROOT)/syn/config.mk WORK_HOME=$(2) \
 	  TDR_ROOT=$(TDR_ROOT) TDR_UNIT=$(1) \
 	  SYNTH_NETLIST_FILES=$(3) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(THREADS) \
-	  PRE_FLOORPLAN_TCL=$(TDR_ROOT)/tools/align_clocks.tcl \
 	  $(4) > $(2)/flow.log 2>&1 || { tail -n 40 $(2)/flow.log; exit 1; }
 endef
 
