@@ -27,9 +27,10 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 
-# Resets are timed once placement has buffered them. The clock tree step
-# writes the constraints that the later steps read, so they keep the delays.
-export PRE_CTS_TCL = $(TDR_ROOT)/syn/time_resets.tcl
+# The unit ports take the clock tree budget, and resets are timed once
+# placement has buffered them. The clock tree step writes the constraints that
+# the later steps read, so they keep both.
+export PRE_CTS_TCL = $(TDR_ROOT)/syn/clock_tree.tcl
 
 # Nets left without wires, the slack of each corner and the port delays are
 # written for the summary

@@ -8,6 +8,7 @@ create_clock -name clk -period $clock_period $clock_port
 set_clock_uncertainty -setup 50 [get_clocks clk]
 set_clock_uncertainty -hold 10 [get_clocks clk]
 
+# Unit ports
 create_clock -name clk_port -period $clock_period
 set_clock_uncertainty -setup 50 [get_clocks clk_port]
 set_clock_uncertainty -hold 10 [get_clocks clk_port]
@@ -16,43 +17,44 @@ set_clock_uncertainty -hold 10 [get_clocks clk_port]
 #
 # Synthesis and layout take one unit at a time, so a path from one unit to the
 # next is checked in two pieces, and the two budgets of each boundary must add
-# up to the period. We give every unit port an arrival time, a share of the
-# period after the clock edge at the unit's registers. The receiving unit takes
-# it as its input delay, and the driving unit as an output delay of the rest of
-# the period, so its output must arrive by then. Most ports arrive at 0.2 T,
-# which in practice means an output straight from a register.
+# up to the period. We give every unit port an arrival time. The receiving unit
+# takes it as its input delay, and the driving unit as an output delay of the
+# rest of the period, so its output must arrive by then.
 #
-# Unit ports are timed on the virtual clock clk_port, not on clk. Synthesis
-# counts port delays on a virtual clock from the edge at the registers, and
-# layout gives clk_port the arrival of the unit's own clock tree as its source
-# latency once the tree is built. Each unit then meets its share measured from
-# its own registers' clock, so the two checks of a boundary add up to the
-# period on a chip tree that delivers the clock to every unit's registers at
-# the same time. On clk, the driving unit's tree would count against its
-# output share and the receiving unit's tree would be credited to it instead.
+# Unit ports are timed on the virtual clock clk_port. Synthesis counts port
+# delays on a virtual clock from the edge at the registers, so the arrival is
+# a share of the period after the registers' clock. Most ports arrive at
+# 0.2 T, which in practice means an output straight from a register. Once the
+# clock tree is built, layout times the ports from the edge at the unit's
+# clock pin instead, and the tree has to fit a budget. clk_port then gets a
+# setup latency equal to that budget (syn/clock_tree.tcl), the same in every
+# unit, so a port arrives by the budget plus its share after the edge on both
+# sides of a boundary. A unit with a deeper tree spends its own output share,
+# and a shallower receiver gets less of the period. Synthesis sees the same
+# boundary wherever a unit's tree takes exactly the budget.
 #
-# Hold is measured from the same clock. An output changes no earlier than a
-# flop's clock-to-output delay at the fast corner after its registers' clock
-# (about 20 ps), so inputs take a minimum delay of 20 ps and outputs one of
-# -20 ps.
+# Hold is checked from the edge at the clock pin. The earliest change is
+# 100 ps after it (the launching flop's clock tree latency and clock-to-output
+# delay at the fast corner), so inputs take a minimum delay of 100 ps and
+# outputs one of -100 ps.
 #
 # A few ports cannot come from a register without changing what they carry,
-# and arrive later:
+# and take other shares:
 #   csr's requests to mon and cdc (0.3 T) pass the APB address and data on
 #   from the pins, and the table write merges cdc's entry with the write data.
-#   mon's answer to csr (0.6 T) comes from the capture RAM's read port through
+#   mon's answer to csr (0.5 T) comes from the capture RAM's read port through
 #   the lane select, and csr only passes it to PRDATA.
 #   ctl's cfg_load_o and cfg_force_o arrive early (0.16 T), because the top
-#   ORs them into cfg_load_i of fe and tr, which gives the gate 100 ps.
+#   ORs them into cfg_load_i of fe and tr, which leaves the gate 50 ps after
+#   the clock uncertainty.
 #
 # The ports of tdr_top face the chip's neighbours (ADC lanes, framer reports,
 # APB master, FEC stream, synthesizer, LO and interrupt) and are timed on clk
 # from its source, tree included. Their inputs arrive by 0.2 T and hold for
 # 100 ps, and their outputs must arrive by 0.8 T and hold for 0 ps. A unit
-# port wired straight to a top port keeps that budget in the unit's own run,
-# so the top and the unit check it alike.
+# port wired straight to a top port keeps that budget in the unit's own run.
 set unit_share 0.2
-set unit_min 20
+set unit_min 100
 
 set chip_input_max [expr {0.2 * $clock_period}]
 set chip_input_min 100
@@ -61,8 +63,8 @@ set chip_output_min 0
 
 # Arrival shares that differ from the default, by unit and port
 set port_shares [dict create \
-  tdr_csr {mon_req_o 0.3 cdc_req_o 0.3 mon_rsp_i 0.6} \
-  tdr_mon {req_i 0.3 rsp_o 0.6} \
+  tdr_csr {mon_req_o 0.3 cdc_req_o 0.3 mon_rsp_i 0.5} \
+  tdr_mon {req_i 0.3 rsp_o 0.5} \
   tdr_cdc {req_i 0.3} \
   tdr_ctl {cfg_load_o 0.16 cfg_force_o 0.16}]
 
@@ -221,4 +223,4 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
 
 # The reset reaches every flop and stays untimed until placement has buffered
-# it. The layout flow adds its delays before the clock tree (time_resets.tcl).
+# it. The layout flow adds its delays before the clock tree (clock_tree.tcl).
