@@ -26,12 +26,14 @@ set_clock_uncertainty -hold 10 [get_clocks clk_port]
 # a share of the period after the registers' clock. Most ports arrive at
 # 0.2 T, which in practice means an output straight from a register. Once the
 # clock tree is built, layout times the ports from the edge at the unit's
-# clock pin instead, and the tree has to fit a budget. clk_port then gets a
-# setup latency equal to that budget (syn/clock_tree.tcl), the same in every
-# unit, so a port arrives by the budget plus its share after the edge on both
-# sides of a boundary. A unit with a deeper tree spends its own output share,
-# and a shallower receiver gets less of the period. Synthesis sees the same
-# boundary wherever a unit's tree takes exactly the budget.
+# clock pin instead, and the tree has to fit a budget, the same in every unit
+# (syn/clock_tree.tcl). The maximum delays then count from the budget, so a
+# port arrives by the budget plus its share after the edge on both sides of a
+# boundary. A unit with a deeper tree spends its own output share, and a
+# shallower receiver gets less of the period. Synthesis sees the same boundary
+# wherever a unit's tree takes exactly the budget. The budget is not a latency
+# of clk_port, because the timer would then also delay the clock that captures
+# an output's hold check.
 #
 # Hold is checked from the edge at the clock pin. The earliest change is
 # 100 ps after it (the launching flop's clock tree latency and clock-to-output
@@ -55,6 +57,13 @@ set_clock_uncertainty -hold 10 [get_clocks clk_port]
 # port wired straight to a top port keeps that budget in the unit's own run.
 set unit_share 0.2
 set unit_min 100
+
+# Clock tree budget of every unit, zero before the tree is built
+# (clock_tree.tcl sets it and reads this file again)
+set tree_budget 0
+if {[info exists ::tdr_tree_budget]} {
+  set tree_budget $::tdr_tree_budget
+}
 
 set chip_input_max [expr {0.2 * $clock_period}]
 set chip_input_min 100
@@ -142,11 +151,11 @@ if {[llength $chip_outputs] > 0} {
   set_output_delay -min $chip_output_min -clock clk $chip_outputs
 }
 dict for {share ports} $unit_inputs {
-  set_input_delay -max [expr {$share * $clock_period}] -clock clk_port $ports
+  set_input_delay -max [expr {$share * $clock_period + $tree_budget}] -clock clk_port $ports
   set_input_delay -min $unit_min -clock clk_port $ports
 }
 dict for {share ports} $unit_outputs {
-  set_output_delay -max [expr {(1.0 - $share) * $clock_period}] -clock clk_port $ports
+  set_output_delay -max [expr {(1.0 - $share) * $clock_period - $tree_budget}] -clock clk_port $ports
   set_output_delay -min [expr {-$unit_min}] -clock clk_port $ports
 }
 
