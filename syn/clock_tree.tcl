@@ -5,7 +5,7 @@
 # maximum delays from the edge at the clock pin, so the constraints are read
 # again with the budget.
 set ::tdr_tree_budget 400
-read_sdc $::env(SDC_FILE)
+read_sdc [file join [file dirname [info script]] constraint.sdc]
 
 # The reset comes from the synchronizer register of the top, so it arrives
 # like any unit input. It stays untimed until placement has buffered it.
