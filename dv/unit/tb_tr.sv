@@ -10,7 +10,7 @@ module tb
 
   localparam int N = SYM_PER_CLK;
   localparam int SAMPLES = 2 * SYM_PER_CLK;
-  localparam int STAT_FIELDS = 6;
+  localparam int STAT_FIELDS = 7;
   localparam int CFG_FIELDS = 4;
   localparam time PERIOD = 10ns;
 
@@ -156,6 +156,7 @@ module tb
     stat_value[3] = int'(stat.timing_error);
     stat_value[4] = int'(stat.synth_word);
     stat_value[5] = int'(stat.track_lost);
+    stat_value[6] = int'(stat.phase);
     unit_tr_check(int'(valid), out_x_re, out_x_im, out_y_re, out_y_im, out_erase, int'(slip.valid),
                   int'(slip.drop), int'(slip.lane), int'(synth_word), stat_value);
   endtask

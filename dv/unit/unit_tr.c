@@ -8,6 +8,7 @@
 #define REPORT_LIMIT 10
 #define WORD_NOMINAL (1u << 23)
 #define WORD_HISTORY 128
+#define STAT_FIELDS 7
 
 typedef struct {
   const char *name;
@@ -288,11 +289,12 @@ void unit_tr_check(int valid, const int *x_re, const int *x_im, const int *y_re,
       bad = 1;
     }
   }
-  long stat_want[6] = {e->locked,       e->slip_drop, e->slip_insert, e->timing_error, (long)e->synth_word,
-                       e->track_lost};
-  static const char *stat_names[6] = {"stat.locked",       "stat.slip_drop",  "stat.slip_insert",
-                                      "stat.timing_error", "stat.synth_word", "stat.track_lost"};
-  for (int i = 0; i < 6; i++) {
+  long stat_want[STAT_FIELDS] = {e->locked,          e->slip_drop,  e->slip_insert, e->timing_error,
+                                 (long)e->synth_word, e->track_lost, (long)e->phase};
+  static const char *stat_names[STAT_FIELDS] = {
+      "stat.locked",     "stat.slip_drop",  "stat.slip_insert", "stat.timing_error",
+      "stat.synth_word", "stat.track_lost", "stat.phase"};
+  for (int i = 0; i < STAT_FIELDS; i++) {
     if (stat[i] != stat_want[i]) {
       tr_report(stat_names[i], 0, stat_want[i], stat[i]);
       bad = 1;
