@@ -983,4 +983,11 @@ module tdr_tr
   `TDR_ASSERT_KNOWN(word_known, synth_word_o, clk_i, rst_ni)
   `TDR_ASSERT_KNOWN(output_known, {x_o, y_o, erase_o, slip_o, valid_o}, clk_i, rst_ni)
 
+  // Early slip marks
+  `TDR_ASSERT(slip_valid_either, slip_valid_q == (slip_insert_q || slip_drop_q), clk_i, rst_ni)
+  `TDR_ASSERT(slip_insert_from_next, !$past(clear_i) |-> slip_insert_q == $past(slip_insert_d),
+              clk_i, rst_ni)
+  `TDR_ASSERT(slip_drop_from_next, !$past(clear_i) |-> slip_drop_q == $past(slip_drop_d), clk_i,
+              rst_ni)
+
 endmodule

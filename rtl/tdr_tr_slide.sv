@@ -388,4 +388,9 @@ module tdr_tr_slide
   `TDR_ASSERT(on_time_after_settling, $rose(on_time_q) |-> $past(settled), clk_i, rst_ni)
   `TDR_ASSERT_KNOWN(slide_known, {slide_o, drop_o}, clk_i, rst_ni)
 
+  // tr forms its slip marks a clock ahead from the next values. A clear zeroes
+  // the flags whatever the next values were, so that cycle is left out.
+  `TDR_ASSERT(slide_from_next, !$past(clear_i) |-> slide_o == $past(slide_next_o), clk_i, rst_ni)
+  `TDR_ASSERT(drop_from_next, !$past(clear_i) |-> drop_o == $past(drop_next_o), clk_i, rst_ni)
+
 endmodule
