@@ -21,6 +21,8 @@ module tdr_cdc_fft
     output logic                                saturated_o
 );
 
+  `include "tdr_assert.svh"
+
   localparam int W = CDC_DATA_W;
   localparam int LAYERS = (POINTS_LOG2 - 1) / 2;
   localparam int PAIR_STAGES = 4;
@@ -146,5 +148,38 @@ module tdr_cdc_fft
   end
 
   assign saturated_o = saturated_q;
+
+  // Assertions
+`ifndef SYNTHESIS
+  // A block within 2048 per component, as every block of the forward
+  // transform is, can never saturate a twiddle layer. The marks are reset,
+  // so that blocks taken before reset or from unknown data are not checked.
+  localparam logic signed [W-1:0] IN_LIMIT = W'(2048);
+
+  function automatic logic in_limit(logic [POINTS-1:0][2*W-1:0] data);
+    for (int p = 0; p < POINTS; p++) begin
+      for (int part = 0; part < 2; part++) begin
+        logic signed [W-1:0] value;
+        value = data[p][part*W+:W];
+        if ($isunknown(value) || value > IN_LIMIT || value < -IN_LIMIT) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  logic [STAGES-1:0] in_limit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_limit_q <= '0;
+    end else begin
+      in_limit_q <= {in_limit_q[STAGES-2:0], in_limit(data_i)};
+    end
+  end
+
+  `TDR_ASSERT(a_limit_unsaturated, in_limit_q[STAGES-1] |-> !saturated_o, clk_i, rst_ni)
+`endif
 
 endmodule

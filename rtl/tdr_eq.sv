@@ -753,7 +753,10 @@ module tdr_eq
 
   `TDR_ASSERT_KNOWN(SideKnown_A, side_o.valid, clk_i, rst_ni)
   `TDR_ASSERT_KNOWN(OutputKnown_A, side_o.valid ? {x_o, y_o, erase_o} : '0, clk_i, rst_ni)
-  `TDR_ASSERT(LocalCopy_A, side_o.valid |-> ({x_local, y_local} == {x_o, y_o}), clk_i, rst_ni)
+  // The rows and the lead pick read the copies on bubbles too. The lanes
+  // have no reset, so the case equality lets a copy match an output that is
+  // still unknown in the first clocks after reset.
+  `TDR_ASSERT(LocalCopy_A, {x_local, y_local} === {x_o, y_o}, clk_i, rst_ni)
   `TDR_ASSERT_KNOWN(PhaseKnown_A, phase_valid_i ? {phase_x_i, phase_y_i} : '0, clk_i, rst_ni)
   `TDR_ASSERT_KNOWN(StatKnown_A, stat_o, clk_i, rst_ni)
 
