@@ -580,9 +580,11 @@ module tdr_cpe
       .phase_y_o      (phase_y_o)
   );
 
-  // Frequency return from the total phase of lane 0 of x. The lock flag is
-  // the output register below.
+  // Frequency return from the total phase of lane 0 of x. The tracker reads
+  // its own copy of the lock register below, because locked_q also drives the
+  // ports. The attribute stops synthesis from joining the two equal registers.
   logic locked_q;
+  (* keep *)logic track_locked_q;
 
   tdr_cpe_track #(
       .N(N)
@@ -593,7 +595,7 @@ module tdr_cpe
       .ramp_first_i (ramp_x_late[0]),
       .ramp_second_i(ramp_x_late[1]),
       .valid_i      (side_q[AT_PHASE].valid && fresh_q[AT_PHASE]),
-      .locked_i     (locked_q),
+      .locked_i     (track_locked_q),
       .freq_o       (freq_o)
   );
 
@@ -692,9 +694,11 @@ module tdr_cpe
     if (!rst_ni) begin
       lock_count_q <= '0;
       locked_q <= 1'b0;
+      track_locked_q <= 1'b0;
     end else begin
       lock_count_q <= lock_count_d;
       locked_q <= lock_count_d == LOCK_W'(LOCK_BEATS);
+      track_locked_q <= lock_count_d == LOCK_W'(LOCK_BEATS);
     end
   end
 
@@ -764,5 +768,6 @@ module tdr_cpe
   /* verilator lint_on TICKCOUNT */
   `TDR_ASSERT(a_known_output, side_o.valid |-> !$isunknown({x_o, y_o, erase_o}), clk_i, rst_ni)
   `TDR_ASSERT(a_known_status, !$isunknown({stat_o, phase_valid_o}), clk_i, rst_ni)
+  `TDR_ASSERT_NEVER(a_track_locked_copy, track_locked_q != locked_q, clk_i, rst_ni)
 
 endmodule
