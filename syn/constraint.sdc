@@ -181,6 +181,9 @@ set top_sinks {
   u_dif tdr_dif {turn_i}
 }
 
+# The reset from the top's synchronizer reaches every unit as a unit input does
+set reset_sinks {u_fe u_cdc u_tr u_eq u_pal u_foe u_cpe u_det u_dif u_ctl u_mon u_csr}
+
 proc box_pins {instance ports} {
   set cell [get_cells -quiet $instance]
   if {[llength $cell] == 0 || [get_property $cell is_hierarchical]} {
@@ -210,6 +213,13 @@ if {$design eq "tdr_top"} {
         set_input_delay -max [expr {$share * $clock_period}] -clock clk_port $pins
         set_input_delay -min $unit_min -clock clk_port $pins
       }
+    }
+  }
+  foreach instance $reset_sinks {
+    set pins [box_pins $instance rst_ni]
+    if {[llength $pins] > 0} {
+      set_output_delay -max [expr {(1.0 - $unit_share) * $clock_period}] -clock clk_port $pins
+      set_output_delay -min [expr {-$unit_min}] -clock clk_port $pins
     }
   }
   foreach {instance unit ports} $top_sinks {
