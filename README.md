@@ -20,7 +20,7 @@ the release number (`sw/tdr_regs.h`).
 ```
 The width is set by the top-level parameter `SYM_PER_CLK` (N), any power of
 two from 4 to 64. The full-size design is N = 64 (`make synth`), layout runs
-unit by unit at N = 8, or at N = 4 for the five largest units (`make pnr`),
+unit by unit at N = 8, or at N = 4 for the six largest units (`make pnr`),
 and most simulation runs at N = 8.
 
 ## Features
@@ -118,9 +118,9 @@ the test plan in `doc/test_plan.rst`.
 `make lint test elab coverage formal mutants` is the check that CI runs.
 `.ci/run` installs what it needs first and runs the six targets side by
 side, with each target's jobs sized from the machine's cores and coverage,
-the longest chain, started first. On this version it took 35 minutes on
-the eight cores of the development machine while synthesis runs shared
-them, coverage being the longest at 35 minutes and test taking 29. On two
+the longest chain, started first. On this version it took 16 minutes on
+the eight cores of the development machine while acceptance runs shared
+them, coverage being the longest at 16 minutes and test taking 11. On two
 of the cores (`taskset -c 0,1`) release 1.0 took 35.5 minutes, and this
 version was not timed there. `lint` lints the
 design at N = 4, 8 and 64 and the testbench, `test` runs the self-checking tests
@@ -207,7 +207,7 @@ fixed seeds of that target.
 | wrong framer reports (single, paired, lasting) and re-anchoring on a link dropping at 3,000 ppm | one mismatch and no move for a single wrong report, two for a lasting shift, frames and beats equal to the model | as specified | `make test` (control, wrong_report; link, report_anchor) |
 | first framer report made ambiguous by a drop on the frame's first symbol | no link-up on it, link up on the next report, the next frame marked on its exact symbol | exact | `make test` (link, report_ambiguous) |
 | the rows of ctl's candidate table with an ambiguous report or candidate, on drops of a link at about 2,440 ppm: anchor on the candidate one symbol before the report's implied start, anchor on the implied start, two ambiguous reports, an ambiguous candidate met exactly, and an ambiguous report on the x prediction | the next frame marked on the start the table gives and on neither neighbour (no move for two ambiguous reports), one mismatch per report and none for the report that agrees with the prediction one symbol earlier, equal to the model, bit exact | as specified | `make test` (link, report_rows) |
-| tap snapshot read over APB against the model, every equalizer rule (PM-16-QAM, PS-QPSK D = 16, PPM D = 9), N = 8 and 64 | every one of the 36 words equal in 14 to 128 snapshots a run. The PM-16-QAM run at N = 8 fails, a known failure: none of its 128 snapshots shows a radius-directed step (14 CMA, 113 decision-directed), because the RDE phase lasts one clock at N = 8, where the run wants all three rules. The N = 64 run shows all three (8, 3 and 17 snapshots) | equal | `make test` (readouts, tap_snapshot) |
+| tap snapshot read over APB against the model, every equalizer rule (PM-16-QAM, PS-QPSK D = 16, PPM D = 9), N = 8 and 64 | every one of the 36 words equal to the model's taps in 14 to 36 snapshots a run, and every run shows a step of each rule of its format (at N = 8 for PM-16-QAM 12 CMA, 1 radius-directed and 22 decision-directed snapshots) | equal | `make test` (readouts, tap_snapshot) |
 | capture of the equalizer and cpe outputs from a random lane with a random shift | 3 x 4,096 words equal to the model at N = 8, and the eq and cpe captures at N = 64 (`test-long`) | equal | `make test` (readouts, capture_eq), `make -f dv/dv.mk test-long` |
 | interrupts: every cause set and cleared, and raised again in the clock of its clear where the bus can reach it | every cause set and cleared, ten of the 13 met by a clear in their event clock (the other three cannot be, see Known issues), irq_o equal to the register mirror in every one of 85,158 clocks, bit exact | equal | `make test` (readouts, interrupts) |
 | each of the ten causes that the link raises set, then raised again by an event in the first access clock of the W1C that clears it | the bit read back set and irq_o high after all ten meetings, irq_o equal to the register mirror in all 45,448 clocks, bit exact | bit stays set | `make test` (readouts, irq_again) |
@@ -221,28 +221,35 @@ fixed seeds of that target.
 | pal's pair phase on PM-2-PPM-QPSK slot pairs whose phase moves by one symbol without a mark, with slips 8 symbols apart, D = 8, N = 8, 4 and 64 | every beat equal to the model (1,658, 3,003 and 496 beats), 11, 18 and 4 pair phase corrections, no pair lost | bit exact, phase corrected | `make test` (unit, pal pair_phase) |
 | D4 decision: even parity and nearest point | proved at 3-bit components over all 256 points, parity and tie rule at 6 bits, bounded depth 3, which covers the two-stage pipeline | proved | `make formal` |
 | PS-QPSK decision against the rotated polarization rule | checked for every one of the 1,048,576 inputs at 5-bit components by exhaustive simulation, no error | no error | `make formal` |
-| line and branch coverage of the CI runs at N = 8 | 93.3% of lines (1,607 of 1,723) and 95.0% of branches (956 of 1,006), cdc included, no exclusion. cdc_contention is left out of the coverage runs (Known issues) | 90% | `make coverage` |
+| line and branch coverage of the CI runs at N = 8 | 93.3% of lines (1,611 of 1,727) and 95.0% of branches (959 of 1,010), cdc included, no exclusion. cdc_contention is left out of the coverage runs (Known issues) | 90% | `make coverage` |
 | cover points of the test plan | 272 of 275 reached in 116 coverage runs. Not reached, with their reason in the known-failures list: the three causes that the bus cannot meet with a clear in their event clock (ARM_REFUSED, ARM_LATE, LOAD_DONE) | every point | `make coverage` |
-| mutation table, 37 deliberate one-line test bugs, every one on a live line, 18 in control logic, six of them on cdc | 30 killed by their named tests, 5 equivalent (M39 on cdc proved on this version, M04, M08, M11 and M16 by earlier proofs on RTL that is the same or differs only in csr's reset value of the fine window), 2 waived | all caught | `make mutants`, and the proofs by `python3 dv/mutants/run_mutants.py run M39` (part of `make mutants-all`) |
+| mutation table, 37 deliberate one-line test bugs, every one on a live line, 18 in control logic, six of them on cdc | 30 killed by their named tests, 5 proved equivalent on this version (M04, M08, M11, M16 and M39), 2 waived | all caught | `make mutants`, and the proofs by `python3 dv/mutants/run_mutants.py run M04 M08 M11 M16 M39` (part of `make mutants-all`) |
 
 ### Synthesis and layout
 
-Every unit port has an arrival time, a share of the period
-(`syn/constraint.sdc`). The receiving unit takes it as its input delay and
-the driving unit as an output delay of the rest of the period, so the two
-checks of a path between units add up to the period. Most ports arrive at
-0.2 T and hold for 100 ps. csr's requests to mon and cdc arrive at 0.3 T,
-mon's answer at 0.6 T, and ctl's cfg_load_o and cfg_force_o at 0.16 T,
-which leaves 100 ps for the top's gate into fe and tr. The top's ports, and
-the unit ports wired straight to them, take 0.2 T in and out. `make
-synth-top` times the top's logic between the units. Every output port of
-fe, tr, eq, ctl, foe and cdc now leaves a flop of its own with no other
-load (copies of the internal registers, written from the same next value
-and checked against them by assertions), so every port keeps its value
-and clock. The budgets count the delays from an ideal clock at the unit's
-clock pin, though, so the clock tree of the driving unit is charged to its
-0.2 T, and in the large units even such a flop misses it (Known issues,
-port budgets and clock latency).
+Every unit port has an arrival time (`syn/constraint.sdc`). The receiving
+unit takes it as its input delay and the driving unit as an output delay of
+the rest of the period, so the two checks of a path between units add up to
+the period. Unit ports are timed on a virtual clock. Synthesis counts their
+delays from the clock at the unit's registers, and most ports arrive at
+0.2 T there. Once the clock tree is built, layout counts them from the clock
+at the unit's clock pin and gives every unit's tree a budget of 400 ps at
+the slow corner (`syn/clock_tree.tcl`), so most ports arrive 400 ps plus
+0.2 T after that edge. A unit with a deeper tree spends its own output
+share, and a shallower one leaves its receiver less of the period. Hold
+counts from the clock pin, and every unit port changes no earlier than
+100 ps after the edge. csr's requests to mon and cdc arrive at 0.3 T, mon's
+answer at 0.5 T, and ctl's cfg_load_o and cfg_force_o at 0.16 T, which
+leaves the top's gate into fe and tr 50 ps after the clock uncertainty. The
+top's ports, and the unit ports wired straight to them, take 0.2 T in and
+out on the real clock, counted from its source with the tree included.
+`make synth-top` times the top's logic between the units and the reset from
+its synchronizer to every unit. The output ports of fe, tr, eq, ctl, foe
+and cdc that missed their budget in earlier versions leave flops of their
+own (copies of the internal registers, written from the same next value
+and checked against them by assertions), so every port keeps its value and
+clock. tr's valid_o and lock flag, and ctl's clear, pending and swap
+outputs, still share their flop with logic inside the unit.
 
 `make synth` synthesizes each unit of the N = 64 design alone and the top
 with the units as black boxes, because one run of the whole design went past
@@ -264,29 +271,34 @@ are timed from register to register:
 | cdc | the transforms and the table products | built once for the four transforms and the two polarizations; the samples and bins between them, and the product's saturation flag, go straight into a register on the receiving side |
 | every other unit | every module | |
 
-Every row below was run on this version's RTL and constraints.
+Every row below was run on this version's RTL and constraints. The first
+slack is the worst of the estimate over the unit's kept modules, with the
+buffers layout adds, as the unit's summary gives it. The second is
+synthesis's own verdict on the unit (note FLOW-040 in its log), the lower of
+that estimate and a timing of the whole unit with longer wires and less
+repair. Over 4 million cells it leaves out the paths across kept borders.
 
-| unit | cells at N = 64 | worst estimated setup slack at 400 MHz, N = 64 (ps) | worst path | make target |
-|---|---|---|---|---|
-| fe | 1,496,491 | -49.2 | a skew tap register into its interpolator product (`tap_q` to `product_q`); the worst port is -29.1 on `x_o` from its own flop | `make synth-full-fe` |
-| cdc | 4,270,794 | +4.0 | the inverse transform's output into cdc's register of the kept samples | `make synth-full-cdc` |
-| tr | 1,128,509 | -12.5 | the Farrow's clear flag into the kept Farrow (`farrow_zero_q` to `u_farrow/zero_i`); the other ports have +8.2 or more | `make synth-full-tr` |
-| eq | 3,871,355 | -1.7 | a butterfly lane's output flop to `y_o` across the lane's kept border; eq's own logic +7.4, the error lanes +4.5 | `make synth-full-eq` |
-| pal | 65,483 | +2.5 | | `make synth-full-pal` |
-| foe | 752,147 | -15.8 | `ramp_pipe_q` to bits 0 and 1 of `ramp_y_o`, a flop with one inverter to the port; next `u_lo/word_q` at -7.3 | `make synth-full-foe` |
-| cpe | 4,351,968 | -3.5 | `locked_q` into the frequency tracker across its kept border (`u_track/locked_i`) | `make synth-full-cpe` |
-| det | 251,300 | +2.5 | | `make synth-full-det` |
-| dif | 10,161 | +2.8 | | `make synth-full-dif` |
-| ctl | 9,579 | +1.3 | the report unit's valid into the tracker across a kept border; every port +56 or more | `make synth-full-ctl` |
-| mon | 59,877 | +5.8 | | `make synth-full-mon` |
-| csr | 2,368 | +3.5 | | `make synth-full-csr` |
-| top, units as black boxes | 10,771 | +347.4 | | `make synth-top` |
+| unit | cells at N = 64 | worst estimated setup slack, N = 64 (ps) | whole unit (ps) | worst path | make target |
+|---|---|---|---|---|---|
+| fe | 1,489,299 | -110.1 | -110 | the Gram-Schmidt coefficient into its projection product (`coef_q` to `projection_q`), and next the clear input into the orthogonalized samples (`clear_i` to `gs_q`) at -72.3 | `make synth-full-fe` |
+| cdc | 4,270,875 | -2.7 | +2 | the active table into the kept table product (`u_table/active_q` to `u_product/coef_i`) | `make synth-full-cdc` |
+| tr | 1,123,930 | +1.3 | -104 | the whole-unit timing of the integrator's saturating add (`acc_q` to `acc_q`) | `make synth-full-tr` |
+| eq | 3,871,828 | +4.5 | -20 | the whole-unit timing of an error lane's distance (`square_q` to `distance_q`) | `make synth-full-eq` |
+| pal | 65,920 | +4.1 | +4 | `y_o` into the lead test across its kept border | `make synth-full-pal` |
+| foe | 752,399 | +4.4 | +12 | cpe's frequency valid into the lane offsets | `make synth-full-foe` |
+| cpe | 4,352,507 | +0.6 | +1 | the slip flags into the unwrapped phase (`fresh_step_q` to `phase_q` in the unwrap), after the tracker's lock input got a register of its own | `make synth-full-cpe` |
+| det | 252,007 | +2.8 | +145 | the EVM adder tree | `make synth-full-det` |
+| dif | 10,172 | +1.1 | +286 | | `make synth-full-dif` |
+| ctl | 9,428 | +1.6 | +188 | | `make synth-full-ctl` |
+| mon | 59,991 | +11.4 | +25 | | `make synth-full-mon` |
+| csr | 2,383 | +3.6 | +29 | | `make synth-full-csr` |
+| top, units as black boxes | 10,771 | +347.4 | +21 | ctl's cfg_force_o through the top's gate into fe's cfg_load_i | `make synth-top` |
 
 The estimate moves by up to about 30 ps from run to run on the same paths,
-so margins of a few picoseconds either way are not settled. cdc also ran
-at N = 8 and N = 32 by the same target (`make synth-full-cdc
-SYNTH_SIZE=8`, `SYNTH_SIZE=32`): 364,315 cells at +4.0 ps and 1,936,151
-cells at +1.6 ps. `make synth-units` (N = 8) was not run on this version.
+so margins of a few picoseconds either way are not settled. A second run of
+`make synth-full-fe` gave the same -110.1 ps. cdc at N = 8 and N = 32,
+`make synth-units` (N = 8) and the whole design at N = 64 were not run on
+this version.
 
 `make pnr` lays out the twelve units one at a time from one configuration
 (`syn/config.mk`, with the few settings of a single unit in
@@ -299,35 +311,34 @@ and output port has a minimum and a maximum delay. The run ends with
 `syn/pnr_summary.py`, which fails on a missing report or a line it cannot
 read, an unrouted net, a router DRC violation, negative slack at either
 corner or an equivalence verdict other than proved. Every row below is a
-layout of this version's RTL under these budgets, with every net routed,
-no router DRC violation and every routed netlist proved equal to its RTL.
-eq and cpe fail setup at WC on their output ports, and `make pnr` fails on
-them.
+layout of this version's RTL and constraints, with every net routed, no
+router DRC violation, slack of zero or more at both corners and every
+routed netlist proved equal to its RTL, so `make pnr` passes.
 
 | unit | N | placed cells | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) | equivalence | make target |
 |---|---|---|---|---|---|---|---|---|
-| det | 8 | 35,336 | +148.0 | +36.1 | +283.1 | +8.6 | proved | `make pnr-det` |
-| dif | 8 | 1,938 | +194.6 | +6.6 | +323.6 | +9.0 | proved | `make pnr-dif` |
-| pal | 8 | 25,863 | +54.2 | +26.9 | +248.3 | +12.7 | proved | `make pnr-pal` |
-| mon | 8 | 22,962 | +128.4 | +52.6 | +278.5 | +26.5 | proved | `make pnr-mon` |
-| ctl | 8 | 11,312 | +93.8 | +18.3 | +213.8 | +7.0 | proved | `make pnr-ctl` |
-| csr | | 3,499 | +74.6 | +10.2 | +148.0 | +1.7 | proved | `make pnr-csr` |
-| foe | 4 | 59,849 | +128.5 | +35.3 | +267.7 | +7.8 | proved | `make pnr-foe` |
-| tr | 4 | 106,446 | +80.0 | +45.8 | +244.7 | +14.5 | proved | `make pnr-tr` |
-| fe | 4 | 108,909 | +70.1 | +52.8 | +237.1 | +16.0 | proved | `make pnr-fe` |
-| cdc | 4 | 146,280 | +37.6 | +36.4 | +219.1 | +9.5 | proved | `make pnr-cdc` |
-| eq | 4 | 613,998 | -155.8 | +37.7 | +103.3 | +0.8 | proved | `make pnr-eq` (fails) |
-| cpe | 4 | 273,419 | -83.4 | +32.6 | +159.8 | +7.4 | proved | `make pnr-cpe` (fails) |
+| det | 8 | 35,357 | +512.6 | +30.1 | +669.8 | +8.6 | proved | `make pnr-det` |
+| dif | 8 | 1,938 | +594.6 | +6.6 | +723.6 | +9.0 | proved | `make pnr-dif` |
+| pal | 8 | 25,863 | +459.4 | +26.8 | +651.7 | +13.3 | proved | `make pnr-pal` |
+| mon | 8 | 24,481 | +266.9 | +45.0 | +651.1 | +22.9 | proved | `make pnr-mon` |
+| ctl | 8 | 11,354 | +266.0 | +16.0 | +582.1 | +7.4 | proved | `make pnr-ctl` |
+| csr | | 3,509 | +91.7 | +8.2 | +149.8 | +1.9 | proved | `make pnr-csr` |
+| foe | 4 | 60,337 | +190.3 | +44.2 | +664.8 | +12.4 | proved | `make pnr-foe` |
+| tr | 4 | 106,390 | +290.8 | +52.3 | +621.9 | +15.4 | proved | `make pnr-tr` |
+| fe | 4 | 108,369 | +411.7 | +51.5 | +636.6 | +16.5 | proved | `make pnr-fe` |
+| cdc | 4 | 144,361 | +304.4 | +31.5 | +626.9 | +9.7 | proved | `make pnr-cdc` |
+| eq | 4 | 614,901 | +84.7 | +39.6 | +461.7 | +0.5 | proved | `make pnr-eq` |
+| cpe | 4 | 276,886 | +316.7 | +24.1 | +552.9 | +4.2 | proved | `make pnr-cpe` |
 
-Placed cells count the taps but not the fill. In eq the worst path is a
-butterfly lane's output flop to `y_o`, whose clock arrives 435 ps after the
-edge, and in cpe every one of its 327 outputs misses by 56 to 83 ps behind
-a clock tree of 385 ps, while no path between registers misses in either.
-The layout at N = 4 has shorter paths than N = 64 (narrower prefix trees
-and sums), so it does not settle the N = 64 estimate above. cpe repairs
-hold with a margin of 20 ps (`syn/units/cpe.mk`), because without it a flop
-that feeds a look-ahead RAM macro directly missed hold at the fast corner
-by 4.8 ps (the macro needs 50 ps of hold there).
+Placed cells count the taps but not the fill. eq's worst setup path lies
+between its own registers, and its ports keep +163.9 ps. csr's worst is
+the table write that passes cdc's entry from cdc_coef_i to cdc_req_o
+within one share. The layout at N = 4 has shorter paths than N = 64
+(narrower prefix trees and sums), so it does not settle the N = 64
+estimate above. cpe repairs hold with a margin of 20 ps
+(`syn/units/cpe.mk`), because without it a flop that feeds a look-ahead
+RAM macro directly missed hold at the fast corner by 4.8 ps (the macro
+needs 50 ps of hold there).
 
 `make gls` synthesizes the whole design at N = 8 in one run and runs the
 top-level PM-QPSK traffic test on the netlist with the PDK's cell models,
@@ -338,14 +349,14 @@ and checks the control outputs from reset on. The netlist stays in
 
 | figure | result | target | make target |
 |---|---|---|---|
-| gate-level netlist of the whole design at N = 8 (2,014,078 cells), PM-QPSK traffic with every use-case impairment | link up after 5,516 cycles, BER 4.5e-4 over 80,000 bits, 9,053 valid output beats in 9,277 cycles with all 50 checks against the bit-exact model passed | bit exact | `make gls` |
+| gate-level netlist of the whole design at N = 8 (2,011,638 cells), PM-QPSK traffic with every use-case impairment | link up after 5,516 cycles, BER 4.5e-4 over 80,000 bits, 9,053 valid output beats in 9,277 cycles with all 50 checks against the bit-exact model passed | bit exact | `make gls` |
 | the same netlist started with every flop unknown, reset, then an ID read in the first cycle after reset | every control output (TVALID, TUSER, PREADY, PSLVERR, the interrupt, the synthesizer and LO words) known from the first clock after reset for 400 clocks, ID read right, 4 of 4 checks | known | `make gls-xstart` |
 
 
 ## Known issues
 
 The chain has every feature of the specification. The list below holds
-the layout and timing misses of the port budgets, the limits of the
+the timing misses and assumptions of the port budgets, the limits of the
 design, the runs that fail and the checks that were not run. None of them hands wrong or lost data to the
 FEC without a flag, or stalls the link, while the input stays inside the
 operating range of the specification: a symbol-rate offset of at most
@@ -376,32 +387,39 @@ says why.
   against its own bound of 5% of the uncompensated figure). This is a small
   phase error that the loop takes up like noise, not a lost symbol.
 
-### Port budgets and clock latency
+### Port budgets and full-size timing
 
-- The port budgets of `syn/constraint.sdc` count every port delay from an
-  ideal clock edge at the unit's clock pin. The driving unit's clock tree
-  is then charged to its 0.2 T output share, while the receiving unit's
-  tree, which delays its capture by about as much on a balanced chip
-  tree, is credited to no one. In the large units the tree takes most of
-  the 0.2 T, so an output that leaves a flop of its own through one
-  inverter still misses. In layout eq misses setup at WC by 155.8 ps
-  (clock at the flop 435 ps after the edge) and cpe by 83.4 ps on all 327
-  of its outputs (tree of 385 ps), with no path between registers missing
-  (`make pnr-eq`, `make pnr-cpe`, both at N = 4), so `make pnr` fails on
-  these two units. At N = 64 the synthesis estimate puts the tree at 240 to
-  285 ps, and fe (-49.2 ps, its ports -29.1), foe (-15.8 ps), tr (-12.5 ps),
-  cpe (-3.5 ps) and eq (-1.7 ps) miss on register-to-port paths or on the
-  border shares that follow from them (`make synth-full-<unit>`). These
-  checks are pessimistic by about the receiving unit's tree. The mend is in
-  the constraints: port delays taken from a clock with the tree's latency
-  on both sides of each boundary, after which every unit must be
-  synthesized and laid out again. It was not made in this version.
+- The port budgets of `syn/constraint.sdc` add up across every boundary
+  on a chip whose clock tree reaches every unit's clock pin at the same
+  time, with every unit's own tree within 400 ps at the slow corner. No
+  run times the assembled design, so neither assumption is checked, nor
+  the wires and repeaters between units (each output drives the fixed load
+  of the constraints, and the 50 ps of setup uncertainty is the only room
+  left for them), nor the chip clock's path from the chip's pin to each
+  unit. Hold between units counts on every port changing at least 100 ps
+  after the edge at the clock pin, which holds only while the difference
+  between two units' trees at the fast corner stays below that. The top's
+  own logic between the units is timed for setup only, in synthesis at the
+  slow corner.
+- Synthesis at N = 64 misses 400 MHz on fe by 110.1 ps, on the
+  Gram-Schmidt coefficient into its projection product and on the clear
+  input, whose fan-out reaches every orthogonalized sample, at -72.3 ps
+  (`make synth-full-fe`, twice the same figure). In the timing of the whole
+  unit it misses on tr by 104 ps (the integrator's saturating add) and on
+  eq by 20 ps (an error lane's distance), where their module estimates meet
+  (`make synth-full-tr`, `make synth-full-eq`). cdc's estimate misses by
+  2.7 ps on the active table into the kept table product, which its whole
+  unit timing meets by 2 ps (`make synth-full-cdc`). Registering the
+  coefficient in the product would move the table's timing in the
+  specification. Two attempts were made at fe, tr and eq in an earlier
+  version on the paths they missed then. Every unit meets timing in its
+  layout at N = 4 or 8 (`make pnr`).
 - The estimate moves by up to about 30 ps from run to run on the same
-  paths, so ctl (+1.3 ps), pal, det, dif (+2.5 to +2.8 ps), csr (+3.5 ps)
-  and cdc (+4.0 ps) meet it with margins that are not settled.
-- cpe's and cdc's full-size runs peak at about 10 and 11.5 GB, and the
-  whole design at N = 8 (`make gls`) at 12.4 GB, more than the 8 GB budget
-  of a unit run. This limits the flow, not the design.
+  paths, so the margins of a few picoseconds in the synthesis table are
+  not settled.
+- The full-size runs of cdc and cpe and the whole design at N = 8
+  (`make gls`) need about 11 to 13 GB, more than the 8 GB budget of a unit
+  run. This limits the flow, not the design.
 - csr samples PSEL, PENABLE and PREADY into flops without a reset, so that
   an access waiting at the release of reset is still seen in the first
   clock after it, as the interface specification requires. The flops are
@@ -410,6 +428,11 @@ says why.
 
 ### Limits of the design
 
+- eq keeps 72 copies of the adaptation's 44-bit rounding half, one beside
+  each group of its readers. The shift is at most 30, so bits 30 to 43 of
+  every copy are always zero, and the keep attribute holds 1,008 flops at
+  a constant (about 0.3% of eq's cells). Keeping only the low 30 bits would
+  drop them.
 - At N = 64 tr's loop follows a rate ramp of at most about 0.005 ppm per
   symbol and no rate beyond 3,906 ppm. Beyond either, the sampling phase
   slides through whole symbols, and tr's slide detector reports each slide
@@ -493,6 +516,10 @@ says why.
 
 ### Runs that fail, and test limits
 
+- No test shows cdc's table-product saturation flag decide a beat alone.
+  The product cannot saturate at N = 8 or below, and in the N = 64
+  saturation run every beat whose product saturates also clips at the
+  output, so a flag delayed by one clock would pass both.
 - `pullin` at N = 64, seed 6 (known failure), no longer exercises the stop
   at the window edge. The testbench's random stream has changed since the
   seed was chosen, so its second acquisition now draws -19.239 ppm instead
@@ -521,10 +548,6 @@ says why.
   and without them alike, and the version before cdc lost it after the
   guard on 2 of 6 seeds of this run. A polarization that has lost its
   signal is outside the operating range.
-- `tap_snapshot` of PM-16-QAM at N = 8 (known failure) wants a snapshot of
-  every equalizer rule, but the radius-directed rule runs only in
-  ACQ_CARRIER, which lasts one clock at N = 8, so snapshots 160 clocks apart
-  cannot see it. Every snapshot equals the model's taps.
 - `cdc_contention` passes in `make test` but is left out of the coverage
   runs. In the Verilator build its bus driver leaves PENABLE high without
   PSEL from about clock 5,130 on, while the test loads a table after
@@ -547,19 +570,19 @@ says why.
 
 - `make mutants-all` (the 30 killing tests and the five equivalence proofs)
   takes over half an hour, so CI runs only the 30 rows that have a catching
-  test (`make mutants`). The proof of M39 (cdc) was run on this version
-  (7 minutes 22 seconds). M04, M08, M11 and M16 hold from their earlier
-  runs on RTL that is the same, apart from csr's reset value of the fine
-  window, which the argument of M08 does not touch. M17 and M23 are waived:
-  each is equivalent by the argument written in `dv/mutants/mutants.tsv`,
-  but their proofs did not finish within 40 minutes.
+  test (`make mutants`). The five proofs were run on this version, M39 in
+  3 minutes 18 seconds and M04, M08, M11 and M16 in 7 minutes 3 seconds
+  together. M17 and M23 are waived: each is equivalent by the argument
+  written in `dv/mutants/mutants.tsv`, but their proofs did not finish
+  within 40 minutes.
 - The acceptance runs (`accept-ber`, `accept-phase`, `accept-timing`,
   `accept-timing-n8`, `accept-switch`) and `test-long` run outside CI, on
-  one seed per format or link. All of them ran on this version's RTL
-  before its port registers were added (fe, tr, foe, eq, ctl and cdc, see
-  Synthesis and layout), which keep every port's value and clock, and were
-  not run again after them. Of those runs only `accept-timing` ran again,
-  on tr's port registers, and passed.
+  one seed per format or link. `accept-ber`, `accept-phase` and
+  `test-long` ran on this version and passed with the figures above.
+  `accept-timing` and `accept-switch` ran on this version before cpe's
+  tracker got its copy of the lock register, which keeps every value and
+  clock, and passed with the same figures. `accept-timing-n8` ran on this
+  version and fails on its RMS check with the figures above, as before.
   The RTL run of `accept-ber` draws its own channel, so it shows bit
   exactness at the crossing, and the crossing itself comes from the
   fixed-point sweep.
