@@ -330,7 +330,9 @@ routed netlist proved equal to its RTL, so `make pnr` passes.
 | eq | 4 | 614,901 | +84.7 | +39.6 | +461.7 | +0.5 | proved | `make pnr-eq` |
 | cpe | 4 | 276,886 | +316.7 | +24.1 | +552.9 | +4.2 | proved | `make pnr-cpe` |
 
-Placed cells count the taps but not the fill. eq's worst setup path lies
+Placed cells count the taps but not the fill. eq was laid out just before
+one of its assertions was widened, a change that synthesis does not read.
+eq's worst setup path lies
 between its own registers, and its ports keep +163.9 ps. csr's worst is
 the table write that passes cdc's entry from cdc_coef_i to cdc_req_o
 within one share. The layout at N = 4 has shorter paths than N = 64
