@@ -274,7 +274,7 @@ are timed from register to register:
 Every row below was run on this version's RTL and constraints. The first
 slack is the worst of the estimate over the unit's kept modules, with the
 buffers layout adds, as the unit's summary gives it. The second is
-synthesis's own verdict on the unit (note FLOW-040 in its log), the lower of
+synthesis's own verdict on the unit, as its log states it, the lower of
 that estimate and a timing of the whole unit with longer wires and less
 repair. Over 4 million cells it leaves out the paths across kept borders.
 
@@ -332,8 +332,8 @@ routed netlist proved equal to its RTL, so `make pnr` passes.
 
 Placed cells count the taps but not the fill. eq was laid out just before
 one of its assertions was widened, a change that synthesis does not read.
-eq's worst setup path lies
-between its own registers, and its ports keep +163.9 ps. csr's worst is
+eq's worst setup path lies between its own registers, and its ports keep
++163.9 ps. csr's worst is
 the table write that passes cdc's entry from cdc_coef_i to cdc_req_o
 within one share. The layout at N = 4 has shorter paths than N = 64
 (narrower prefix trees and sums), so it does not settle the N = 64
