@@ -13,37 +13,38 @@ module tdr_ctl
 #(
     parameter int SYM_PER_CLK = 8
 ) (
-    input  logic                          clk_i,
+    input  logic                                           clk_i,
     // The assertions' disable iff reads the reset as data, which is harmless
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                          rst_ni,
+    input  logic                                           rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                          tr_valid_i,
-    input  slip_t                         slip_i,
-    output side_t                         side_o,
-    input  logic                          frame_valid_i,
-    input  logic        [FRAME_NUM_W-1:0] frame_number_i,
-    input  lane_t                         frame_lane_i,
-    input  fe_stat_t                      fe_stat_i,
-    input  tr_stat_t                      tr_stat_i,
-    input  eq_stat_t                      eq_stat_i,
-    input  pal_stat_t                     pal_stat_i,
-    input  foe_stat_t                     foe_stat_i,
-    input  cpe_stat_t                     cpe_stat_i,
-    input  dif_stat_t                     dif_stat_i,
-    input  side_t                         det_side_i,
-    input  cfg_t                          shadow_i,
-    input  link_cfg_t                     link_i,
-    input  ctl_cmd_t                      cmd_i,
-    output cfg_t                          cfg_pend_o,
-    output logic                          cfg_force_o,
-    output logic                          cfg_load_o,
-    output logic                          clear_o,
-    output logic                          acquire_o,
-    output logic                          pol_swap_o,
-    output eq_start_e                     eq_start_o,
-    output logic        [    COUNT_W-1:0] sym_count_o,
-    output ctl_status_t                   status_o
+    input  logic                                           tr_valid_i,
+    input  slip_t                                          slip_i,
+    output side_t                                          side_o,
+    input  logic                                           frame_valid_i,
+    input  logic        [                 FRAME_NUM_W-1:0] frame_number_i,
+    input  lane_t                                          frame_lane_i,
+    input  fe_stat_t                                       fe_stat_i,
+    input  tr_stat_t                                       tr_stat_i,
+    input  eq_stat_t                                       eq_stat_i,
+    input  pal_stat_t                                      pal_stat_i,
+    input  foe_stat_t                                      foe_stat_i,
+    input  cpe_stat_t                                      cpe_stat_i,
+    input  dif_stat_t                                      dif_stat_i,
+    input  side_t                                          det_side_i,
+    input  cfg_t                                           shadow_i,
+    input  link_cfg_t                                      link_i,
+    input  ctl_cmd_t                                       cmd_i,
+    output cfg_t                                           cfg_pend_o,
+    output logic                                           cfg_force_o,
+    output logic                                           cfg_load_o,
+    output logic                                           clear_o,
+    output logic        [fe_clear_copies(SYM_PER_CLK)-1:0] fe_clear_o,
+    output logic                                           acquire_o,
+    output logic                                           pol_swap_o,
+    output eq_start_e                                      eq_start_o,
+    output logic        [                     COUNT_W-1:0] sym_count_o,
+    output ctl_status_t                                    status_o
 );
 
   `include "tdr_assert.svh"
@@ -779,6 +780,22 @@ module tdr_ctl
     end
   end
 
+  // fe's clear. Each group of fe's samples takes its own copy of clear_q,
+  // loaded from the same command, because one net could not reach every
+  // register of fe in the clock of the clear. The attribute keeps synthesis
+  // from joining the copies.
+  localparam int FE_CLEARS = fe_clear_copies(N);
+
+  (* keep *) logic [FE_CLEARS-1:0] fe_clear_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fe_clear_q <= '0;
+    end else begin
+      fe_clear_q <= {FE_CLEARS{restart}};
+    end
+  end
+
   // Outputs and status
   logic force_q;
   logic load_q;
@@ -851,6 +868,7 @@ module tdr_ctl
   assign cfg_force_o = force_q;
   assign cfg_load_o = load_q;
   assign clear_o = clear_q;
+  assign fe_clear_o = fe_clear_q;
   assign acquire_o = acquire_q;
   assign pol_swap_o = pol_swap_q;
   assign eq_start_o = start_side_q;
@@ -979,10 +997,11 @@ module tdr_ctl
       {status_arm_pending_q, status_in_flight_q} == {(arm_q == ARM_PENDING), (arm_q == ARM_FLIGHT)},
       clk_i, rst_ni)
   `TDR_ASSERT(status_number_copy, status_next_frame_q == x_number, clk_i, rst_ni)
+  `TDR_ASSERT_NEVER(fe_clear_copy, fe_clear_q != {FE_CLEARS{clear_q}}, clk_i, rst_ni)
 
   `TDR_ASSERT_KNOWN(side_known, side_o, clk_i, rst_ni)
-  `TDR_ASSERT_KNOWN(control_known, {cfg_force_o, cfg_load_o, clear_o, acquire_o, pol_swap_o,
-                                    eq_start_o}, clk_i, rst_ni)
+  `TDR_ASSERT_KNOWN(control_known, {cfg_force_o, cfg_load_o, clear_o, fe_clear_o, acquire_o,
+                                    pol_swap_o, eq_start_o}, clk_i, rst_ni)
   `TDR_ASSERT_KNOWN(status_known, status_o, clk_i, rst_ni)
 
 `ifndef SYNTHESIS

@@ -10,22 +10,22 @@ module tdr_fe
 #(
     parameter int SYM_PER_CLK = 8
 ) (
-    input  logic                         clk_i,
+    input  logic                                        clk_i,
     // The assertions' disable iff reads the reset as data, which is harmless
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                         rst_ni,
+    input  logic                                        rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                         clear_i,
-    input  adc_t     [2*SYM_PER_CLK-1:0] xi_i,
-    input  adc_t     [2*SYM_PER_CLK-1:0] xq_i,
-    input  adc_t     [2*SYM_PER_CLK-1:0] yi_i,
-    input  adc_t     [2*SYM_PER_CLK-1:0] yq_i,
-    input  fe_cfg_t                      cfg_pend_i,
-    input  logic                         cfg_load_i,
-    output logic                         valid_o,
-    output smp_t     [2*SYM_PER_CLK-1:0] x_o,
-    output smp_t     [2*SYM_PER_CLK-1:0] y_o,
-    output fe_stat_t                     stat_o
+    input  logic     [fe_clear_copies(SYM_PER_CLK)-1:0] clear_i,
+    input  adc_t     [               2*SYM_PER_CLK-1:0] xi_i,
+    input  adc_t     [               2*SYM_PER_CLK-1:0] xq_i,
+    input  adc_t     [               2*SYM_PER_CLK-1:0] yi_i,
+    input  adc_t     [               2*SYM_PER_CLK-1:0] yq_i,
+    input  fe_cfg_t                                     cfg_pend_i,
+    input  logic                                        cfg_load_i,
+    output logic                                        valid_o,
+    output smp_t     [               2*SYM_PER_CLK-1:0] x_o,
+    output smp_t     [               2*SYM_PER_CLK-1:0] y_o,
+    output fe_stat_t                                    stat_o
 );
 
   `include "tdr_assert.svh"
@@ -71,7 +71,7 @@ module tdr_fe
   localparam int Q14_SHIFT = 14;
   localparam int GS_SHIFT = 6;
   localparam int GAIN_ONE = 4096;
-  localparam int GROUP = 8;
+  localparam int GROUP = FE_GROUP;
   localparam int GROUPS = SAMPLES / GROUP;
 
   localparam fe_cfg_t CFG_RESET = '{
@@ -136,6 +136,18 @@ module tdr_fe
   skew_t [LANES-1:0] skew;
   assign skew = {cfg_q.skew_yq, cfg_q.skew_yi, cfg_q.skew_xq, cfg_q.skew_xi};
 
+  // Clears. One net could not reach every register in the clock of the
+  // clear, so the registers of sample j take the copy of its group, and the
+  // loop and status registers take the copy of group 0.
+  logic [SAMPLES-1:0] clear_sample;
+  logic clear_control;
+
+  for (genvar j = 0; j < SAMPLES; j++) begin : g_clear
+    assign clear_sample[j] = clear_i[j/GROUP];
+  end
+
+  assign clear_control = clear_i[0];
+
   // Stage 1: input register
   adc_t [LANES-1:0][SAMPLES-1:0] raw_d;
   adc_t [LANES-1:0][SAMPLES-1:0] raw_q;
@@ -145,10 +157,12 @@ module tdr_fe
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       raw_q <= '0;
-    end else if (clear_i) begin
-      raw_q <= '0;
     end else begin
-      raw_q <= raw_d;
+      for (int l = 0; l < LANES; l++) begin
+        for (int j = 0; j < SAMPLES; j++) begin
+          raw_q[l][j] <= clear_sample[j] ? '0 : raw_d[l][j];
+        end
+      end
     end
   end
 
@@ -165,7 +179,8 @@ module tdr_fe
     tdr_sum_tree #(
         .COUNT(SAMPLES),
         .IN_W(ADC_W),
-        .FIRST_LEVELS(2)
+        .FIRST_LEVELS(2),
+        .CLEARS(GROUPS)
     ) u_dc_sum (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
@@ -182,7 +197,7 @@ module tdr_fe
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dc_q <= '0;
-    end else if (clear_i) begin
+    end else if (clear_control) begin
       dc_q <= '0;
     end else begin
       dc_q <= dc_d;
@@ -210,15 +225,16 @@ module tdr_fe
       v_q <= '0;
       hold_q <= '0;
       tail_q <= '0;
-    end else if (clear_i) begin
-      v_q <= '0;
-      hold_q <= '0;
-      tail_q <= '0;
     end else begin
-      v_q <= v_d;
-      hold_q <= v_q;
       for (int l = 0; l < LANES; l++) begin
-        tail_q[l] <= hold_q[l][SAMPLES-1-:REACH_BEFORE];
+        for (int j = 0; j < SAMPLES; j++) begin
+          v_q[l][j] <= clear_sample[j] ? '0 : v_d[l][j];
+          hold_q[l][j] <= clear_sample[j] ? '0 : v_q[l][j];
+        end
+        for (int k = 0; k < REACH_BEFORE; k++) begin
+          tail_q[l][k] <= clear_sample[SAMPLES-REACH_BEFORE+k] ? '0 :
+              hold_q[l][SAMPLES-REACH_BEFORE+k];
+        end
       end
     end
   end
@@ -244,7 +260,7 @@ module tdr_fe
     ) u_weight (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
-        .clear_i (clear_i),
+        .clear_i (clear_control),
         .frac_i  (advance[SKEW_FRAC-1:0]),
         .weight_o(weight_d[l])
     );
@@ -272,11 +288,11 @@ module tdr_fe
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       weight_q <= '0;
-    end else if (clear_i) begin
-      weight_q <= '0;
     end else begin
       for (int l = 0; l < LANES; l++) begin
-        weight_q[l] <= {GROUPS{weight_d[l]}};
+        for (int g = 0; g < GROUPS; g++) begin
+          weight_q[l][g] <= clear_i[g] ? '0 : weight_d[l];
+        end
       end
     end
   end
@@ -314,40 +330,38 @@ module tdr_fe
         end
       end
       r_q <= '0;
-    end else if (clear_i) begin
-      for (int l = 0; l < LANES; l++) begin
-        for (int j = 0; j < SAMPLES; j++) begin
-          tap_q[l][j] <= '0;
-        end
-      end
-      for (int l = 0; l < LANES; l++) begin
-        for (int j = 0; j < SAMPLES; j++) begin
-          product_q[l][j] <= '0;
-        end
-      end
-      for (int l = 0; l < LANES; l++) begin
-        for (int j = 0; j < SAMPLES; j++) begin
-          pair_q[l][j] <= '0;
-        end
-      end
-      r_q <= '0;
     end else begin
-      tap_q <= tap_d;
       for (int l = 0; l < LANES; l++) begin
         for (int j = 0; j < SAMPLES; j++) begin
-          for (int i = 0; i < SKEW_TAPS; i++) begin
-            product_q[l][j][i] <= SKEW_PROD_W'(tap_q[l][j][i]) * SKEW_PROD_W'(weight_q[l][j/GROUP][i]);
+          if (clear_sample[j]) begin
+            tap_q[l][j] <= '0;
+            product_q[l][j] <= '0;
+            pair_q[l][j] <= '0;
+            r_q[l][j] <= '0;
+          end else begin
+            tap_q[l][j] <= tap_d[l][j];
+            for (int i = 0; i < SKEW_TAPS; i++) begin
+              product_q[l][j][i] <=
+                  SKEW_PROD_W'(tap_q[l][j][i]) * SKEW_PROD_W'(weight_q[l][j/GROUP][i]);
+            end
+            pair_q[l][j][0] <= SKEW_PAIR_W'(product_q[l][j][0]) + SKEW_PAIR_W'(product_q[l][j][1]);
+            pair_q[l][j][1] <= SKEW_PAIR_W'(product_q[l][j][2]) + SKEW_PAIR_W'(product_q[l][j][3]);
+            r_q[l][j] <= r_d[l][j];
           end
-          pair_q[l][j][0] <= SKEW_PAIR_W'(product_q[l][j][0]) + SKEW_PAIR_W'(product_q[l][j][1]);
-          pair_q[l][j][1] <= SKEW_PAIR_W'(product_q[l][j][2]) + SKEW_PAIR_W'(product_q[l][j][3]);
         end
       end
-      r_q <= r_d;
     end
   end
 
   // Stages 8 and 9: Gram-Schmidt
   coef_t [POLS-1:0] coef_q;
+
+  // Each group of samples multiplies by its own copy of the coefficient,
+  // written with coef_q, because one register could not drive all 2N
+  // multipliers in a clock. The attribute stops synthesis from joining the
+  // copies.
+  (* keep *) coef_t [GROUPS-1:0][POLS-1:0] coef_group_q;
+
   projection_t [POLS-1:0][SAMPLES-1:0] projection_q;
   r_t [LANES-1:0][SAMPLES-1:0] r_hold_q;
   r_t [LANES-1:0][SAMPLES-1:0] gs_d;
@@ -369,23 +383,36 @@ module tdr_fe
       projection_q <= '0;
       r_hold_q <= '0;
       gs_q <= '0;
-    end else if (clear_i) begin
-      projection_q <= '0;
-      r_hold_q <= '0;
-      gs_q <= '0;
     end else begin
-      for (int p = 0; p < POLS; p++) begin
-        for (int j = 0; j < SAMPLES; j++) begin
-          projection_q[p][j] <= GS_PROD_W'(coef_q[p]) * GS_PROD_W'(r_q[2*p][j]);
+      for (int j = 0; j < SAMPLES; j++) begin
+        if (clear_sample[j]) begin
+          for (int p = 0; p < POLS; p++) begin
+            projection_q[p][j] <= '0;
+          end
+          for (int l = 0; l < LANES; l++) begin
+            r_hold_q[l][j] <= '0;
+            gs_q[l][j] <= '0;
+          end
+        end else begin
+          for (int p = 0; p < POLS; p++) begin
+            projection_q[p][j] <= GS_PROD_W'(coef_group_q[j/GROUP][p]) * GS_PROD_W'(r_q[2*p][j]);
+          end
+          for (int l = 0; l < LANES; l++) begin
+            r_hold_q[l][j] <= r_q[l][j];
+            gs_q[l][j] <= gs_d[l][j];
+          end
         end
       end
-      r_hold_q <= r_q;
-      gs_q <= gs_d;
     end
   end
 
   // Stages 10 and 11: gain
   logic [LANES-1:0][GAIN_W-1:0] gain_q;
+
+  // The gains have multiplier copies for each group of samples, like the
+  // coefficient
+  (* keep *) logic [GROUPS-1:0][LANES-1:0][GAIN_W-1:0] gain_group_q;
+
   gained_t [LANES-1:0][SAMPLES-1:0] gained_q;
   sample_t [LANES-1:0][SAMPLES-1:0] out_d;
   sample_t [LANES-1:0][SAMPLES-1:0] out_q;
@@ -413,22 +440,20 @@ module tdr_fe
       end
       out_q <= '0;
       out_port_q <= '0;
-    end else if (clear_i) begin
-      for (int l = 0; l < LANES; l++) begin
-        for (int j = 0; j < SAMPLES; j++) begin
-          gained_q[l][j] <= '0;
-        end
-      end
-      out_q <= '0;
-      out_port_q <= '0;
     end else begin
       for (int l = 0; l < LANES; l++) begin
         for (int j = 0; j < SAMPLES; j++) begin
-          gained_q[l][j] <= GAIN_PROD_W'(gs_q[l][j]) * $signed({1'b0, gain_q[l]});
+          if (clear_sample[j]) begin
+            gained_q[l][j] <= '0;
+            out_q[l][j] <= '0;
+            out_port_q[l][j] <= '0;
+          end else begin
+            gained_q[l][j] <= GAIN_PROD_W'(gs_q[l][j]) * $signed({1'b0, gain_group_q[j/GROUP][l]});
+            out_q[l][j] <= out_d[l][j];
+            out_port_q[l][j] <= out_d[l][j];
+          end
         end
       end
-      out_q <= out_d;
-      out_port_q <= out_d;
     end
   end
 
@@ -460,7 +485,8 @@ module tdr_fe
     tdr_sum_tree #(
         .COUNT(SAMPLES),
         .IN_W(SQUARE_W),
-        .FIRST_LEVELS(2)
+        .FIRST_LEVELS(2),
+        .CLEARS(GROUPS)
     ) u_sum (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
@@ -474,7 +500,8 @@ module tdr_fe
     tdr_sum_tree #(
         .COUNT(SAMPLES),
         .IN_W(SQUARE_W),
-        .FIRST_LEVELS(2)
+        .FIRST_LEVELS(2),
+        .CLEARS(GROUPS)
     ) u_sum (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
@@ -501,7 +528,7 @@ module tdr_fe
       fill_q <= '0;
       valid_q <= 1'b0;
       valid_port_q <= 1'b0;
-    end else if (clear_i) begin
+    end else if (clear_control) begin
       fill_q <= '0;
       valid_q <= 1'b0;
       valid_port_q <= 1'b0;
@@ -529,7 +556,7 @@ module tdr_fe
   coef_t [POLS-1:0] coef_d;
 
   // The status port reads a copy of the gains of its own, written with gain_q
-  // in every clock, because gain_q drives every sample multiply. The attribute
+  // in every clock, because gain_q also drives the gain update. The attribute
   // stops synthesis from joining the two equal registers.
   (* keep *) logic [LANES-1:0][GAIN_W-1:0] gain_status_q;
 
@@ -566,7 +593,7 @@ module tdr_fe
       gain_q <= {LANES{GAIN_W'(GAIN_ONE)}};
       gain_status_q <= {LANES{GAIN_W'(GAIN_ONE)}};
       coef_q <= '0;
-    end else if (clear_i) begin
+    end else if (clear_control) begin
       power_error_q <= '0;
       correlation_q <= '0;
       gain_q <= {LANES{GAIN_W'(GAIN_ONE)}};
@@ -593,12 +620,36 @@ module tdr_fe
     end
   end
 
+  // Multiplier copies, each cleared with its group
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gain_group_q <= {(GROUPS * LANES) {GAIN_W'(GAIN_ONE)}};
+      coef_group_q <= '0;
+    end else begin
+      for (int g = 0; g < GROUPS; g++) begin
+        if (clear_i[g]) begin
+          gain_group_q[g] <= {LANES{GAIN_W'(GAIN_ONE)}};
+          coef_group_q[g] <= '0;
+        end else begin
+          if (preset_valid) begin
+            gain_group_q[g] <= {LANES{preset_gain}};
+          end else if (loop_mark_q[MARK_DELAY-1] && !gain_hold) begin
+            gain_group_q[g] <= gain_d;
+          end
+          if (loop_mark_q[MARK_DELAY-1]) begin
+            coef_group_q[g] <= coef_d;
+          end
+        end
+      end
+    end
+  end
+
   // Valid mark of the output beat whose sums the loops take, so the zero
   // beats of a cleared pipeline never train them
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       loop_mark_q <= '0;
-    end else if (clear_i) begin
+    end else if (clear_control) begin
       loop_mark_q <= '0;
     end else begin
       loop_mark_q <= {loop_mark_q[MARK_DELAY-2:0], valid_q};
@@ -630,7 +681,8 @@ module tdr_fe
     tdr_sum_tree #(
         .COUNT(SAMPLES),
         .IN_W(VSQUARE_W),
-        .FIRST_LEVELS(2)
+        .FIRST_LEVELS(2),
+        .CLEARS(GROUPS)
     ) u_sum (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
@@ -648,7 +700,7 @@ module tdr_fe
       power_total_q <= '0;
       power_q <= '0;
       power_status_q <= '0;
-    end else if (clear_i) begin
+    end else if (clear_control) begin
       power_total_q <= '0;
       power_q <= '0;
       power_status_q <= '0;
@@ -684,7 +736,7 @@ module tdr_fe
       los_q <= 1'b0;
       los_below_q <= 1'b0;
       live_q <= 1'b0;
-    end else if (clear_i) begin
+    end else if (clear_control) begin
       count_q <= '0;
       los_q <= 1'b0;
       los_below_q <= 1'b0;
@@ -707,7 +759,7 @@ module tdr_fe
   ) u_preset (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .clear_i (clear_i),
+      .clear_i (clear_control),
       .start_i (!live_q && seen),
       .power_i (power_d),
       .target_i(cfg_q.agc_target),
@@ -728,18 +780,22 @@ module tdr_fe
   `TDR_ASSERT_NEVER(dc_in_range, (dc_q[0] < -DC_W'(32768)) || (dc_q[0] > DC_W'(32512)), clk_i,
                     rst_ni)
   `TDR_ASSERT_NEVER(los_only_below, los_q && !los_below_q, clk_i, rst_ni)
-  `TDR_ASSERT(zero_never_live, !live_q && (power_q == '0) && !clear_i |=> !live_q, clk_i, rst_ni)
-  `TDR_ASSERT(gains_wait_for_mark,
-              !loop_mark_q[MARK_DELAY-1] && !preset_valid && !clear_i |=> $stable(gain_q), clk_i,
+  `TDR_ASSERT(zero_never_live, !live_q && (power_q == '0) && !clear_control |=> !live_q, clk_i,
               rst_ni)
+  `TDR_ASSERT(gains_wait_for_mark,
+              !loop_mark_q[MARK_DELAY-1] && !preset_valid && !clear_control |=> $stable(gain_q),
+              clk_i, rst_ni)
+  `TDR_ASSERT_NEVER(clear_copies, clear_i != {GROUPS{clear_control}}, clk_i, rst_ni)
   `TDR_ASSERT_NEVER(gain_status_copy, gain_status_q != gain_q, clk_i, rst_ni)
+  `TDR_ASSERT_NEVER(gain_group_copy, gain_group_q != {GROUPS{gain_q}}, clk_i, rst_ni)
+  `TDR_ASSERT_NEVER(coef_group_copy, coef_group_q != {GROUPS{coef_q}}, clk_i, rst_ni)
   `TDR_ASSERT_NEVER(out_port_copy, out_port_q != out_q, clk_i, rst_ni)
   `TDR_ASSERT_NEVER(power_status_copy, power_status_q != power_q, clk_i, rst_ni)
   `TDR_ASSERT_NEVER(valid_port_copy, valid_port_q != valid_q, clk_i, rst_ni)
   `TDR_ASSERT(fill_in_range, fill_q <= FILL_W'(LATENCY), clk_i, rst_ni)
   `TDR_ASSERT(valid_after_fill, valid_q == (fill_q == FILL_W'(LATENCY)), clk_i, rst_ni)
-  `TDR_ASSERT(clear_drops_valid, clear_i |=> !valid_o, clk_i, rst_ni)
-  `TDR_ASSERT(valid_held, (valid_o && !clear_i) |=> valid_o, clk_i, rst_ni)
+  `TDR_ASSERT(clear_drops_valid, clear_control |=> !valid_o, clk_i, rst_ni)
+  `TDR_ASSERT(valid_held, (valid_o && !clear_control) |=> valid_o, clk_i, rst_ni)
   `TDR_ASSERT_KNOWN(valid_known, valid_o, clk_i, rst_ni)
   `TDR_ASSERT_KNOWN(x_known, x_o, clk_i, rst_ni)
   `TDR_ASSERT_KNOWN(y_known, y_o, clk_i, rst_ni)

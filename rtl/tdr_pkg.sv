@@ -278,6 +278,14 @@ package tdr_pkg;
     return 2 * cdc_transform_stages(sym_per_clk) + 4;
   endfunction
 
+  // fe works on its samples in groups of eight, and each group takes the
+  // soft restart from a copy of ctl's clear register of its own
+  localparam int FE_GROUP = 8;
+
+  function automatic int fe_clear_copies(int sym_per_clk);
+    return 2 * sym_per_clk / FE_GROUP;
+  endfunction
+
   // Per-unit latencies in clocks
   // Several units take the same number of clocks at every N, and their
   // argument only keeps the common signature

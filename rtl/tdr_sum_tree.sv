@@ -5,18 +5,21 @@
 // register stages follow it, with two adder levels between them, and the
 // first stage holds FIRST_LEVELS adder levels (one or two). One level there
 // leaves most of the clock to the logic that feeds the tree, and 256 inputs
-// always take two. Each adder is only as wide as its level needs.
+// always take two. Each adder is only as wide as its level needs. The clear
+// may come in CLEARS equal copies, one per group of COUNT / CLEARS inputs,
+// and every register takes the copy of the first input it sums.
 module tdr_sum_tree #(
     parameter int COUNT = 16,
     parameter int IN_W = 8,
     parameter int SUM_W = IN_W + $clog2(COUNT),
-    parameter int FIRST_LEVELS = 2
+    parameter int FIRST_LEVELS = 2,
+    parameter int CLEARS = 1
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  logic                       clear_i,
-    input  logic [COUNT-1:0][IN_W-1:0] data_i,
-    output logic [SUM_W-1:0]           sum_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic [CLEARS-1:0]           clear_i,
+    input  logic [ COUNT-1:0][IN_W-1:0] data_i,
+    output logic [ SUM_W-1:0]           sum_o
 );
 
   `include "tdr_assert.svh"
@@ -26,6 +29,7 @@ module tdr_sum_tree #(
   localparam int LEAST_FIRST = LEVELS - 2 * (STAGES - 1);
   localparam int FIRST = (FIRST_LEVELS > LEAST_FIRST) ? FIRST_LEVELS : LEAST_FIRST;
   localparam int LAST = FIRST + 2 * (STAGES - 1);
+  localparam int SPAN = COUNT / CLEARS;
 
   // Level l holds COUNT >> l values of IN_W + l bits. A register follows
   // level FIRST and every second level after it.
@@ -41,10 +45,10 @@ module tdr_sum_tree #(
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           data_q <= '0;
-        end else if (clear_i) begin
-          data_q <= '0;
         end else begin
-          data_q <= data_i;
+          for (int i = 0; i < NODES; i++) begin
+            data_q[i] <= clear_i[i/SPAN] ? '0 : data_i[i];
+          end
         end
       end
 
@@ -76,10 +80,10 @@ module tdr_sum_tree #(
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           node_q <= '0;
-        end else if (clear_i) begin
-          node_q <= '0;
         end else begin
-          node_q <= node;
+          for (int i = 0; i < NODES; i++) begin
+            node_q[i] <= clear_i[(i*(COUNT/NODES))/SPAN] ? '0 : node[i];
+          end
         end
       end
     end
@@ -93,6 +97,10 @@ module tdr_sum_tree #(
 
   if (FIRST_LEVELS < 1 || FIRST_LEVELS > 2) begin : g_bad_first
     $error("tdr_sum_tree: FIRST_LEVELS must be 1 or 2");
+  end
+
+  if (CLEARS < 1 || CLEARS > COUNT || COUNT % CLEARS != 0) begin : g_bad_clears
+    $error("tdr_sum_tree: CLEARS must divide COUNT");
   end
 
   `TDR_ASSERT_KNOWN(sum_known, sum_o, clk_i, rst_ni)

@@ -73,6 +73,7 @@ module tdr_top
   logic cfg_force;
   logic cfg_load;
   logic clear;
+  logic [fe_clear_copies(N)-1:0] fe_clear;
   logic acquire;
   logic pol_swap;
   eq_start_e eq_start;
@@ -151,7 +152,7 @@ module tdr_top
   ) u_fe (
       .clk_i     (clk_i),
       .rst_ni    (rst_n),
-      .clear_i   (clear),
+      .clear_i   (fe_clear),
       .xi_i      (adc_xi_i),
       .xq_i      (adc_xq_i),
       .yi_i      (adc_yi_i),
@@ -392,6 +393,7 @@ module tdr_top
       .cfg_force_o   (cfg_force),
       .cfg_load_o    (cfg_load),
       .clear_o       (clear),
+      .fe_clear_o    (fe_clear),
       .acquire_o     (acquire),
       .pol_swap_o    (pol_swap),
       .eq_start_o    (eq_start),

@@ -70,6 +70,10 @@ Ports
    * - ``clear_o``
      - out
      - datapath clear, one clock, at a soft restart
+   * - ``fe_clear_o``
+     - out
+     - ``fe_clear_copies(N)`` copies of ``clear_o`` for fe, one for each
+       group of 8 samples, always equal to it
    * - ``acquire_o``
      - out
      - one clock when acquisition starts, tr presets its timing phase

@@ -33,7 +33,8 @@ Ports
    * - ``clear_i``
      - in
      - soft restart, the unit continues as after reset but keeps the active
-       settings
+       settings. The port carries ``fe_clear_copies(N)`` (2N/8) copies of the
+       same clear, one for each group of 8 samples, which must be equal.
    * - ``valid_o``
      - out
      - the beat on ``x_o``, ``y_o`` came from ADC input taken after the last
@@ -126,6 +127,11 @@ The result of stage k is held in a register during cycle b + k, so it is
 computed in cycle b + k - 1, and "this cycle" in the table means that
 cycle. For example the DC register used by stage 2 is the one held in
 cycle b + 1.
+
+Stages 5, 8 and 10 read the skew weights, ``c`` and the gains from one
+register per group of 8 samples, all loaded with the same value, so no single
+register drives all 2N multipliers. The registers of each group take their
+clear from that group's bit of ``clear_i``.
 
 The DC-removed sample ``v`` carries two fraction bits (Q2, four times the
 ADC scale). Stage 4 reaches up to 3 samples into the previous block and 4
@@ -370,5 +376,5 @@ Status
 All status fields are register outputs, and so is ``valid_o``. The gain
 fields and the samples on ``x_o`` and ``y_o`` come from copies of the gain
 and output registers, written in the same cycles. The registers themselves
-drive the stage 10 products and the power and correlation products, and the
-copies keep that load off the ports.
+drive the gain update and the power and correlation products, and the copies
+keep that load off the ports.
