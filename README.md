@@ -280,7 +280,7 @@ repair. Over 4 million cells it leaves out the paths across kept borders.
 
 | unit | cells at N = 64 | worst estimated setup slack, N = 64 (ps) | whole unit (ps) | worst path | make target |
 |---|---|---|---|---|---|
-| fe | 1,489,299 | -110.1 | -110 | the Gram-Schmidt coefficient into its projection product (`coef_q` to `projection_q`), and next the clear input into the orthogonalized samples (`clear_i` to `gs_q`) at -72.3 | `make synth-full-fe` |
+| fe | 1,550,589 | +0.2 | +5 | the DC update from the block sum (`u_dc_sum/sum_o` to `dc_q`), and next the skew products (`tap_q` to `product_q`) at +4.7 | `make synth-full-fe` |
 | cdc | 4,270,875 | -2.7 | +2 | the active table into the kept table product (`u_table/active_q` to `u_product/coef_i`) | `make synth-full-cdc` |
 | tr | 1,123,930 | +1.3 | -104 | the whole-unit timing of the integrator's saturating add (`acc_q` to `acc_q`) | `make synth-full-tr` |
 | eq | 3,871,828 | +4.5 | -20 | the whole-unit timing of an error lane's distance (`square_q` to `distance_q`) | `make synth-full-eq` |
@@ -289,16 +289,15 @@ repair. Over 4 million cells it leaves out the paths across kept borders.
 | cpe | 4,352,507 | +0.6 | +1 | the slip flags into the unwrapped phase (`fresh_step_q` to `phase_q` in the unwrap), after the tracker's lock input got a register of its own | `make synth-full-cpe` |
 | det | 252,007 | +2.8 | +145 | the EVM adder tree | `make synth-full-det` |
 | dif | 10,172 | +1.1 | +286 | | `make synth-full-dif` |
-| ctl | 9,428 | +1.6 | +188 | | `make synth-full-ctl` |
+| ctl | 9,458 | +1.5 | +190 | | `make synth-full-ctl` |
 | mon | 59,991 | +11.4 | +25 | | `make synth-full-mon` |
 | csr | 2,383 | +3.6 | +29 | | `make synth-full-csr` |
 | top, units as black boxes | 10,771 | +347.4 | +21 | ctl's cfg_force_o through the top's gate into fe's cfg_load_i | `make synth-top` |
 
 The estimate moves by up to about 30 ps from run to run on the same paths,
-so margins of a few picoseconds either way are not settled. A second run of
-`make synth-full-fe` gave the same -110.1 ps. cdc at N = 8 and N = 32,
-`make synth-units` (N = 8) and the whole design at N = 64 were not run on
-this version.
+so margins of a few picoseconds either way are not settled. cdc at N = 8
+and N = 32, `make synth-units` (N = 8) and the whole design at N = 64 were
+not run on this version.
 
 `make pnr` lays out the twelve units one at a time from one configuration
 (`syn/config.mk`, with the few settings of a single unit in
@@ -403,19 +402,15 @@ says why.
   between two units' trees at the fast corner stays below that. The top's
   own logic between the units is timed for setup only, in synthesis at the
   slow corner.
-- Synthesis at N = 64 misses 400 MHz on fe by 110.1 ps, on the
-  Gram-Schmidt coefficient into its projection product and on the clear
-  input, whose fan-out reaches every orthogonalized sample, at -72.3 ps
-  (`make synth-full-fe`, twice the same figure). In the timing of the whole
-  unit it misses on tr by 104 ps (the integrator's saturating add) and on
-  eq by 20 ps (an error lane's distance), where their module estimates meet
-  (`make synth-full-tr`, `make synth-full-eq`). cdc's estimate misses by
-  2.7 ps on the active table into the kept table product, which its whole
-  unit timing meets by 2 ps (`make synth-full-cdc`). Registering the
-  coefficient in the product would move the table's timing in the
-  specification. Two attempts were made at fe, tr and eq in an earlier
-  version on the paths they missed then. Every unit meets timing in its
-  layout at N = 4 or 8 (`make pnr`).
+- Synthesis at N = 64 misses 400 MHz in the timing of the whole unit on tr
+  by 104 ps (the integrator's saturating add) and on eq by 20 ps (an error
+  lane's distance), where their module estimates meet (`make synth-full-tr`,
+  `make synth-full-eq`). cdc's estimate misses by 2.7 ps on the active table
+  into the kept table product, which its whole unit timing meets by 2 ps
+  (`make synth-full-cdc`). Registering the coefficient in the product would
+  move the table's timing in the specification. Two attempts were made at tr
+  and eq in an earlier version on the paths they missed then. Every unit
+  meets timing in its layout at N = 4 or 8 (`make pnr`).
 - The estimate moves by up to about 30 ps from run to run on the same
   paths, so the margins of a few picoseconds in the synthesis table are
   not settled.
