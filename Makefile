@@ -155,10 +155,11 @@ SYNTH_KEEP_foe := tdr_cpe_fourth tdr_foe_sum tdr_cpe_angle tdr_rotate_mult
 
 # cdc keeps its transforms and table products, built once for the four
 # transforms and the two polarizations. The samples and bins that pass
-# between them, and the product's flag, go straight into a register on the
-# receiving side. The butterflies, twiddle layers, delay lines and the
-# coefficient tables are flattened, so the wires between stages are timed
-# from register to register.
+# between them, the product's flag and the next value of the active table,
+# which loads the product's own copy, go straight into a register on the
+# receiving side. The butterflies, twiddle layers, delay lines and the table
+# block are flattened, so the wires between stages are timed from register
+# to register.
 SYNTH_KEEP_cdc := tdr_cdc_fft tdr_cdc_product
 
 synth-full-%:

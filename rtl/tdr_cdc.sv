@@ -62,19 +62,21 @@ module tdr_cdc
 
   typedef smp_t [POLS-1:0][SAMPLES-1:0] beat_t;
 
-  // Coefficient tables, with an active copy for each polarization
-  cdc_coef_t [POLS-1:0][POINTS-1:0] active;
+  // Coefficient tables. Each table product keeps its own copy of the active
+  // table, loaded from active_next.
+  cdc_coef_t [POINTS-1:0] active;
+  cdc_coef_t [POINTS-1:0] active_next;
   logic swap_pending;
   logic swap_done;
 
   tdr_cdc_table #(
-      .POINTS(POINTS),
-      .COPIES(POLS)
+      .POINTS(POINTS)
   ) u_table (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .req_i         (req_i),
       .active_o      (active),
+      .active_next_o (active_next),
       .coef_o        (coef_o),
       .swap_pending_o(swap_pending),
       .swap_done_o   (swap_done)
@@ -161,12 +163,15 @@ module tdr_cdc
         .POINTS(POINTS),
         .IN_W  (TRANSFORM_W)
     ) u_product (
-        .clk_i      (clk_i),
-        .data_i     (ordered),
-        .coef_i     (active[pol]),
-        .data_o     (product),
-        .saturated_o(product_saturated[pol])
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .data_i       (ordered),
+        .active_next_i(active_next),
+        .data_o       (product),
+        .saturated_o  (product_saturated[pol])
     );
+
+    `TDR_ASSERT(a_product_table, u_product.active_q == active, clk_i, rst_ni)
 
     // Inverse by swapping re and im on both sides of a forward transform
     for (genvar k = 0; k < POINTS; k++) begin : g_swap

@@ -19,6 +19,19 @@ package tdr_cdc_pkg;
     return CDC_FRAC + ((points_log2 % 2 == 0) ? 1 : 0);
   endfunction
 
+  localparam logic signed [tdr_pkg::CDC_COEF_W-1:0] CDC_COEF_ONE =
+      tdr_pkg::CDC_COEF_W'(1 << tdr_pkg::CDC_COEF_FRAC);
+
+  // Bin k of the zero-dispersion table, (-j)^k, a delay of a quarter block
+  function automatic tdr_pkg::cdc_coef_t cdc_zero_dispersion(int bin);
+    case (bin % 4)
+      0: return '{re: CDC_COEF_ONE, im: '0};
+      1: return '{re: '0, im: -CDC_COEF_ONE};
+      2: return '{re: -CDC_COEF_ONE, im: '0};
+      default: return '{re: '0, im: CDC_COEF_ONE};
+    endcase
+  endfunction
+
   function automatic int cdc_bitrev(int value, int bits);
     int result;
     result = 0;

@@ -1,7 +1,9 @@
 // Product of every bin with its coefficient from the active table. The bins
 // arrive unregistered from the transform's last stage and are registered
 // here, the four products are registered, then their sums are rounded,
-// halved and saturated.
+// halved and saturated. The module keeps its own copy of the active table,
+// loaded from the table's next value, so that both of its wide inputs end on
+// a register.
 module tdr_cdc_product
   import tdr_pkg::*;
   import tdr_cdc_pkg::*;
@@ -11,8 +13,9 @@ module tdr_cdc_product
     localparam int OUT_W  = CDC_DATA_W
 ) (
     input  logic                                clk_i,
+    input  logic                                rst_ni,
     input  logic      [POINTS-1:0][ 2*IN_W-1:0] data_i,
-    input  cdc_coef_t [POINTS-1:0]              coef_i,
+    input  cdc_coef_t [POINTS-1:0]              active_next_i,
     output logic      [POINTS-1:0][2*OUT_W-1:0] data_o,
     output logic                                saturated_o
 );
@@ -42,6 +45,18 @@ module tdr_cdc_product
     logic signed [PRODUCT_W-1:0] im_re;
   } product_t;
 
+  typedef cdc_coef_t [POINTS-1:0] table_t;
+
+  function automatic table_t zero_dispersion();
+    table_t value;
+    for (int k = 0; k < POINTS; k++) begin
+      value[k] = cdc_zero_dispersion(k);
+    end
+    return value;
+  endfunction
+
+  localparam table_t ZERO_DISPERSION = zero_dispersion();
+
   in_t      [POINTS-1:0] data_q;
   product_t [POINTS-1:0] product_d;
   product_t [POINTS-1:0] product_q;
@@ -55,12 +70,26 @@ module tdr_cdc_product
     data_q <= data_i;
   end
 
+  // Copy of the active table, written from the same next value as the
+  // table's own, so the two are equal in every clock. It is reset, unlike the
+  // data, and an attribute stops synthesis from merging the equal copies
+  // where it flattens the unit.
+  (* keep *) table_t active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= ZERO_DISPERSION;
+    end else begin
+      active_q <= active_next_i;
+    end
+  end
+
   // Products
   for (genvar k = 0; k < POINTS; k++) begin : g_product
-    assign product_d[k].re_re = data_q[k].re * coef_i[k].re;
-    assign product_d[k].im_im = data_q[k].im * coef_i[k].im;
-    assign product_d[k].re_im = data_q[k].re * coef_i[k].im;
-    assign product_d[k].im_re = data_q[k].im * coef_i[k].re;
+    assign product_d[k].re_re = data_q[k].re * active_q[k].re;
+    assign product_d[k].im_im = data_q[k].im * active_q[k].im;
+    assign product_d[k].re_im = data_q[k].re * active_q[k].im;
+    assign product_d[k].im_re = data_q[k].im * active_q[k].re;
   end
 
   // Sums

@@ -6,39 +6,33 @@
 // every clock. Reset loads the zero-dispersion table into both.
 module tdr_cdc_table
   import tdr_pkg::*;
+  import tdr_cdc_pkg::*;
 #(
-    parameter int POINTS = 32,
-    parameter int COPIES = 2
+    parameter int POINTS = 32
 ) (
-    input  logic                               clk_i,
+    input  logic                   clk_i,
     // The assertions' disable iff reads the reset as data, which is harmless
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                               rst_ni,
+    input  logic                   rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  cdc_req_t                           req_i,
-    output cdc_coef_t [COPIES-1:0][POINTS-1:0] active_o,
-    output cdc_coef_t                          coef_o,
-    output logic                               swap_pending_o,
-    output logic                               swap_done_o
+    input  cdc_req_t               req_i,
+    output cdc_coef_t [POINTS-1:0] active_o,
+    output cdc_coef_t [POINTS-1:0] active_next_o,
+    output cdc_coef_t              coef_o,
+    output logic                   swap_pending_o,
+    output logic                   swap_done_o
 );
 
   `include "tdr_assert.svh"
 
   localparam int INDEX_W = $clog2(POINTS);
-  localparam logic signed [CDC_COEF_W-1:0] ONE = CDC_COEF_W'(1 << CDC_COEF_FRAC);
 
   typedef cdc_coef_t [POINTS-1:0] table_t;
 
-  // (-j)^k, a delay of a quarter block
   function automatic table_t zero_dispersion();
     table_t value;
     for (int k = 0; k < POINTS; k++) begin
-      case (k % 4)
-        0: value[k] = '{re: ONE, im: '0};
-        1: value[k] = '{re: '0, im: -ONE};
-        2: value[k] = '{re: -ONE, im: '0};
-        default: value[k] = '{re: '0, im: ONE};
-      endcase
+      value[k] = cdc_zero_dispersion(k);
     end
     return value;
   endfunction
@@ -77,15 +71,18 @@ module tdr_cdc_table
   end
 
   // Tables. A write in the exchange clock lands in the new standby table.
-  // The active table has a copy for each polarization's product, because one
-  // flop per bit would drive both products. The copies are equal, so an
-  // attribute keeps them apart. The read port and the exchange use copy 0.
-  (* keep *) table_t [COPIES-1:0] active_q;
+  // Each table product keeps a copy of the active table written from
+  // active_d, so that the product's border ends on a register and not on its
+  // multipliers.
+  table_t active_d;
+  table_t active_q;
   table_t standby_d;
   table_t standby_q;
 
+  assign active_d = pending_q ? standby_q : active_q;
+
   always_comb begin
-    standby_d = pending_q ? active_q[0] : standby_q;
+    standby_d = pending_q ? active_q : standby_q;
     if (req_i.write && in_range) begin
       standby_d[index] = req_i.data;
     end
@@ -93,14 +90,10 @@ module tdr_cdc_table
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q  <= {COPIES{ZERO_DISPERSION}};
+      active_q  <= ZERO_DISPERSION;
       standby_q <= ZERO_DISPERSION;
     end else begin
-      for (int c = 0; c < COPIES; c++) begin
-        if (pending_q) begin
-          active_q[c] <= standby_q;
-        end
-      end
+      active_q  <= active_d;
       standby_q <= standby_d;
     end
   end
@@ -116,11 +109,12 @@ module tdr_cdc_table
     end else if (req_i.read_standby) begin
       coef_q <= standby_q[index];
     end else begin
-      coef_q <= active_q[0][index];
+      coef_q <= active_q[index];
     end
   end
 
   assign active_o = active_q;
+  assign active_next_o = active_d;
   assign coef_o = coef_q;
   assign swap_pending_o = pending_status_q;
   assign swap_done_o = done_q;
@@ -131,9 +125,8 @@ module tdr_cdc_table
   `TDR_ASSERT_KNOWN(a_coef_known, coef_o, clk_i, rst_ni)
   `TDR_ASSERT(a_pending_one_clock, pending_q |=> !pending_q, clk_i, rst_ni)
   `TDR_ASSERT(a_swap_accepted, (req_i.swap && !pending_q) |=> pending_q, clk_i, rst_ni)
-  `TDR_ASSERT(a_exchange, pending_q |=> (active_q[0] == $past(standby_q)), clk_i, rst_ni)
-  `TDR_ASSERT(a_active_held, !pending_q |=> (active_q[0] == $past(active_q[0])), clk_i, rst_ni)
-  `TDR_ASSERT(a_copies_equal, active_q == {COPIES{active_q[0]}}, clk_i, rst_ni)
+  `TDR_ASSERT(a_exchange, pending_q |=> (active_q == $past(standby_q)), clk_i, rst_ni)
+  `TDR_ASSERT(a_active_held, !pending_q |=> (active_q == $past(active_q)), clk_i, rst_ni)
   `TDR_ASSERT(a_done_after_exchange, pending_q |=> done_q, clk_i, rst_ni)
   `TDR_ASSERT(a_done_one_clock, done_q |=> !done_q, clk_i, rst_ni)
 

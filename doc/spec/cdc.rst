@@ -426,6 +426,15 @@ The table product uses only the active table. Software writes the standby
 table and then commands a swap, which exchanges the two tables, so the old
 active table becomes the standby table.
 
+The active table is held three times. The table block keeps one copy for
+the read port and the exchange, and the table product of each polarization
+keeps its own copy beside its multipliers. All three load the same next
+value at the same clock edge, so they hold the same table in every clock
+and a swap acts on both polarizations at once. The product's copy keeps the
+fan-out of every coefficient into the multipliers inside the product, and
+the wires from the table block end on that copy's register. With the
+standby table, the unit holds four tables of 32 bits per bin.
+
 A table access in cycle t acts at the end of cycle t:
 
 * ``write`` stores ``data`` at ``index`` in the standby table.
@@ -467,9 +476,10 @@ reordered by a swap.
 Reset and soft restart
 ----------------------
 
-Reset loads the zero-dispersion table into both tables and clears the swap
-control, the valid marks and the output register. The datapath registers
-have no reset, and a block that is not valid never reaches the output.
+Reset loads the zero-dispersion table into both tables and into the
+products' copies of the active table, and clears the swap control, the
+valid marks and the output register. The datapath registers have no reset,
+and a block that is not valid never reaches the output.
 
 ``valid_o`` in cycle c + ``cdc_latency(N)`` is ``valid_i`` of cycle c and of
 cycle c - 1, so a beat is valid only once its whole block came from valid
@@ -518,32 +528,32 @@ before synthesis removes the constant ones.
    * - N
      - table product multipliers
      - constant multiplications
-     - table bits (both tables)
+     - table flops (four tables)
      - pipeline flops (about)
    * - 4
      - 128
      - 128
-     - 1,024
+     - 2,048
      - 28k
    * - 8
      - 256
      - 448
-     - 2,048
+     - 4,096
      - 82k
    * - 16
      - 512
      - 1,216
-     - 4,096
+     - 8,192
      - 174k
    * - 32
      - 1,024
      - 3,264
-     - 8,192
+     - 16,384
      - 454k
    * - 64
      - 2,048
      - 7,872
-     - 16,384
+     - 32,768
      - 930k
 
 At N = 64 that is about 9,900 multipliers. The unit is laid out at N = 4,
