@@ -43,11 +43,13 @@ module tdr_eq_adapt
   localparam int ACC_HIGH_W = ACC_W - ACC_LOW_W;
   localparam int DET_PRODUCT_W = 2 * TAP_W;
   localparam int DET_SHIFTED_W = DET_W - DET_SHIFT;
+  localparam int DET_SUM_W = DET_SHIFTED_W + 2;
   localparam logic [FILTERED_W-1:0] FILTERED_RESET = '1;
+  localparam int FILTER_STEP_W = FILTERED_W + FILTER_SHIFT;
   localparam logic signed [DELTA_W-1:0] DELTA_MAX = (1 << (DELTA_W - 1)) - 1;
   localparam logic signed [DELTA_W-1:0] DELTA_MIN = -(1 << (DELTA_W - 1));
-  localparam logic signed [SUM_W-1:0] MASTER_MAX = (1 << (MASTER_W - 1)) - 1;
-  localparam logic signed [SUM_W-1:0] MASTER_MIN = -(1 << (MASTER_W - 1));
+  localparam logic signed [MASTER_W-1:0] MASTER_MAX = (1 << (MASTER_W - 1)) - 1;
+  localparam logic signed [MASTER_W-1:0] MASTER_MIN = -(1 << (MASTER_W - 1));
 
   typedef struct packed {
     logic signed [ACC_W-1:0] re;
@@ -130,28 +132,30 @@ module tdr_eq_adapt
     return ACC_W'(1) << (shift - 1'b1);
   endfunction
 
+  // The clamps are decided from the top bits of the wide value, so that they
+  // add no carry chain behind the shift or the sum
   function automatic logic signed [DELTA_W-1:0] shift_clamp(logic signed [ACC_W-1:0] value,
                                                             logic [SHIFT_W-1:0] shift);
     logic signed [ACC_W-1:0] shifted;
+    logic [ACC_W-DELTA_W:0] top;
     shifted = value >>> shift;
-    if (shifted > ACC_W'(DELTA_MAX)) begin
-      return DELTA_MAX;
-    end else if (shifted < ACC_W'(DELTA_MIN)) begin
-      return DELTA_MIN;
+    top = shifted[ACC_W-1:DELTA_W-1];
+    if (top == '0 || top == '1) begin
+      return shifted[DELTA_W-1:0];
     end
-    return shifted[DELTA_W-1:0];
+    return shifted[ACC_W-1] ? DELTA_MIN : DELTA_MAX;
   endfunction
 
   function automatic logic signed [MASTER_W-1:0] step_tap(logic signed [MASTER_W-1:0] tap,
                                                           logic signed [DELTA_W-1:0] delta);
     logic signed [SUM_W-1:0] sum;
+    logic [SUM_W-MASTER_W:0] top;
     sum = SUM_W'(tap) + SUM_W'(delta);
-    if (sum > MASTER_MAX) begin
-      return MASTER_MAX[MASTER_W-1:0];
-    end else if (sum < MASTER_MIN) begin
-      return MASTER_MIN[MASTER_W-1:0];
+    top = sum[SUM_W-1:MASTER_W-1];
+    if (top == '0 || top == '1) begin
+      return sum[MASTER_W-1:0];
     end
-    return sum[MASTER_W-1:0];
+    return sum[SUM_W-1] ? MASTER_MIN : MASTER_MAX;
   endfunction
 
   // y filters from the time-reversed conjugate of the x filters
@@ -180,6 +184,23 @@ module tdr_eq_adapt
     logic signed [DET_SHIFTED_W-1:0] shifted;
     shifted = DET_SHIFTED_W'(value >>> DET_SHIFT);
     return (shifted < 0) ? DET_SHIFTED_W'(-shifted) : DET_SHIFTED_W'(shifted);
+  endfunction
+
+  // |re| + |im| < DET_LIMIT, from the sign of one three-operand sum
+  function automatic logic det_small(logic [DET_SHIFTED_W-1:0] abs_re,
+                                     logic [DET_SHIFTED_W-1:0] abs_im);
+    logic signed [DET_SUM_W-1:0] sum;
+    sum = DET_SUM_W'(abs_re) + DET_SUM_W'(abs_im) - DET_SUM_W'(DET_LIMIT);
+    return sum[DET_SUM_W-1];
+  endfunction
+
+  // filtered + ((sample - filtered) >>> 6) as one three-operand sum, because
+  // it equals (64 * filtered + sample - filtered) >> 6, which is never negative
+  function automatic logic [FILTERED_W-1:0] filter_step(logic [FILTERED_W-1:0] filtered,
+                                                        logic [DISTANCE_W-1:0] sample);
+    logic [FILTER_STEP_W-1:0] sum;
+    sum = {filtered, FILTER_SHIFT'(0)} + FILTER_STEP_W'(sample) - FILTER_STEP_W'(filtered);
+    return FILTERED_W'(sum >> FILTER_SHIFT);
   endfunction
 
   logic restart;
@@ -402,14 +423,13 @@ module tdr_eq_adapt
     det_cross_q <= det_product(
         centre_taps[FILTER_XY][CENTRE_TAP], centre_taps[FILTER_YX][CENTRE_TAP]
     );
-    det_re_q <= (DET_W'(det_direct_q.rr) - DET_W'(det_direct_q.ii))
-        - (DET_W'(det_cross_q.rr) - DET_W'(det_cross_q.ii));
-    det_im_q <= (DET_W'(det_direct_q.ri) + DET_W'(det_direct_q.ir))
-        - (DET_W'(det_cross_q.ri) + DET_W'(det_cross_q.ir));
+    det_re_q <= DET_W'(det_direct_q.rr) - DET_W'(det_direct_q.ii) - DET_W'(det_cross_q.rr)
+        + DET_W'(det_cross_q.ii);
+    det_im_q <= DET_W'(det_direct_q.ri) + DET_W'(det_direct_q.ir) - DET_W'(det_cross_q.ri)
+        - DET_W'(det_cross_q.ir);
     det_abs_re_q <= det_magnitude(det_re_q);
     det_abs_im_q <= det_magnitude(det_im_q);
-    small_q <= ((DET_SHIFTED_W + 1)'(det_abs_re_q) + (DET_SHIFTED_W + 1)'(det_abs_im_q))
-        < (DET_SHIFTED_W + 1)'(DET_LIMIT);
+    small_q <= det_small(det_abs_re_q, det_abs_im_q);
   end
 
   // Singularity run
@@ -460,9 +480,7 @@ module tdr_eq_adapt
       if (hold_i) begin
         filtered_q <= FILTERED_RESET;
       end else if (gate && sample_valid_i) begin
-        filtered_q <= FILTERED_W
-            '($signed({2'b00, filtered_q}) +
-              (($signed({2'b00, sample_i}) - $signed({2'b00, filtered_q})) >>> FILTER_SHIFT));
+        filtered_q <= filter_step(filtered_q, sample_i);
       end
     end
   end

@@ -44,26 +44,21 @@ module tdr_eq_error
   localparam int BASIS_DIFFERENCE_W = BASIS_MODULUS_W + 3;
   localparam int BASIS_PRODUCT_W = BASIS_W + DISTANCE_W;
   localparam int BASIS_SUM_W = BASIS_PRODUCT_W + 1;
-  localparam int BASIS_SHIFTED_W = BASIS_SUM_W - PS_ERROR_SHIFT;
-  localparam logic signed [BASIS_DIFFERENCE_W-1:0] BASIS_DISTANCE_MAX = (1 << (DISTANCE_W - 1)) - 1;
-  localparam logic signed [BASIS_DIFFERENCE_W-1:0] BASIS_DISTANCE_MIN = -(1 << (DISTANCE_W - 1));
-  localparam logic signed [BASIS_SHIFTED_W-1:0] BASIS_ERROR_MAX = (1 << (ERROR_W - 1)) - 1;
-  localparam logic signed [BASIS_SHIFTED_W-1:0] BASIS_ERROR_MIN = -(1 << (ERROR_W - 1));
   localparam int WEIGHTED_W = DISTANCE_W + 3;
   localparam logic [WEIGHTED_W-1:0] SAMPLE_MAX = (1 << DISTANCE_W) - 1;
   localparam int RULE_ALIGN = 5;
-  localparam logic signed [SYM_W:0] SYM_MAX = (1 << (SYM_W - 1)) - 1;
-  localparam logic signed [SYM_W:0] SYM_MIN = -(1 << (SYM_W - 1));
   localparam int ERROR_PRODUCT_W = SYM_W + DISTANCE_W;
-  localparam int DIFFERENCE_W = POWER_W;
-  localparam logic signed [DIFFERENCE_W-1:0] DISTANCE_MAX = (1 << (DISTANCE_W - 1)) - 1;
-  localparam logic signed [DIFFERENCE_W-1:0] DISTANCE_MIN = -(1 << (DISTANCE_W - 1));
+  localparam int MODULUS_SHIFT = 2;
+  localparam logic [MODULUS_SHIFT-1:0] MODULUS_CEIL = '1;
+  localparam logic [PAIR_ENERGY_SHIFT-1:0] PAIR_CEIL = '1;
+  localparam int ENERGY_SUM_W = POWER_W + 2;
+  localparam int CLAMP_W = 32;
+  localparam logic signed [DISTANCE_W-1:0] DISTANCE_MAX = (1 << (DISTANCE_W - 1)) - 1;
+  localparam logic signed [DISTANCE_W-1:0] DISTANCE_MIN = -(1 << (DISTANCE_W - 1));
+  localparam logic signed [ERROR_W-1:0] ERROR_MAX = (1 << (ERROR_W - 1)) - 1;
+  localparam logic signed [ERROR_W-1:0] ERROR_MIN = -(1 << (ERROR_W - 1));
 
-  localparam int PAIR_ENERGY_W = POWER_W + 1;
   localparam int PAIR_PRODUCT_W = SYM_W + DISTANCE_W;
-  localparam int PAIR_SHIFTED_W = PAIR_PRODUCT_W - PAIR_ERROR_SHIFT;
-  localparam logic signed [PAIR_SHIFTED_W-1:0] ERROR_MAX = (1 << (ERROR_W - 1)) - 1;
-  localparam logic signed [PAIR_SHIFTED_W-1:0] ERROR_MIN = -(1 << (ERROR_W - 1));
 
   typedef struct packed {
     logic [POWER_W-1:0] re;
@@ -88,6 +83,14 @@ module tdr_eq_error
     logic signed [TURN_W-1:0] im_cos;
     logic signed [TURN_W-1:0] re_sin;
   } turn_t;
+
+  // The same, widened to the basis sums
+  typedef struct packed {
+    logic signed [TURN_SUM_W-1:0] re_cos;
+    logic signed [TURN_SUM_W-1:0] im_sin;
+    logic signed [TURN_SUM_W-1:0] im_cos;
+    logic signed [TURN_SUM_W-1:0] re_sin;
+  } turn_sum_t;
 
   typedef struct packed {
     logic signed [BASIS_PRODUCT_W-1:0] re;
@@ -119,38 +122,72 @@ module tdr_eq_error
     return POWER_W'(wide * wide);
   endfunction
 
-  function automatic logic signed [DISTANCE_W-1:0] distance(logic [RADIUS_W:0] target,
-                                                            logic [MODULUS_W-1:0] modulus);
-    logic signed [DIFFERENCE_W-1:0] difference;
-    difference = $signed(DIFFERENCE_W'(target)) - $signed(DIFFERENCE_W'(modulus));
-    if (difference > DISTANCE_MAX) begin
-      return DISTANCE_MAX[DISTANCE_W-1:0];
-    end else if (difference < DISTANCE_MIN) begin
-      return DISTANCE_MIN[DISTANCE_W-1:0];
+  // Saturation is decided from the top bits of the wide result, so that it
+  // adds no carry chain behind the sum that forms it
+  function automatic logic signed [DISTANCE_W-1:0] clamp_distance(logic signed [CLAMP_W-1:0] value);
+    logic [CLAMP_W-DISTANCE_W:0] top;
+    top = value[CLAMP_W-1:DISTANCE_W-1];
+    if (top == '0 || top == '1) begin
+      return value[DISTANCE_W-1:0];
     end
-    return difference[DISTANCE_W-1:0];
+    return value[CLAMP_W-1] ? DISTANCE_MIN : DISTANCE_MAX;
   endfunction
 
-  // Distance from the nearest 16-QAM level, clamped to the symbol width
+  function automatic logic signed [ERROR_W-1:0] clamp_error(logic signed [CLAMP_W-1:0] value);
+    logic [CLAMP_W-ERROR_W:0] top;
+    top = value[CLAMP_W-1:ERROR_W-1];
+    if (top == '0 || top == '1) begin
+      return value[ERROR_W-1:0];
+    end
+    return value[CLAMP_W-1] ? ERROR_MIN : ERROR_MAX;
+  endfunction
+
+  // sat_16(target - ((re^2 + im^2) >> 2)) as one three-operand sum, because
+  // target - floor(s / 4) equals floor((4 * target + 3 - s) / 4)
+  function automatic logic signed [DISTANCE_W-1:0] modulus_distance(logic [RADIUS_W:0] target,
+                                                                    square_t square_in);
+    logic signed [ENERGY_SUM_W-1:0] wide;
+    wide = ENERGY_SUM_W'({target, MODULUS_CEIL}) - ENERGY_SUM_W'(square_in.re)
+        - ENERGY_SUM_W'(square_in.im);
+    return clamp_distance(CLAMP_W'(wide >>> MODULUS_SHIFT));
+  endfunction
+
+  // (re^2 + im^2) >> 2 < edge, from the sign of one three-operand sum
+  function automatic logic below_edge(square_t square_in, logic [RADIUS_W:0] edge_in);
+    logic signed [ENERGY_SUM_W-1:0] wide;
+    wide = ENERGY_SUM_W'(square_in.re) + ENERGY_SUM_W'(square_in.im)
+        - (ENERGY_SUM_W'(edge_in) << MODULUS_SHIFT);
+    return wide[ENERGY_SUM_W-1];
+  endfunction
+
+  // sat_16(target - ((first + second) >> 3)), formed the same way
+  function automatic logic signed [DISTANCE_W-1:0] energy_distance(
+      logic [RADIUS_W:0] target, logic [POWER_W-1:0] first, logic [POWER_W-1:0] second);
+    logic signed [ENERGY_SUM_W-1:0] wide;
+    wide = ENERGY_SUM_W'({target, PAIR_CEIL}) - ENERGY_SUM_W'(first) - ENERGY_SUM_W'(second);
+    return clamp_distance(CLAMP_W'(wide >>> PAIR_ENERGY_SHIFT));
+  endfunction
+
+  // Distance from the nearest 16-QAM level. The four differences are formed
+  // beside the level compares. Each stays within +-1705, so none needs a
+  // clamp to the symbol width.
   function automatic logic signed [SYM_W-1:0] level_error(logic signed [SYM_W-1:0] value);
-    logic signed [SYM_W:0] level;
-    logic signed [SYM_W:0] difference;
+    logic signed [SYM_W-1:0] to_outer;
+    logic signed [SYM_W-1:0] to_inner;
+    logic signed [SYM_W-1:0] to_minus_inner;
+    logic signed [SYM_W-1:0] to_minus_outer;
+    to_outer = SYM_W'(DD_OUTER) - value;
+    to_inner = SYM_W'(DD_INNER) - value;
+    to_minus_inner = -SYM_W'(DD_INNER) - value;
+    to_minus_outer = -SYM_W'(DD_OUTER) - value;
     if (value >= SYM_W'(DD_EDGE)) begin
-      level = (SYM_W + 1)'(DD_OUTER);
+      return to_outer;
     end else if (value >= 0) begin
-      level = (SYM_W + 1)'(DD_INNER);
+      return to_inner;
     end else if (value > -SYM_W'(DD_EDGE)) begin
-      level = -(SYM_W + 1)'(DD_INNER);
-    end else begin
-      level = -(SYM_W + 1)'(DD_OUTER);
+      return to_minus_inner;
     end
-    difference = level - (SYM_W + 1)'(value);
-    if (difference > SYM_MAX) begin
-      return SYM_MAX[SYM_W-1:0];
-    end else if (difference < SYM_MIN) begin
-      return SYM_MIN[SYM_W-1:0];
-    end
-    return difference[SYM_W-1:0];
+    return to_minus_outer;
   endfunction
 
   function automatic logic signed [ERROR_W-1:0] scale(logic signed [SYM_W-1:0] value,
@@ -166,37 +203,39 @@ module tdr_eq_error
     return (wide < 0) ? -wide : wide;
   endfunction
 
-  // Convergence weight of one output, in the same 16-bit range for every format
+  // Ones' complement of a negative value, which falls short of its magnitude
+  // by the sign bit
+  function automatic logic [DISTANCE_W-1:0] flip(logic signed [DISTANCE_W-1:0] value);
+    return value ^ {DISTANCE_W{value[DISTANCE_W-1]}};
+  endfunction
+
+  // Convergence weight of one output, in the same 16-bit range for every
+  // format. The weighted ring distance is one sum of the flipped ring times
+  // the weight and the weight for a negative ring.
   function automatic logic [DISTANCE_W-1:0] weight(logic signed [DISTANCE_W-1:0] distance_in,
                                                    logic signed [DISTANCE_W-1:0] ring, logic qam);
     logic [WEIGHTED_W-1:0] weighted;
     if (!qam) begin
       return DISTANCE_W'(magnitude(distance_in));
     end
-    weighted = WEIGHTED_W'(magnitude(ring)) * WEIGHTED_W'(RING_WEIGHT);
-    return (weighted > SAMPLE_MAX) ? SAMPLE_MAX[DISTANCE_W-1:0] : weighted[DISTANCE_W-1:0];
+    weighted = WEIGHTED_W'(flip(ring)) * WEIGHTED_W'(RING_WEIGHT) +
+        (ring[DISTANCE_W-1] ? WEIGHTED_W'(RING_WEIGHT) : '0);
+    return (weighted[WEIGHTED_W-1:DISTANCE_W] != '0) ? SAMPLE_MAX[DISTANCE_W-1:0]
+        : weighted[DISTANCE_W-1:0];
   endfunction
 
-  // Pair energy distance, the energy taken over 8
-  function automatic logic signed [DISTANCE_W-1:0] pair_distance(logic [POWER_W-1:0] first,
-                                                                 logic [POWER_W-1:0] second);
-    logic [PAIR_ENERGY_W-1:0] energy;
-    energy = PAIR_ENERGY_W'(first) + PAIR_ENERGY_W'(second);
-    return distance((RADIUS_W + 1)'(PAIR_TARGET), MODULUS_W'(energy >> PAIR_ENERGY_SHIFT));
+  // |first| + |second| as one sum
+  function automatic logic [LANE_COST_W-1:0] magnitude_sum(logic signed [DISTANCE_W-1:0] first,
+                                                           logic signed [DISTANCE_W-1:0] second);
+    return LANE_COST_W'(flip(first)) + LANE_COST_W'(flip(second)) +
+        LANE_COST_W'(first[DISTANCE_W-1]) + LANE_COST_W'(second[DISTANCE_W-1]);
   endfunction
 
   function automatic logic signed [ERROR_W-1:0] pair_scale(
       logic signed [SYM_W-1:0] value, logic signed [DISTANCE_W-1:0] distance_in);
     logic signed [PAIR_PRODUCT_W-1:0] product;
-    logic signed [PAIR_SHIFTED_W-1:0] shifted;
     product = PAIR_PRODUCT_W'(value) * PAIR_PRODUCT_W'(distance_in);
-    shifted = PAIR_SHIFTED_W'(product >>> PAIR_ERROR_SHIFT);
-    if (shifted > ERROR_MAX) begin
-      return ERROR_MAX[ERROR_W-1:0];
-    end else if (shifted < ERROR_MIN) begin
-      return ERROR_MIN[ERROR_W-1:0];
-    end
-    return shifted[ERROR_W-1:0];
+    return clamp_error(CLAMP_W'(product >>> PAIR_ERROR_SHIFT));
   endfunction
 
   function automatic turn_t turn_products(sym_t value, logic signed [PS_COEF_W-1:0] cos_in,
@@ -209,15 +248,23 @@ module tdr_eq_error
     return turn;
   endfunction
 
-  // (16384 * own + turned + 8192) >>> 14, with each part added or taken
-  function automatic logic signed [BASIS_W-1:0] basis_sum(
-      logic signed [SYM_W-1:0] own, logic own_negative, logic signed [TURN_SUM_W-1:0] turned,
-      logic turned_negative);
-    logic signed [TURN_SUM_W-1:0] scaled;
-    logic signed [TURN_SUM_W-1:0] sum;
-    scaled = TURN_SUM_W'(own) <<< PS_COEF_FRAC;
-    sum = (own_negative ? -scaled : scaled) + (turned_negative ? -turned : turned) + TURN_HALF;
-    return BASIS_W'(sum >>> PS_COEF_FRAC);
+  function automatic turn_sum_t widen_turn(turn_t turn);
+    turn_sum_t wide;
+    wide.re_cos = TURN_SUM_W'(turn.re_cos);
+    wide.im_sin = TURN_SUM_W'(turn.im_sin);
+    wide.im_cos = TURN_SUM_W'(turn.im_cos);
+    wide.re_sin = TURN_SUM_W'(turn.re_sin);
+    return wide;
+  endfunction
+
+  function automatic logic signed [TURN_SUM_W-1:0] basis_scale(logic signed [SYM_W-1:0] own);
+    return TURN_SUM_W'(own) <<< PS_COEF_FRAC;
+  endfunction
+
+  // (sum + 8192) >>> 14, where the caller forms the sum of the scaled own
+  // component and both turn products, each added or taken
+  function automatic logic signed [BASIS_W-1:0] basis_round(logic signed [TURN_SUM_W-1:0] sum);
+    return BASIS_W'((sum + TURN_HALF) >>> PS_COEF_FRAC);
   endfunction
 
   function automatic logic [BASIS_POWER_W-1:0] basis_square(logic signed [BASIS_W-1:0] value);
@@ -232,23 +279,11 @@ module tdr_eq_error
     logic signed [BASIS_DIFFERENCE_W-1:0] difference;
     difference = BASIS_DIFFERENCE_W'(PS_TARGET) - $signed(BASIS_DIFFERENCE_W'(own)) -
         $signed(BASIS_DIFFERENCE_W'(other) <<< 1);
-    if (difference > BASIS_DISTANCE_MAX) begin
-      return BASIS_DISTANCE_MAX[DISTANCE_W-1:0];
-    end else if (difference < BASIS_DISTANCE_MIN) begin
-      return BASIS_DISTANCE_MIN[DISTANCE_W-1:0];
-    end
-    return difference[DISTANCE_W-1:0];
+    return clamp_distance(CLAMP_W'(difference));
   endfunction
 
   function automatic logic signed [ERROR_W-1:0] basis_error(logic signed [BASIS_SUM_W-1:0] sum);
-    logic signed [BASIS_SHIFTED_W-1:0] shifted;
-    shifted = BASIS_SHIFTED_W'(sum >>> PS_ERROR_SHIFT);
-    if (shifted > BASIS_ERROR_MAX) begin
-      return BASIS_ERROR_MAX[ERROR_W-1:0];
-    end else if (shifted < BASIS_ERROR_MIN) begin
-      return BASIS_ERROR_MIN[ERROR_W-1:0];
-    end
-    return shifted[ERROR_W-1:0];
+    return clamp_error(CLAMP_W'(sum >>> PS_ERROR_SHIFT));
   endfunction
 
   function automatic product_t gradient_product(error_t error, smp_t sample);
@@ -415,27 +450,26 @@ module tdr_eq_error
   assign first[0] = row_q.meta.first_x;
   assign first[1] = row_q.meta.first_y;
 
-  // Modulus error. Every target is subtracted in parallel with the ring
-  // compares, so the stage holds two adder levels.
+  // Modulus error. Every target and both ring edges meet the two squares in
+  // a sum of their own, so the sums, their clamps and the ring pick run side
+  // by side behind one carry chain.
   always_ff @(posedge clk_i) begin
     out_q <= out;
     regressor_q[0] <= row_q.regressor_x;
     regressor_q[1] <= row_q.regressor_y;
     for (int o = 0; o < OUTPUTS; o++) begin
-      logic [MODULUS_W-1:0] modulus;
       logic signed [DISTANCE_W-1:0] to_radius;
       logic signed [DISTANCE_W-1:0] to_inner;
       logic signed [DISTANCE_W-1:0] to_middle;
       logic signed [DISTANCE_W-1:0] to_outer;
       logic signed [DISTANCE_W-1:0] to_ring;
-      modulus   = MODULUS_W'((square_q[o].re + square_q[o].im) >> 2);
-      to_radius = distance({1'b0, radius[o]}, modulus);
-      to_inner  = distance((RADIUS_W + 1)'(RING_INNER), modulus);
-      to_middle = distance((RADIUS_W + 1)'(RING_MIDDLE), modulus);
-      to_outer  = distance((RADIUS_W + 1)'(RING_OUTER), modulus);
-      if (modulus < MODULUS_W'(RING_EDGE_LOW)) begin
+      to_radius = modulus_distance({1'b0, radius[o]}, square_q[o]);
+      to_inner  = modulus_distance((RADIUS_W + 1)'(RING_INNER), square_q[o]);
+      to_middle = modulus_distance((RADIUS_W + 1)'(RING_MIDDLE), square_q[o]);
+      to_outer  = modulus_distance((RADIUS_W + 1)'(RING_OUTER), square_q[o]);
+      if (below_edge(square_q[o], (RADIUS_W + 1)'(RING_EDGE_LOW))) begin
         to_ring = to_inner;
-      end else if (modulus < MODULUS_W'(RING_EDGE_HIGH)) begin
+      end else if (below_edge(square_q[o], (RADIUS_W + 1)'(RING_EDGE_HIGH))) begin
         to_ring = to_middle;
       end else begin
         to_ring = to_outer;
@@ -468,23 +502,25 @@ module tdr_eq_error
   end
 
   // Modulus error, and the pair energy on both pair phases with the slot
-  // power decided against the followed partner
+  // power decided against the followed partner. Both slot distances are
+  // formed beside the power compare, which only picks one.
   always_ff @(posedge clk_i) begin
     for (int o = 0; o < OUTPUTS; o++) begin
       logic [POWER_W-1:0] partner;
       logic [POWER_W-1:0] other;
       logic powered;
+      logic signed [DISTANCE_W-1:0] slot_on;
+      logic signed [DISTANCE_W-1:0] slot_off;
       partner = first_q[o] ? power_q[o].next : power_q[o].prev;
       other   = first_q[o] ? power_q[o].prev : power_q[o].next;
       powered = power_q[o].own >= partner;
       modulus_error_q[o].re <= scale(out_q[o].re, distance_q[o]);
       modulus_error_q[o].im <= scale(out_q[o].im, distance_q[o]);
-      followed_q[o] <= pair_distance(power_q[o].own, partner);
-      other_q[o] <= pair_distance(power_q[o].own, other);
-      slot_q[o] <= distance(
-          powered ? (RADIUS_W + 1)'(PAIR_TARGET) : '0,
-          MODULUS_W'(power_q[o].own >> PAIR_ENERGY_SHIFT)
-      );
+      followed_q[o] <= energy_distance((RADIUS_W + 1)'(PAIR_TARGET), power_q[o].own, partner);
+      other_q[o] <= energy_distance((RADIUS_W + 1)'(PAIR_TARGET), power_q[o].own, other);
+      slot_on  = energy_distance((RADIUS_W + 1)'(PAIR_TARGET), power_q[o].own, '0);
+      slot_off = energy_distance('0, power_q[o].own, '0);
+      slot_q[o] <= powered ? slot_on : slot_off;
     end
     out_late_q <= out_q;
     distance_late_q <= distance_q;
@@ -510,12 +546,8 @@ module tdr_eq_error
     end
     modulus_error_hold_q <= modulus_error_q;
     pair_hold_q <= pair_late_q;
-    cost_followed_q <= LANE_COST_W'(magnitude(
-        followed_q[0]
-    )) + LANE_COST_W'(magnitude(
-        followed_q[1]
-    ));
-    cost_other_q <= LANE_COST_W'(magnitude(other_q[0])) + LANE_COST_W'(magnitude(other_q[1]));
+    cost_followed_q <= magnitude_sum(followed_q[0], followed_q[1]);
+    cost_other_q <= magnitude_sum(other_q[0], other_q[1]);
     cost_count_q <= count_late_q;
   end
 
@@ -585,36 +617,33 @@ module tdr_eq_error
   always_ff @(posedge clk_i) begin
     sym_t lead;
     sym_t lag;
-    logic signed [TURN_SUM_W-1:0] lag_re;
-    logic signed [TURN_SUM_W-1:0] lag_im;
-    logic signed [TURN_SUM_W-1:0] lead_re;
-    logic signed [TURN_SUM_W-1:0] lead_im;
+    turn_sum_t lag_turn;
+    turn_sum_t lead_turn;
     lead = row_q.lead_out;
     lag = row_q.meta.lead ? row_q.out_x : row_q.out_y;
-    lag_re = TURN_SUM_W'(lag_turn_q.re_cos) + TURN_SUM_W'(lag_turn_q.im_sin);
-    lag_im = TURN_SUM_W'(lag_turn_q.im_cos) - TURN_SUM_W'(lag_turn_q.re_sin);
-    lead_re = TURN_SUM_W'(lead_turn_q.re_cos) - TURN_SUM_W'(lead_turn_q.im_sin);
-    lead_im = TURN_SUM_W'(lead_turn_q.im_cos) + TURN_SUM_W'(lead_turn_q.re_sin);
+    lag_turn = widen_turn(lag_turn_q);
+    lead_turn = widen_turn(lead_turn_q);
 
-    // psi
-    u_q[0][0].re <= basis_sum(lead.re, 1'b0, lag_re, 1'b0);
-    u_q[0][0].im <= basis_sum(lead.im, 1'b0, lag_im, 1'b0);
-    v_q[0][0].re <= basis_sum(lead.re, 1'b0, lag_re, 1'b1);
-    v_q[0][0].im <= basis_sum(lead.im, 1'b0, lag_im, 1'b1);
-    lag_u_q[0][0].re <= basis_sum(lag.re, 1'b0, lead_re, 1'b0);
-    lag_u_q[0][0].im <= basis_sum(lag.im, 1'b0, lead_im, 1'b0);
-    lag_v_q[0][0].re <= basis_sum(lag.re, 1'b1, lead_re, 1'b0);
-    lag_v_q[0][0].im <= basis_sum(lag.im, 1'b1, lead_im, 1'b0);
+    // psi: b turned by -psi is (re_cos + im_sin, im_cos - re_sin), a turned
+    // by +psi is (re_cos - im_sin, im_cos + re_sin)
+    u_q[0][0].re <= basis_round(basis_scale(lead.re) + lag_turn.re_cos + lag_turn.im_sin);
+    u_q[0][0].im <= basis_round(basis_scale(lead.im) + lag_turn.im_cos - lag_turn.re_sin);
+    v_q[0][0].re <= basis_round(basis_scale(lead.re) - lag_turn.re_cos - lag_turn.im_sin);
+    v_q[0][0].im <= basis_round(basis_scale(lead.im) - lag_turn.im_cos + lag_turn.re_sin);
+    lag_u_q[0][0].re <= basis_round(basis_scale(lag.re) + lead_turn.re_cos - lead_turn.im_sin);
+    lag_u_q[0][0].im <= basis_round(basis_scale(lag.im) + lead_turn.im_cos + lead_turn.re_sin);
+    lag_v_q[0][0].re <= basis_round(lead_turn.re_cos - lead_turn.im_sin - basis_scale(lag.re));
+    lag_v_q[0][0].im <= basis_round(lead_turn.im_cos + lead_turn.re_sin - basis_scale(lag.im));
 
     // psi plus a quarter turn
-    u_q[1][0].re <= basis_sum(lead.re, 1'b0, lag_im, 1'b0);
-    u_q[1][0].im <= basis_sum(lead.im, 1'b0, lag_re, 1'b1);
-    v_q[1][0].re <= basis_sum(lead.re, 1'b0, lag_im, 1'b1);
-    v_q[1][0].im <= basis_sum(lead.im, 1'b0, lag_re, 1'b0);
-    lag_u_q[1][0].re <= basis_sum(lag.re, 1'b0, lead_im, 1'b1);
-    lag_u_q[1][0].im <= basis_sum(lag.im, 1'b0, lead_re, 1'b0);
-    lag_v_q[1][0].re <= basis_sum(lag.re, 1'b1, lead_im, 1'b1);
-    lag_v_q[1][0].im <= basis_sum(lag.im, 1'b1, lead_re, 1'b0);
+    u_q[1][0].re <= basis_round(basis_scale(lead.re) + lag_turn.im_cos - lag_turn.re_sin);
+    u_q[1][0].im <= basis_round(basis_scale(lead.im) - lag_turn.re_cos - lag_turn.im_sin);
+    v_q[1][0].re <= basis_round(basis_scale(lead.re) - lag_turn.im_cos + lag_turn.re_sin);
+    v_q[1][0].im <= basis_round(basis_scale(lead.im) + lag_turn.re_cos + lag_turn.im_sin);
+    lag_u_q[1][0].re <= basis_round(basis_scale(lag.re) - lead_turn.im_cos - lead_turn.re_sin);
+    lag_u_q[1][0].im <= basis_round(basis_scale(lag.im) + lead_turn.re_cos - lead_turn.im_sin);
+    lag_v_q[1][0].re <= basis_round(-basis_scale(lag.re) - lead_turn.im_cos - lead_turn.re_sin);
+    lag_v_q[1][0].im <= basis_round(lead_turn.re_cos - lead_turn.im_sin - basis_scale(lag.im));
 
     pscma_q[0][0] <= (rule[0] == RULE_PSCMA);
     pscma_q[0][1] <= (rule[1] == RULE_PSCMA);

@@ -23,8 +23,8 @@ module tdr_eq_lane
   localparam int THIRDS = 3;
   localparam int PER_THIRD = GROUPS / THIRDS;
   localparam logic signed [FILTER_SUM_W-1:0] ROUND_HALF = 1 << (OUT_SHIFT - 1);
-  localparam logic signed [FILTER_SUM_W-OUT_SHIFT-1:0] SYM_MAX = (1 << (SYM_W - 1)) - 1;
-  localparam logic signed [FILTER_SUM_W-OUT_SHIFT-1:0] SYM_MIN = -(1 << (SYM_W - 1));
+  localparam logic signed [SYM_W-1:0] SYM_MAX = (1 << (SYM_W - 1)) - 1;
+  localparam logic signed [SYM_W-1:0] SYM_MIN = -(1 << (SYM_W - 1));
 
   typedef struct packed {
     logic signed [PRODUCT_W-1:0] rr;
@@ -38,17 +38,17 @@ module tdr_eq_lane
     logic signed [FILTER_SUM_W-1:0] im;
   } sum_t;
 
+  // The clamp is decided from the top bits of the rounded sum, so that it
+  // adds no carry chain behind the rounding add
   function automatic logic signed [SYM_W-1:0] round_saturate(logic signed [FILTER_SUM_W-1:0] sum);
     logic signed [FILTER_SUM_W-1:0] rounded;
-    logic signed [FILTER_SUM_W-OUT_SHIFT-1:0] shifted;
+    logic [FILTER_SUM_W-OUT_SHIFT-SYM_W:0] top;
     rounded = sum + ROUND_HALF;
-    shifted = (FILTER_SUM_W - OUT_SHIFT)'(rounded >>> OUT_SHIFT);
-    if (shifted > SYM_MAX) begin
-      return SYM_MAX[SYM_W-1:0];
-    end else if (shifted < SYM_MIN) begin
-      return SYM_MIN[SYM_W-1:0];
+    top = rounded[FILTER_SUM_W-1:OUT_SHIFT+SYM_W-1];
+    if (top == '0 || top == '1) begin
+      return rounded[OUT_SHIFT+:SYM_W];
     end
-    return shifted[SYM_W-1:0];
+    return rounded[FILTER_SUM_W-1] ? SYM_MIN : SYM_MAX;
   endfunction
 
   function automatic product_t complex_product(tap_t tap, smp_t sample);

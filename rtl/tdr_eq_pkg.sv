@@ -45,7 +45,6 @@ package tdr_eq_pkg;
 
   // Error and gradient arithmetic
   localparam int POWER_W = 2 * SYM_W;
-  localparam int MODULUS_W = POWER_W - 2;
   localparam int RADIUS_W = 16;
   localparam int DISTANCE_W = 16;
   localparam int ERROR_W = 16;
