@@ -283,7 +283,7 @@ repair. Over 4 million cells it leaves out the paths across kept borders.
 | fe | 1,489,299 | -110.1 | -110 | the Gram-Schmidt coefficient into its projection product (`coef_q` to `projection_q`), and next the clear input into the orthogonalized samples (`clear_i` to `gs_q`) at -72.3 | `make synth-full-fe` |
 | cdc | 4,270,875 | -2.7 | +2 | the active table into the kept table product (`u_table/active_q` to `u_product/coef_i`) | `make synth-full-cdc` |
 | tr | 1,123,930 | +1.3 | -104 | the whole-unit timing of the integrator's saturating add (`acc_q` to `acc_q`) | `make synth-full-tr` |
-| eq | 3,871,828 | +4.5 | -20 | the whole-unit timing of an error lane's distance (`square_q` to `distance_q`) | `make synth-full-eq` |
+| eq | 3,873,438 | +4.5 | +23 | the whole-unit timing of an error lane's gradient product (`error_q` to `product_q`) | `make synth-full-eq` |
 | pal | 65,920 | +4.1 | +4 | `y_o` into the lead test across its kept border | `make synth-full-pal` |
 | foe | 752,399 | +4.4 | +12 | cpe's frequency valid into the lane offsets | `make synth-full-foe` |
 | cpe | 4,352,507 | +0.6 | +1 | the slip flags into the unwrapped phase (`fresh_step_q` to `phase_q` in the unwrap), after the tracker's lock input got a register of its own | `make synth-full-cpe` |
@@ -407,9 +407,8 @@ says why.
   Gram-Schmidt coefficient into its projection product and on the clear
   input, whose fan-out reaches every orthogonalized sample, at -72.3 ps
   (`make synth-full-fe`, twice the same figure). In the timing of the whole
-  unit it misses on tr by 104 ps (the integrator's saturating add) and on
-  eq by 20 ps (an error lane's distance), where their module estimates meet
-  (`make synth-full-tr`, `make synth-full-eq`). cdc's estimate misses by
+  unit it misses on tr by 104 ps (the integrator's saturating add), where
+  its module estimate meets (`make synth-full-tr`). cdc's estimate misses by
   2.7 ps on the active table into the kept table product, which its whole
   unit timing meets by 2 ps (`make synth-full-cdc`). Registering the
   coefficient in the product would move the table's timing in the
