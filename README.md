@@ -283,7 +283,7 @@ repair. Over 4 million cells it leaves out the paths across kept borders.
 | fe | 1,550,589 | +0.2 | +5 | the DC update from the block sum (`u_dc_sum/sum_o` to `dc_q`), and next the skew products (`tap_q` to `product_q`) at +4.7 | `make synth-full-fe` |
 | cdc | 4,270,875 | -2.7 | +2 | the active table into the kept table product (`u_table/active_q` to `u_product/coef_i`) | `make synth-full-cdc` |
 | tr | 1,123,930 | +1.3 | -104 | the whole-unit timing of the integrator's saturating add (`acc_q` to `acc_q`) | `make synth-full-tr` |
-| eq | 3,871,828 | +4.5 | -20 | the whole-unit timing of an error lane's distance (`square_q` to `distance_q`) | `make synth-full-eq` |
+| eq | 3,873,438 | +4.5 | +23 | the whole-unit timing of an error lane's gradient product (`error_q` to `product_q`) | `make synth-full-eq` |
 | pal | 65,920 | +4.1 | +4 | `y_o` into the lead test across its kept border | `make synth-full-pal` |
 | foe | 752,399 | +4.4 | +12 | cpe's frequency valid into the lane offsets | `make synth-full-foe` |
 | cpe | 4,352,507 | +0.6 | +1 | the slip flags into the unwrapped phase (`fresh_step_q` to `phase_q` in the unwrap), after the tracker's lock input got a register of its own | `make synth-full-cpe` |
@@ -403,14 +403,9 @@ says why.
   own logic between the units is timed for setup only, in synthesis at the
   slow corner.
 - Synthesis at N = 64 misses 400 MHz in the timing of the whole unit on tr
-  by 104 ps (the integrator's saturating add) and on eq by 20 ps (an error
-  lane's distance), where their module estimates meet (`make synth-full-tr`,
-  `make synth-full-eq`). cdc's estimate misses by 2.7 ps on the active table
-  into the kept table product, which its whole unit timing meets by 2 ps
-  (`make synth-full-cdc`). Registering the coefficient in the product would
-  move the table's timing in the specification. Two attempts were made at tr
-  and eq in an earlier version on the paths they missed then. Every unit
-  meets timing in its layout at N = 4 or 8 (`make pnr`).
+  by 104 ps (the integrator's saturating add), where its module estimate
+  meets (`make synth-full-tr`). Every unit meets timing in its layout at
+  N = 4 or 8 (`make pnr`).
 - The estimate moves by up to about 30 ps from run to run on the same
   paths, so the margins of a few picoseconds in the synthesis table are
   not settled.
