@@ -48,6 +48,7 @@ ${TDR_ROOT}/rtl/tdr_tr_cordic.sv
 ${TDR_ROOT}/rtl/tdr_tr_preset.sv
 ${TDR_ROOT}/rtl/tdr_tr_slide.sv
 ${TDR_ROOT}/rtl/tdr_tr_predict.sv
+${TDR_ROOT}/rtl/tdr_tr_integrator.sv
 ${TDR_ROOT}/rtl/tdr_tr.sv
 ${TDR_ROOT}/rtl/tdr_eq_lane.sv
 ${TDR_ROOT}/rtl/tdr_eq_hist.sv

@@ -58,7 +58,6 @@ module tdr_tr
   localparam int ISTEP_LEFT = 24;
   localparam int KC_LEFT = 16;
   localparam int KC_W = TAU_W + KC_LEFT;
-  localparam int FSUM_W = ISTEP_W + 1;
   localparam int ACC_FRAC = 16;
   localparam int ACC_W = ACC_FRAC + SYNTH_W + 1;
   localparam int OVER_W = ACC_W - ACC_FRAC;
@@ -67,6 +66,7 @@ module tdr_tr
   localparam int STEP_W = PSTEP_W + 1;
   localparam logic signed [FSTEP_W-1:0] FSTEP_LIMIT = FSTEP_W'(1 << (10 + LOG2_N));
   localparam int AVG_SHIFT = 4;
+  localparam int AVG_SUM_W = ERROR_W + AVG_SHIFT + 1;
   localparam int LOCK_ENTER = 4096;
   localparam int LOCK_LEAVE = 8192;
   localparam int LOCK_BEATS = 32;
@@ -105,8 +105,8 @@ module tdr_tr
   localparam logic [SYNTH_W-1:0] WORD_NOMINAL = SYNTH_W'(1 << (SYNTH_W - 1));
   localparam logic signed [OVER_W-1:0] WORD_TOP = OVER_W'((1 << (SYNTH_W - 1)) - 1);
   localparam logic signed [OVER_W-1:0] WORD_BOTTOM = -OVER_W'(1 << (SYNTH_W - 1));
-  localparam logic signed [FSUM_W:0] ACC_MAX = (FSUM_W + 1)'((64'sd1 <<< (ACC_W - 1)) - 64'sd1);
-  localparam logic signed [FSUM_W:0] ACC_MIN = -(FSUM_W + 1)'(64'sd1 <<< (ACC_W - 1));
+  localparam logic signed [ACC_W-1:0] ACC_MAX = ACC_W'((64'sd1 <<< (ACC_W - 1)) - 64'sd1);
+  localparam logic signed [ACC_W-1:0] ACC_MIN = ACC_W'(-(64'sd1 <<< (ACC_W - 1)));
 
   localparam tr_cfg_t CFG_RESET = '{
       kp_shift: 5'd2,
@@ -324,7 +324,7 @@ module tdr_tr
   logic signed [PSTEP_W-1:0] pstep_q;
   logic signed [ISTEP_W-1:0] istep_q;
   logic signed [ERROR_W-1:0] avg_q;
-  logic signed [ERROR_W:0] avg_error;
+  logic signed [AVG_SUM_W-1:0] avg_sum;
   logic signed [ERROR_W-1:0] avg_next;
 
   // Acquisition boost: double proportional and quadruple integral gain for
@@ -392,8 +392,10 @@ module tdr_tr
   end
 
   assign pstep_shifted = timing_error >>> kp_shift_q;
-  assign avg_error = (ERROR_W + 1)'(timing_error) - (ERROR_W + 1)'(avg_q);
-  assign avg_next = avg_q + ERROR_W'(avg_error >>> AVG_SHIFT);
+  // avg + ((E - avg) >>> 4) is (E + 15 avg) >>> 4, one sum with one carry
+  // chain rather than a difference and a sum in series
+  assign avg_sum = AVG_SUM_W'(timing_error) + (AVG_SUM_W'(avg_q) <<< AVG_SHIFT) - AVG_SUM_W'(avg_q);
+  assign avg_next = ERROR_W'(avg_sum >>> AVG_SHIFT);
 
   always_comb begin
     if (pstep_shifted > ERROR_W'(PSTEP_LIMIT)) begin
@@ -503,7 +505,6 @@ module tdr_tr
 
   // Farrow phase with wrap
   logic signed [FSTEP_W-1:0] fstep_q;
-  logic signed [STEP_W-1:0] step_sum;
   logic signed [TAU_W-1:0] tau_d;
   logic insert_d;
   logic drop_d;
@@ -530,42 +531,116 @@ module tdr_tr
   // window edge, because a wrap there would slip a symbol before lock
   assign edge_stop = boost_q && !beyond;
 
-  assign step_sum = STEP_W'(pstep_q) + STEP_W'(fstep_q);
-  assign step_high = step_sum > STEP_W'(PSTEP_LIMIT);
-  assign step_low = step_sum < -STEP_W'(PSTEP_LIMIT);
+  // The clip of pstep + fstep, in two parts. The upper part is summed and
+  // tested for either carry of the lower part, which only selects.
+  localparam int STEP_LOW_W = STEP_W / 2;
+  localparam int STEP_HIGH_W = STEP_W - STEP_LOW_W;
 
-  assign tau_choice[STEP_PLAIN] = (TAU_W + 1)'(tau_q) - (TAU_W + 1)'(pstep_q)
-      - (TAU_W + 1)'(fstep_q) - (TAU_W + 1)'(lead);
-  assign tau_choice[STEP_HIGH] = (TAU_W + 1)'(tau_q) - (TAU_W + 1)'(PSTEP_LIMIT)
-      - (TAU_W + 1)'(lead);
-  assign tau_choice[STEP_LOW] = (TAU_W + 1)'(tau_q) + (TAU_W + 1)'(PSTEP_LIMIT)
-      - (TAU_W + 1)'(lead);
+  logic signed [STEP_W-1:0] pstep_wide;
+  logic signed [STEP_W-1:0] fstep_wide;
+  logic [STEP_LOW_W:0] step_low_sum;
+  logic [1:0] step_above;
+  logic [1:0] step_below;
+
+  assign pstep_wide   = STEP_W'(pstep_q);
+  assign fstep_wide   = STEP_W'(fstep_q);
+  assign step_low_sum = {1'b0, pstep_wide[STEP_LOW_W-1:0]} + {1'b0, fstep_wide[STEP_LOW_W-1:0]};
+
+  for (genvar k = 0; k < 2; k++) begin : g_step_carry
+    logic [STEP_HIGH_W-1:0] high_sum;
+    logic signed [STEP_W-1:0] sum;
+
+    assign high_sum = pstep_wide[STEP_W-1:STEP_LOW_W] + fstep_wide[STEP_W-1:STEP_LOW_W]
+        + STEP_HIGH_W'(k);
+    assign sum = {high_sum, step_low_sum[STEP_LOW_W-1:0]};
+    assign step_above[k] = sum > STEP_W'(PSTEP_LIMIT);
+    assign step_below[k] = sum < -STEP_W'(PSTEP_LIMIT);
+  end
+
+  assign step_high = step_above[step_low_sum[STEP_LOW_W]];
+  assign step_low  = step_below[step_low_sum[STEP_LOW_W]];
+
+  // Each choice sums tau, ~lead + 1 and the negated step, which is ~pstep +
+  // ~fstep + 2 or a clip without bits in the lower part. The upper part is
+  // summed and window tested for every carry of the lower part (0 to 3, or
+  // 0 and 1 for a clip), so the carry only selects.
+  localparam int TAU_SUM_W = TAU_W + 1;
+  localparam int TAU_LOW_W = TAU_SUM_W / 2;
+  localparam int TAU_HIGH_W = TAU_SUM_W - TAU_LOW_W;
+
+  // The adders read a copy of tau of their own, because the Farrow's
+  // coefficients load every bit of tau many times over. The attribute keeps
+  // the two apart.
+  (* keep *) logic signed [TAU_W-1:0] loop_tau_q;
+  logic [TAU_SUM_W-1:0] tau_wide;
+  logic [TAU_SUM_W-1:0] lead_inverse;
+  logic [STEP_CHOICES-1:0][1:0][TAU_SUM_W-1:0] step_term;
+
+  assign tau_wide = TAU_SUM_W'(loop_tau_q);
+  assign lead_inverse = ~TAU_SUM_W'(lead);
+  assign step_term[STEP_PLAIN] = {~TAU_SUM_W'(fstep_q), ~TAU_SUM_W'(pstep_q)};
+  assign step_term[STEP_HIGH] = {TAU_SUM_W'(0), -TAU_SUM_W'(PSTEP_LIMIT)};
+  assign step_term[STEP_LOW] = {TAU_SUM_W'(0), TAU_SUM_W'(PSTEP_LIMIT)};
 
   for (genvar c = 0; c < STEP_CHOICES; c++) begin : g_tau_choice
-    always_comb begin
-      insert_choice[c] = 1'b0;
-      drop_choice[c]   = 1'b0;
-      stop_choice[c]   = 1'b0;
-      if ($signed(tau_choice[c]) >= (TAU_W + 1)'(WINDOW_HIGH)) begin
-        if (edge_stop) begin
-          tau_wrapped[c] = WINDOW_HIGH - TAU_W'(1);
-          stop_choice[c] = 1'b1;
+    localparam int CARRY_W = (c == STEP_PLAIN) ? 2 : 1;
+    localparam int CARRIES = 1 << CARRY_W;
+    localparam int LOW_SUM_W = TAU_LOW_W + CARRY_W;
+    localparam int CARRY_IN = (c == STEP_PLAIN) ? 3 : 1;
+
+    logic [LOW_SUM_W-1:0] low_sum;
+    logic [CARRY_W-1:0] carry;
+    logic [CARRIES-1:0][TAU_SUM_W-1:0] sum;
+    logic [CARRIES-1:0][TAU_W-1:0] wrapped;
+    logic [CARRIES-1:0] insert;
+    logic [CARRIES-1:0] drop;
+    logic [CARRIES-1:0] stop;
+
+    assign low_sum = {{CARRY_W{1'b0}}, tau_wide[TAU_LOW_W-1:0]}
+        + {{CARRY_W{1'b0}}, lead_inverse[TAU_LOW_W-1:0]}
+        + {{CARRY_W{1'b0}}, step_term[c][0][TAU_LOW_W-1:0]}
+        + {{CARRY_W{1'b0}}, step_term[c][1][TAU_LOW_W-1:0]} + LOW_SUM_W'(CARRY_IN);
+    assign carry = low_sum[LOW_SUM_W-1:TAU_LOW_W];
+
+    for (genvar k = 0; k < CARRIES; k++) begin : g_carry
+      logic [TAU_HIGH_W-1:0] high_sum;
+
+      assign high_sum = tau_wide[TAU_SUM_W-1:TAU_LOW_W] + lead_inverse[TAU_SUM_W-1:TAU_LOW_W]
+          + step_term[c][0][TAU_SUM_W-1:TAU_LOW_W] + step_term[c][1][TAU_SUM_W-1:TAU_LOW_W]
+          + TAU_HIGH_W'(k);
+      assign sum[k] = {high_sum, low_sum[TAU_LOW_W-1:0]};
+
+      always_comb begin
+        insert[k] = 1'b0;
+        drop[k]   = 1'b0;
+        stop[k]   = 1'b0;
+        if ($signed(sum[k]) >= (TAU_W + 1)'(WINDOW_HIGH)) begin
+          if (edge_stop) begin
+            wrapped[k] = WINDOW_HIGH - TAU_W'(1);
+            stop[k] = 1'b1;
+          end else begin
+            wrapped[k] = TAU_W'(sum[k] - WINDOW_SPAN);
+            insert[k]  = 1'b1;
+          end
+        end else if ($signed(sum[k]) < (TAU_W + 1)'(WINDOW_LOW)) begin
+          if (edge_stop) begin
+            wrapped[k] = WINDOW_LOW;
+            stop[k] = 1'b1;
+          end else begin
+            wrapped[k] = TAU_W'(sum[k] + WINDOW_SPAN);
+            drop[k] = 1'b1;
+          end
         end else begin
-          tau_wrapped[c]   = TAU_W'(tau_choice[c] - WINDOW_SPAN);
-          insert_choice[c] = 1'b1;
+          wrapped[k] = TAU_W'(sum[k]);
         end
-      end else if ($signed(tau_choice[c]) < (TAU_W + 1)'(WINDOW_LOW)) begin
-        if (edge_stop) begin
-          tau_wrapped[c] = WINDOW_LOW;
-          stop_choice[c] = 1'b1;
-        end else begin
-          tau_wrapped[c] = TAU_W'(tau_choice[c] + WINDOW_SPAN);
-          drop_choice[c] = 1'b1;
-        end
-      end else begin
-        tau_wrapped[c] = TAU_W'(tau_choice[c]);
       end
     end
+
+    assign tau_choice[c] = sum[carry];
+    assign tau_wrapped[c] = wrapped[carry];
+    assign insert_choice[c] = insert[carry];
+    assign drop_choice[c] = drop[carry];
+    assign stop_choice[c] = stop[carry];
   end
 
   always_comb begin
@@ -598,16 +673,19 @@ module tdr_tr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tau_q <= '0;
+      loop_tau_q <= '0;
       tau_insert_q <= 1'b0;
       tau_drop_q <= 1'b0;
       tau_stop_q <= 1'b0;
     end else if (clear_i) begin
       tau_q <= '0;
+      loop_tau_q <= '0;
       tau_insert_q <= 1'b0;
       tau_drop_q <= 1'b0;
       tau_stop_q <= 1'b0;
     end else begin
       tau_q <= tau_d;
+      loop_tau_q <= tau_d;
       tau_insert_q <= insert_d;
       tau_drop_q <= drop_d;
       tau_stop_q <= stop_d;
@@ -616,14 +694,29 @@ module tdr_tr
 
   // Frequency integrator and synthesizer word
   logic signed [KC_W-1:0] centre_q;
-  logic signed [FSUM_W-1:0] fsum;
-  logic signed [ACC_W-1:0] acc_d;
-  logic signed [ACC_W-1:0] acc_q;
+  logic signed [ACC_W-1:0] acc;
   logic signed [OVER_W-1:0] word_offset;
   logic signed [OVER_W-1:0] over;
   logic [SYNTH_W-1:0] word_d;
 
-  assign word_offset = OVER_W'(acc_q >>> ACC_FRAC);
+  tdr_tr_integrator #(
+      .ISTEP_W   (ISTEP_W),
+      .CENTRE_W  (KC_W),
+      .ACC_W     (ACC_W),
+      .KICK_SHIFT(KICK_SHIFT)
+  ) u_integrator (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .clear_i (clear_i),
+      .held_i  (loop_held),
+      .slide_i (slide),
+      .drop_i  (slide_drop),
+      .istep_i (istep_q),
+      .centre_i(centre_q),
+      .acc_o   (acc)
+  );
+
+  assign word_offset = OVER_W'(acc >>> ACC_FRAC);
 
   // The word takes what the synthesizer can, the rest moves the phase
   always_comb begin
@@ -642,114 +735,15 @@ module tdr_tr
     end
   end
 
-  // Both integrator adds are split in two halves, and the upper half is
-  // formed for either carry. fsum is registered in that form and resolved
-  // at the accumulator, because synthesis otherwise merges the halves back
-  // into one carry chain. The bounds are checked on both upper candidates.
-  localparam int FSUM_LOW_W = FSUM_W / 2;
-  localparam int FSUM_HIGH_W = FSUM_W - FSUM_LOW_W;
-  localparam int SUM_W = FSUM_W + 1;
-  localparam int SUM_LOW_W = SUM_W / 2;
-  localparam int SUM_HIGH_W = SUM_W - SUM_LOW_W;
-  localparam int GUARD_W = SUM_W - ACC_W + 1;
-
-  // istep - centre
-  logic signed [FSUM_W-1:0] istep_wide;
-  logic signed [FSUM_W-1:0] centre_wide;
-  logic [FSUM_LOW_W:0] fsum_low;
-  logic [FSUM_HIGH_W-1:0] fsum_high_borrow;
-  logic [FSUM_HIGH_W-1:0] fsum_high_plain;
-
-  assign istep_wide = FSUM_W'(istep_q);
-  assign centre_wide = FSUM_W'(centre_q);
-  assign fsum_low = {1'b0, istep_wide[FSUM_LOW_W-1:0]} + {1'b0, ~centre_wide[FSUM_LOW_W-1:0]}
-      + (FSUM_LOW_W + 1)'(1);
-  assign fsum_high_borrow = istep_wide[FSUM_W-1:FSUM_LOW_W] + ~centre_wide[FSUM_W-1:FSUM_LOW_W];
-  assign fsum_high_plain = istep_wide[FSUM_W-1:FSUM_LOW_W] - centre_wide[FSUM_W-1:FSUM_LOW_W];
-
-  logic [FSUM_LOW_W-1:0] fsum_low_q;
-  logic fsum_carry_q;
-  logic [FSUM_HIGH_W-1:0] fsum_plain_q;
-  logic [FSUM_HIGH_W-1:0] fsum_borrow_q;
-
-  // A slide replaces the step by a kick of one symbol per 256 beats. The
-  // kick has no low half, so it enters as the upper half with a carry.
-  localparam logic [FSUM_HIGH_W-1:0] KICK_UP = FSUM_HIGH_W'(64'sd1 <<< (KICK_SHIFT - FSUM_LOW_W));
-  logic [FSUM_HIGH_W-1:0] kick_high;
-
-  assign kick_high = slide_drop ? KICK_UP : -KICK_UP;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fsum_low_q <= '0;
-      fsum_carry_q <= 1'b0;
-      fsum_plain_q <= '0;
-      fsum_borrow_q <= '0;
-    end else if (clear_i || loop_held) begin
-      fsum_low_q <= '0;
-      fsum_carry_q <= 1'b0;
-      fsum_plain_q <= '0;
-      fsum_borrow_q <= '0;
-    end else if (slide) begin
-      fsum_low_q <= '0;
-      fsum_carry_q <= 1'b1;
-      fsum_plain_q <= kick_high;
-      fsum_borrow_q <= kick_high;
-    end else begin
-      fsum_low_q <= fsum_low[FSUM_LOW_W-1:0];
-      fsum_carry_q <= fsum_low[FSUM_LOW_W];
-      fsum_plain_q <= fsum_high_plain;
-      fsum_borrow_q <= fsum_high_borrow;
-    end
-  end
-
-  assign fsum = {fsum_carry_q ? fsum_plain_q : fsum_borrow_q, fsum_low_q};
-
-  // acc + fsum with saturation
-  logic signed [SUM_W-1:0] acc_wide;
-  logic signed [SUM_W-1:0] fsum_wide;
-  logic [SUM_LOW_W:0] sum_low;
-  logic [SUM_HIGH_W-1:0] sum_high[2];
-  logic [1:0] sum_above;
-  logic [1:0] sum_below;
-  logic sum_carry;
-
-  assign acc_wide  = SUM_W'(acc_q);
-  assign fsum_wide = SUM_W'(fsum);
-  assign sum_low   = {1'b0, acc_wide[SUM_LOW_W-1:0]} + {1'b0, fsum_wide[SUM_LOW_W-1:0]};
-  assign sum_carry = sum_low[SUM_LOW_W];
-
-  for (genvar c = 0; c < 2; c++) begin : g_acc_high
-    logic [GUARD_W-1:0] guard;
-
-    assign sum_high[c] = acc_wide[SUM_W-1:SUM_LOW_W] + fsum_wide[SUM_W-1:SUM_LOW_W]
-        + SUM_HIGH_W'(c);
-    assign guard = sum_high[c][SUM_HIGH_W-1-:GUARD_W];
-    assign sum_above[c] = !guard[GUARD_W-1] && (guard != '0);
-    assign sum_below[c] = guard[GUARD_W-1] && (guard != '1);
-  end
-
-  always_comb begin
-    if (sum_above[sum_carry]) begin
-      acc_d = ACC_W'(ACC_MAX);
-    end else if (sum_below[sum_carry]) begin
-      acc_d = ACC_W'(ACC_MIN);
-    end else begin
-      acc_d = ACC_W'({sum_high[sum_carry], sum_low[SUM_LOW_W-1:0]});
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       centre_q <= '0;
-      acc_q <= '0;
-      word_q <= WORD_NOMINAL;
-      fstep_q <= '0;
+      word_q   <= WORD_NOMINAL;
+      fstep_q  <= '0;
     end else if (clear_i) begin
       centre_q <= '0;
-      acc_q <= '0;
-      word_q <= WORD_NOMINAL;
-      fstep_q <= '0;
+      word_q   <= WORD_NOMINAL;
+      fstep_q  <= '0;
     end else begin
       // The recentring term is a cycle older than the phase, which the slow
       // path does not notice, so the shifter gets a stage of its own. Beyond
@@ -766,7 +760,6 @@ module tdr_tr
       end else begin
         fstep_q <= FSTEP_W'(over >>> (FSTEP_SHIFT - LOG2_N));
       end
-      acc_q  <= acc_d;
       word_q <= word_d;
     end
   end
@@ -787,12 +780,14 @@ module tdr_tr
   assign synth_word_o = word_port_q;
 
   // Lock on the filtered detector output
-  logic [ERROR_W-1:0] avg_magnitude;
   logic in_range;
+  logic out_of_range;
   logic [LOCK_COUNT_W-1:0] lock_count_q;
 
-  assign avg_magnitude = avg_q[ERROR_W-1] ? ERROR_W'(-avg_q) : ERROR_W'(avg_q);
-  assign in_range = avg_magnitude < ERROR_W'(LOCK_ENTER);
+  // The bounds on |avg| are tested on avg against both signs, without a
+  // negation in front of the compares
+  assign in_range = (avg_q < ERROR_W'(LOCK_ENTER)) && (avg_q > -ERROR_W'(LOCK_ENTER));
+  assign out_of_range = (avg_q >= ERROR_W'(LOCK_LEAVE)) || (avg_q <= -ERROR_W'(LOCK_LEAVE));
 
   // Track loss: a slide, a clipped step or the integrator at its end,
   // released after quiet cycles
@@ -800,8 +795,8 @@ module tdr_tr
   logic lost_cause;
   logic [LOST_COUNT_W-1:0] lost_count_q;
 
-  assign lost_cause = armed && (slide || step_high || step_low || (acc_q == ACC_W'(ACC_MAX))
-      || (acc_q == ACC_W'(ACC_MIN)));
+  assign lost_cause = armed && (slide || step_high || step_low || (acc == ACC_MAX)
+      || (acc == ACC_MIN));
 
   always_comb begin
     lost_d = lost_q;
@@ -847,7 +842,7 @@ module tdr_tr
         lock_count_q <= lock_count_q + 1'b1;
       end
 
-      if (avg_magnitude >= ERROR_W'(LOCK_LEAVE)) begin
+      if (out_of_range) begin
         locked_q <= 1'b0;
       end else if (in_range && (lock_count_q == LOCK_COUNT_W'(LOCK_BEATS - 1))) begin
         locked_q <= 1'b1;
@@ -941,9 +936,20 @@ module tdr_tr
           phase: TR_PHASE_W'($signed(phase_report_q))
       };
 
+  if (PSTEP_LIMIT % (1 << TAU_LOW_W) != 0) begin : g_bad_tau_parts
+    $error("tdr_tr: the step clip has bits in the lower part of the phase sum");
+  end
+
   if (FARROW_DEPTH + GARDNER_DEPTH + TREE_DEPTH + STEP_DEPTH != TR_LOOP_DELAY) begin : g_bad_delay
     $error("tdr_tr: the pipeline does not match TR_LOOP_DELAY");
   end
+
+  // Plain sums, for the checks of the split ones
+  logic signed [STEP_W-1:0] check_step;
+  logic [TAU_W:0] check_tau;
+
+  assign check_step = STEP_W'(pstep_q) + STEP_W'(fstep_q);
+  assign check_tau  = TAU_SUM_W'(tau_q) - TAU_SUM_W'(lead);
 
   // Invariants
   `TDR_ASSERT(
@@ -958,6 +964,13 @@ module tdr_tr
               rst_ni)
   `TDR_ASSERT(stop_only_boosted, tau_stop_q |-> $past(boost_q), clk_i, rst_ni)
   `TDR_ASSERT_NEVER(fstep_range, (fstep_q > FSTEP_LIMIT) || (fstep_q < -FSTEP_LIMIT), clk_i, rst_ni)
+  `TDR_ASSERT(above_parts, step_high == (check_step > STEP_W'(PSTEP_LIMIT)), clk_i, rst_ni)
+  `TDR_ASSERT(below_parts, step_low == (check_step < -STEP_W'(PSTEP_LIMIT)), clk_i, rst_ni)
+  `TDR_ASSERT(plain_parts, tau_choice[STEP_PLAIN] == check_tau - TAU_SUM_W'(check_step), clk_i,
+              rst_ni)
+  `TDR_ASSERT(high_parts, tau_choice[STEP_HIGH] == check_tau - TAU_SUM_W'(PSTEP_LIMIT), clk_i,
+              rst_ni)
+  `TDR_ASSERT(low_parts, tau_choice[STEP_LOW] == check_tau + TAU_SUM_W'(PSTEP_LIMIT), clk_i, rst_ni)
   `TDR_ASSERT(insert_lands_inside,
               tau_insert_q |-> (tau_q >= -LANDING_FAR) && (tau_q < -LANDING_NEAR), clk_i, rst_ni)
   `TDR_ASSERT(drop_lands_inside, tau_drop_q |-> (tau_q >= LANDING_NEAR) && (tau_q < LANDING_FAR),
@@ -976,6 +989,7 @@ module tdr_tr
                     !clear_i && next_pending && (slide_next || next_insert || next_drop), clk_i,
                     rst_ni)
   `TDR_ASSERT(zero_copy, farrow_zero_q == out_zero, clk_i, rst_ni)
+  `TDR_ASSERT(tau_copy, loop_tau_q == tau_q, clk_i, rst_ni)
   `TDR_ASSERT(port_copies,
               (port_q == farrow_out) && (word_port_q == word_q) && (lost_port_q == lost_q), clk_i,
               rst_ni)
