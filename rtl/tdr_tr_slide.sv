@@ -168,22 +168,25 @@ module tdr_tr_slide
       .sum_o  (cross_sum)
   );
 
-  // Averages over about 512 symbols, zero while the loop is held
+  // Averages over about 512 symbols, zero while the loop is held. The step
+  // average + ((vector - average) >>> AVG_SHIFT) is summed as
+  // (vector + (2^AVG_SHIFT - 1) average) >>> AVG_SHIFT, one sum with one
+  // carry chain rather than a difference and a sum in series.
+  localparam int AVERAGE_SUM_W = VECTOR_W + AVG_SHIFT + 1;
+
   vector_t vector_re;
   vector_t vector_im;
   vector_t average_re_q;
   vector_t average_im_q;
-  logic signed [VECTOR_W:0] difference_re;
-  logic signed [VECTOR_W:0] difference_im;
-  vector_t step_re;
-  vector_t step_im;
+  logic signed [AVERAGE_SUM_W-1:0] average_re_sum;
+  logic signed [AVERAGE_SUM_W-1:0] average_im_sum;
 
   assign vector_re = VECTOR_W'(power_sum >>> LOG2_N);
   assign vector_im = VECTOR_W'(cross_sum >>> LOG2_N);
-  assign difference_re = (VECTOR_W + 1)'(vector_re) - (VECTOR_W + 1)'(average_re_q);
-  assign difference_im = (VECTOR_W + 1)'(vector_im) - (VECTOR_W + 1)'(average_im_q);
-  assign step_re = VECTOR_W'(difference_re >>> AVG_SHIFT);
-  assign step_im = VECTOR_W'(difference_im >>> AVG_SHIFT);
+  assign average_re_sum = AVERAGE_SUM_W'(vector_re) + (AVERAGE_SUM_W'(average_re_q) <<< AVG_SHIFT)
+      - AVERAGE_SUM_W'(average_re_q);
+  assign average_im_sum = AVERAGE_SUM_W'(vector_im) + (AVERAGE_SUM_W'(average_im_q) <<< AVG_SHIFT)
+      - AVERAGE_SUM_W'(average_im_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -193,8 +196,8 @@ module tdr_tr_slide
       average_re_q <= '0;
       average_im_q <= '0;
     end else begin
-      average_re_q <= average_re_q + step_re;
-      average_im_q <= average_im_q + step_im;
+      average_re_q <= VECTOR_W'(average_re_sum >>> AVG_SHIFT);
+      average_im_q <= VECTOR_W'(average_im_sum >>> AVG_SHIFT);
     end
   end
 
@@ -222,50 +225,63 @@ module tdr_tr_slide
   end
 
   // Spread of the steps between the vectors of consecutive beats, which
-  // carry their noise but hardly any of the turning of a slide. The vectors
-  // and the step are registered first, because the sum trees' last adder,
-  // the step and the average would not fit one clock at N = 64.
+  // carry their noise but hardly any of the turning of a slide. The change
+  // of each vector is registered first, because the sum trees' last adder,
+  // the change and the step would not fit one clock at N = 64. The step
+  // |re| + |im| is then summed for each pair of signs straight from the
+  // registers, and the signs only pick one.
+  localparam int SPREAD_SUM_W = SPREAD_W + SPREAD_SHIFT;
+
+  function automatic logic [SPREAD_W-1:0] absolute(logic signed [SPREAD_W-1:0] value);
+    return value[SPREAD_W-1] ? -value : value;
+  endfunction
+
   vector_t before_re_q;
   vector_t before_im_q;
-  vector_t earlier_re_q;
-  vector_t earlier_im_q;
-  logic signed [SPREAD_W-1:0] step_vector_re;
-  logic signed [SPREAD_W-1:0] step_vector_im;
+  logic signed [SPREAD_W-1:0] change_re_q;
+  logic signed [SPREAD_W-1:0] change_im_q;
+  logic [SPREAD_W-1:0] change_re_inverse;
+  logic [SPREAD_W-1:0] change_im_inverse;
+  logic [3:0][SPREAD_W-1:0] step_choice;
   logic [SPREAD_W-1:0] step_d;
   logic [SPREAD_W-1:0] step_q;
   logic [SPREAD_W-1:0] spread_q;
-  logic signed [SPREAD_W:0] spread_difference;
-  logic signed [SPREAD_W-1:0] spread_step;
+  logic [SPREAD_SUM_W-1:0] spread_sum;
 
-  assign step_vector_re = SPREAD_W'(before_re_q) - SPREAD_W'(earlier_re_q);
-  assign step_vector_im = SPREAD_W'(before_im_q) - SPREAD_W'(earlier_im_q);
-  assign step_d = (step_vector_re[SPREAD_W-1] ? -step_vector_re : step_vector_re)
-      + (step_vector_im[SPREAD_W-1] ? -step_vector_im : step_vector_im);
+  assign change_re_inverse = ~change_re_q;
+  assign change_im_inverse = ~change_im_q;
+  assign step_choice[0] = change_re_q + change_im_q;
+  assign step_choice[1] = change_re_inverse + change_im_q + SPREAD_W'(1);
+  assign step_choice[2] = change_re_q + change_im_inverse + SPREAD_W'(1);
+  assign step_choice[3] = change_re_inverse + change_im_inverse + SPREAD_W'(2);
+  assign step_d = step_choice[{change_im_q[SPREAD_W-1], change_re_q[SPREAD_W-1]}];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       before_re_q <= '0;
       before_im_q <= '0;
-      earlier_re_q <= '0;
-      earlier_im_q <= '0;
+      change_re_q <= '0;
+      change_im_q <= '0;
       step_q <= '0;
     end else if (clear_i) begin
       before_re_q <= '0;
       before_im_q <= '0;
-      earlier_re_q <= '0;
-      earlier_im_q <= '0;
+      change_re_q <= '0;
+      change_im_q <= '0;
       step_q <= '0;
     end else begin
       before_re_q <= vector_re;
       before_im_q <= vector_im;
-      earlier_re_q <= before_re_q;
-      earlier_im_q <= before_im_q;
+      change_re_q <= SPREAD_W'(vector_re) - SPREAD_W'(before_re_q);
+      change_im_q <= SPREAD_W'(vector_im) - SPREAD_W'(before_im_q);
       step_q <= step_d;
     end
   end
 
-  assign spread_difference = (SPREAD_W + 1)'(step_q) - (SPREAD_W + 1)'(spread_q);
-  assign spread_step = SPREAD_W'(spread_difference >>> SPREAD_SHIFT);
+  // spread + ((step - spread) >>> SPREAD_SHIFT) as one sum, as for the
+  // averages
+  assign spread_sum = SPREAD_SUM_W'(step_q) + (SPREAD_SUM_W'(spread_q) << SPREAD_SHIFT)
+      - SPREAD_SUM_W'(spread_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -273,7 +289,7 @@ module tdr_tr_slide
     end else if (clear_i || held_i) begin
       spread_q <= '0;
     end else begin
-      spread_q <= spread_q + $unsigned(spread_step);
+      spread_q <= SPREAD_W'(spread_sum >> SPREAD_SHIFT);
     end
   end
 
@@ -385,6 +401,8 @@ module tdr_tr_slide
   `TDR_ASSERT(slides_apart, slide_q |=> !slide_q, clk_i, rst_ni)
   `TDR_ASSERT(side_from_confident, $rose(side_valid_q) |-> $past(confident), clk_i, rst_ni)
   `TDR_ASSERT(spread_zero_after_hold, $past(held_i) |-> spread_q == '0, clk_i, rst_ni)
+  `TDR_ASSERT(step_magnitudes, step_d == absolute(change_re_q) + absolute(change_im_q), clk_i,
+              rst_ni)
   `TDR_ASSERT(on_time_after_settling, $rose(on_time_q) |-> $past(settled), clk_i, rst_ni)
   `TDR_ASSERT_KNOWN(slide_known, {slide_o, drop_o}, clk_i, rst_ni)
 
