@@ -282,7 +282,7 @@ repair. Over 4 million cells it leaves out the paths across kept borders.
 |---|---|---|---|---|---|
 | fe | 1,489,299 | -110.1 | -110 | the Gram-Schmidt coefficient into its projection product (`coef_q` to `projection_q`), and next the clear input into the orthogonalized samples (`clear_i` to `gs_q`) at -72.3 | `make synth-full-fe` |
 | cdc | 4,270,875 | -2.7 | +2 | the active table into the kept table product (`u_table/active_q` to `u_product/coef_i`) | `make synth-full-cdc` |
-| tr | 1,123,930 | +1.3 | -104 | the whole-unit timing of the integrator's saturating add (`acc_q` to `acc_q`) | `make synth-full-tr` |
+| tr | 1,127,976 | +0.5 | +0 | a product of the kept Farrow (`tap_q` to `product_q`) | `make synth-full-tr` |
 | eq | 3,871,828 | +4.5 | -20 | the whole-unit timing of an error lane's distance (`square_q` to `distance_q`) | `make synth-full-eq` |
 | pal | 65,920 | +4.1 | +4 | `y_o` into the lead test across its kept border | `make synth-full-pal` |
 | foe | 752,399 | +4.4 | +12 | cpe's frequency valid into the lane offsets | `make synth-full-foe` |
@@ -324,7 +324,7 @@ routed netlist proved equal to its RTL, so `make pnr` passes.
 | ctl | 8 | 11,354 | +266.0 | +16.0 | +582.1 | +7.4 | proved | `make pnr-ctl` |
 | csr | | 3,509 | +91.7 | +8.2 | +149.8 | +1.9 | proved | `make pnr-csr` |
 | foe | 4 | 60,337 | +190.3 | +44.2 | +664.8 | +12.4 | proved | `make pnr-foe` |
-| tr | 4 | 106,390 | +290.8 | +52.3 | +621.9 | +15.4 | proved | `make pnr-tr` |
+| tr | 4 | 107,319 | +461.8 | +48.2 | +647.5 | +14.4 | proved | `make pnr-tr` |
 | fe | 4 | 108,369 | +411.7 | +51.5 | +636.6 | +16.5 | proved | `make pnr-fe` |
 | cdc | 4 | 144,361 | +304.4 | +31.5 | +626.9 | +9.7 | proved | `make pnr-cdc` |
 | eq | 4 | 614,901 | +84.7 | +39.6 | +461.7 | +0.5 | proved | `make pnr-eq` |
@@ -407,13 +407,12 @@ says why.
   Gram-Schmidt coefficient into its projection product and on the clear
   input, whose fan-out reaches every orthogonalized sample, at -72.3 ps
   (`make synth-full-fe`, twice the same figure). In the timing of the whole
-  unit it misses on tr by 104 ps (the integrator's saturating add) and on
-  eq by 20 ps (an error lane's distance), where their module estimates meet
-  (`make synth-full-tr`, `make synth-full-eq`). cdc's estimate misses by
+  unit it misses on eq by 20 ps (an error lane's distance), where its module
+  estimate meets (`make synth-full-eq`). cdc's estimate misses by
   2.7 ps on the active table into the kept table product, which its whole
   unit timing meets by 2 ps (`make synth-full-cdc`). Registering the
   coefficient in the product would move the table's timing in the
-  specification. Two attempts were made at fe, tr and eq in an earlier
+  specification. Two attempts were made at fe and eq in an earlier
   version on the paths they missed then. Every unit meets timing in its
   layout at N = 4 or 8 (`make pnr`).
 - The estimate moves by up to about 30 ps from run to run on the same
