@@ -282,7 +282,7 @@ repair. Over 4 million cells it leaves out the paths across kept borders.
 |---|---|---|---|---|---|
 | fe | 1,550,589 | +0.2 | +5 | the DC update from the block sum (`u_dc_sum/sum_o` to `dc_q`), and next the skew products (`tap_q` to `product_q`) at +4.7 | `make synth-full-fe` |
 | cdc | 4,270,875 | -2.7 | +2 | the active table into the kept table product (`u_table/active_q` to `u_product/coef_i`) | `make synth-full-cdc` |
-| tr | 1,123,930 | +1.3 | -104 | the whole-unit timing of the integrator's saturating add (`acc_q` to `acc_q`) | `make synth-full-tr` |
+| tr | 1,127,976 | +0.5 | +0 | a product of the kept Farrow (`tap_q` to `product_q`) | `make synth-full-tr` |
 | eq | 3,873,438 | +4.5 | +23 | the whole-unit timing of an error lane's gradient product (`error_q` to `product_q`) | `make synth-full-eq` |
 | pal | 65,920 | +4.1 | +4 | `y_o` into the lead test across its kept border | `make synth-full-pal` |
 | foe | 752,399 | +4.4 | +12 | cpe's frequency valid into the lane offsets | `make synth-full-foe` |
@@ -323,7 +323,7 @@ routed netlist proved equal to its RTL, so `make pnr` passes.
 | ctl | 8 | 11,354 | +266.0 | +16.0 | +582.1 | +7.4 | proved | `make pnr-ctl` |
 | csr | | 3,509 | +91.7 | +8.2 | +149.8 | +1.9 | proved | `make pnr-csr` |
 | foe | 4 | 60,337 | +190.3 | +44.2 | +664.8 | +12.4 | proved | `make pnr-foe` |
-| tr | 4 | 106,390 | +290.8 | +52.3 | +621.9 | +15.4 | proved | `make pnr-tr` |
+| tr | 4 | 107,319 | +461.8 | +48.2 | +647.5 | +14.4 | proved | `make pnr-tr` |
 | fe | 4 | 108,369 | +411.7 | +51.5 | +636.6 | +16.5 | proved | `make pnr-fe` |
 | cdc | 4 | 144,361 | +304.4 | +31.5 | +626.9 | +9.7 | proved | `make pnr-cdc` |
 | eq | 4 | 614,901 | +84.7 | +39.6 | +461.7 | +0.5 | proved | `make pnr-eq` |
@@ -402,10 +402,10 @@ says why.
   between two units' trees at the fast corner stays below that. The top's
   own logic between the units is timed for setup only, in synthesis at the
   slow corner.
-- Synthesis at N = 64 misses 400 MHz in the timing of the whole unit on tr
-  by 104 ps (the integrator's saturating add), where its module estimate
-  meets (`make synth-full-tr`). Every unit meets timing in its layout at
-  N = 4 or 8 (`make pnr`).
+- Every unit meets 400 MHz in synthesis at N = 64, but fe (+0.2 ps), tr
+  (+0.5 ps in the estimate, 0 ps in the timing of the whole unit), cpe
+  (+0.6 ps) and dif (+1.1 ps) do so by less than the estimate's spread
+  from run to run (`make synth-full-<unit>`).
 - The estimate moves by up to about 30 ps from run to run on the same
   paths, so the margins of a few picoseconds in the synthesis table are
   not settled.
