@@ -377,8 +377,9 @@ from the unit's own model runs at the reach that the plan first stated.
      - Both tables are flop arrays, exempt from the RAM rule for that
        reason. The budgets are restated per N in cdc's specification, and
        the unit is laid out at N = 4.
-     - cdc's specification (Storage and multipliers). ``make
-       synth-full-cdc`` and ``make pnr-cdc`` were not run on this version.
+     - cdc's specification (Storage and multipliers), ``make
+       synth-full-cdc`` (N = 64) and ``make pnr-cdc`` (N = 4), with their
+       figures in the README.
    * - DR-21
      - At the reach first stated (N symbols of delay spread over
        Rs(1 + rho) + 2 * 0.098 Rs) the band edges of a signal at the largest

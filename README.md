@@ -271,7 +271,10 @@ are timed from register to register:
 | cdc | the transforms and the table products | built once for the four transforms and the two polarizations; the samples and bins between them, and the product's saturation flag, go straight into a register on the receiving side |
 | every other unit | every module | |
 
-Every row below was run on this version's RTL and constraints. The first
+The rows of fe, cdc, tr, eq, ctl and the top were run on this version's
+RTL and constraints. The rows of pal, foe, cpe, det, dif, mon and csr were
+not run again, because this version changes neither their RTL nor their
+constraints. The first
 slack is the worst of the estimate over the unit's kept modules, with the
 buffers layout adds, as the unit's summary gives it. The second is
 synthesis's own verdict on the unit, as its log states it, the lower of
@@ -281,9 +284,9 @@ repair. Over 4 million cells it leaves out the paths across kept borders.
 | unit | cells at N = 64 | worst estimated setup slack, N = 64 (ps) | whole unit (ps) | worst path | make target |
 |---|---|---|---|---|---|
 | fe | 1,550,589 | +0.2 | +5 | the DC update from the block sum (`u_dc_sum/sum_o` to `dc_q`), and next the skew products (`tap_q` to `product_q`) at +4.7 | `make synth-full-fe` |
-| cdc | 4,270,875 | -2.7 | +2 | the active table into the kept table product (`u_table/active_q` to `u_product/coef_i`) | `make synth-full-cdc` |
+| cdc | 4,269,392 | +4.0 | +4 | the inverse transform's output into the kept samples (`u_inverse/data_o` to `kept_q`), and next the table product's own copy of the active table at its border (`active_next_i` to `active_q`) at +4.1 | `make synth-full-cdc` |
 | tr | 1,127,976 | +0.5 | +0 | a product of the kept Farrow (`tap_q` to `product_q`) | `make synth-full-tr` |
-| eq | 3,873,438 | +4.5 | +23 | the whole-unit timing of an error lane's gradient product (`error_q` to `product_q`) | `make synth-full-eq` |
+| eq | 3,873,438 | +4.5 | +23 | an error lane's row input across its kept border (`row_i` to `row_in_q`), and in the whole unit an error lane's gradient product (`error_q` to `product_q`) | `make synth-full-eq` |
 | pal | 65,920 | +4.1 | +4 | `y_o` into the lead test across its kept border | `make synth-full-pal` |
 | foe | 752,399 | +4.4 | +12 | cpe's frequency valid into the lane offsets | `make synth-full-foe` |
 | cpe | 4,352,507 | +0.6 | +1 | the slip flags into the unwrapped phase (`fresh_step_q` to `phase_q` in the unwrap), after the tracker's lock input got a register of its own | `make synth-full-cpe` |
@@ -309,10 +312,12 @@ slow (WC) and the fast (BC) corner on the routed design, and every input
 and output port has a minimum and a maximum delay. The run ends with
 `syn/pnr_summary.py`, which fails on a missing report or a line it cannot
 read, an unrouted net, a router DRC violation, negative slack at either
-corner or an equivalence verdict other than proved. Every row below is a
-layout of this version's RTL and constraints, with every net routed, no
-router DRC violation, slack of zero or more at both corners and every
-routed netlist proved equal to its RTL, so `make pnr` passes.
+corner or an equivalence verdict other than proved. The rows of ctl, tr,
+fe, cdc and eq are layouts of this version's RTL and constraints. det, dif,
+pal, mon, csr, foe and cpe were not laid out again, because this version
+changes neither their RTL nor their constraints. Every row has every net
+routed, no router DRC violation, slack of zero or more at both corners and
+its routed netlist proved equal to its RTL, so `make pnr` passes.
 
 | unit | N | placed cells | setup WC (ps) | hold WC (ps) | setup BC (ps) | hold BC (ps) | equivalence | make target |
 |---|---|---|---|---|---|---|---|---|
@@ -320,20 +325,18 @@ routed netlist proved equal to its RTL, so `make pnr` passes.
 | dif | 8 | 1,938 | +594.6 | +6.6 | +723.6 | +9.0 | proved | `make pnr-dif` |
 | pal | 8 | 25,863 | +459.4 | +26.8 | +651.7 | +13.3 | proved | `make pnr-pal` |
 | mon | 8 | 24,481 | +266.9 | +45.0 | +651.1 | +22.9 | proved | `make pnr-mon` |
-| ctl | 8 | 11,354 | +266.0 | +16.0 | +582.1 | +7.4 | proved | `make pnr-ctl` |
+| ctl | 8 | 11,304 | +230.6 | +17.0 | +609.3 | +8.8 | proved | `make pnr-ctl` |
 | csr | | 3,509 | +91.7 | +8.2 | +149.8 | +1.9 | proved | `make pnr-csr` |
 | foe | 4 | 60,337 | +190.3 | +44.2 | +664.8 | +12.4 | proved | `make pnr-foe` |
 | tr | 4 | 107,319 | +461.8 | +48.2 | +647.5 | +14.4 | proved | `make pnr-tr` |
-| fe | 4 | 108,369 | +411.7 | +51.5 | +636.6 | +16.5 | proved | `make pnr-fe` |
-| cdc | 4 | 144,361 | +304.4 | +31.5 | +626.9 | +9.7 | proved | `make pnr-cdc` |
-| eq | 4 | 614,901 | +84.7 | +39.6 | +461.7 | +0.5 | proved | `make pnr-eq` |
+| fe | 4 | 109,682 | +415.7 | +48.8 | +641.8 | +13.0 | proved | `make pnr-fe` |
+| cdc | 4 | 143,302 | +358.4 | +34.9 | +622.8 | +7.9 | proved | `make pnr-cdc` |
+| eq | 4 | 620,852 | +33.8 | +33.9 | +487.1 | +4.4 | proved | `make pnr-eq` |
 | cpe | 4 | 276,886 | +316.7 | +24.1 | +552.9 | +4.2 | proved | `make pnr-cpe` |
 
-Placed cells count the taps but not the fill. eq was laid out just before
-one of its assertions was widened, a change that synthesis does not read.
-eq's worst setup path lies between its own registers, and its ports keep
-+163.9 ps. csr's worst is
-the table write that passes cdc's entry from cdc_coef_i to cdc_req_o
+Placed cells count the taps but not the fill. eq's worst setup path lies
+between its own registers, and its ports keep +216.2 ps. csr's worst is the
+table write that passes cdc's entry from cdc_coef_i to cdc_req_o
 within one share. The layout at N = 4 has shorter paths than N = 64
 (narrower prefix trees and sums), so it does not settle the N = 64
 estimate above. cpe repairs hold with a margin of 20 ps
@@ -350,14 +353,14 @@ and checks the control outputs from reset on. The netlist stays in
 
 | figure | result | target | make target |
 |---|---|---|---|
-| gate-level netlist of the whole design at N = 8 (2,011,638 cells), PM-QPSK traffic with every use-case impairment | link up after 5,516 cycles, BER 4.5e-4 over 80,000 bits, 9,053 valid output beats in 9,277 cycles with all 50 checks against the bit-exact model passed | bit exact | `make gls` |
+| gate-level netlist of the whole design at N = 8 (2,028,697 cells), PM-QPSK traffic with every use-case impairment | link up after 5,516 cycles, BER 4.5e-4 over 80,000 bits, 9,053 valid output beats in 9,277 cycles with all 50 checks against the bit-exact model passed | bit exact | `make gls` |
 | the same netlist started with every flop unknown, reset, then an ID read in the first cycle after reset | every control output (TVALID, TUSER, PREADY, PSLVERR, the interrupt, the synthesizer and LO words) known from the first clock after reset for 400 clocks, ID read right, 4 of 4 checks | known | `make gls-xstart` |
 
 
 ## Known issues
 
 The chain has every feature of the specification. The list below holds
-the timing misses and assumptions of the port budgets, the limits of the
+the thin timing margins and the assumptions of the port budgets, the limits of the
 design, the runs that fail and the checks that were not run. None of them hands wrong or lost data to the
 FEC without a flag, or stalls the link, while the input stays inside the
 operating range of the specification: a symbol-rate offset of at most
@@ -404,11 +407,9 @@ says why.
   slow corner.
 - Every unit meets 400 MHz in synthesis at N = 64, but fe (+0.2 ps), tr
   (+0.5 ps in the estimate, 0 ps in the timing of the whole unit), cpe
-  (+0.6 ps) and dif (+1.1 ps) do so by less than the estimate's spread
-  from run to run (`make synth-full-<unit>`).
-- The estimate moves by up to about 30 ps from run to run on the same
-  paths, so the margins of a few picoseconds in the synthesis table are
-  not settled.
+  (+0.6 ps) and dif (+1.1 ps) do so by less than the estimate moves from
+  run to run on the same paths (up to about 30 ps), so these margins are
+  not settled (`make synth-full-<unit>`).
 - The full-size runs of cdc and cpe and the whole design at N = 8
   (`make gls`) need about 11 to 13 GB, more than the 8 GB budget of a unit
   run. This limits the flow, not the design.
