@@ -268,7 +268,7 @@ are timed from register to register:
 | tr | the Farrow interpolator and the adder trees | most of tr's cells; the Gardner detector, the preset with its CORDIC, the weight table and the slide detector pass the loop's sum, the preset's valid, the Farrow phase and the Farrow output between their ports without a register |
 | eq | the butterfly lanes and the error lanes | 83% of eq's cells, every output from a register; the rotators, the lead pick, the history, the adaptation and the delay lines have combinational ports |
 | foe | the fourth powers, the beat sums, the CORDIC and the rotator's multipliers | outputs from registers; the phase ramp reaches the table rotator's coefficient register through its fold, table read and signs |
-| cdc | the transforms and the table products | built once for the four transforms and the two polarizations; the samples and bins between them, and the product's saturation flag, go straight into a register on the receiving side |
+| cdc | the transforms and the table products | built once for the four transforms and the two polarizations; the samples and bins between them, the table's next value into each product's own copy of the active table, and the product's saturation flag go straight into a register on the receiving side |
 | every other unit | every module | |
 
 The rows of fe, cdc, tr, eq, ctl and the top were run on this version's
