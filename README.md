@@ -223,7 +223,7 @@ fixed seeds of that target.
 | PS-QPSK decision against the rotated polarization rule | checked for every one of the 1,048,576 inputs at 5-bit components by exhaustive simulation, no error | no error | `make formal` |
 | line and branch coverage of the CI runs at N = 8 | 93.3% of lines (1,611 of 1,727) and 95.0% of branches (959 of 1,010), cdc included, no exclusion. cdc_contention is left out of the coverage runs (Known issues) | 90% | `make coverage` |
 | cover points of the test plan | 272 of 275 reached in 116 coverage runs. Not reached, with their reason in the known-failures list: the three causes that the bus cannot meet with a clear in their event clock (ARM_REFUSED, ARM_LATE, LOAD_DONE) | every point | `make coverage` |
-| mutation table, 37 deliberate one-line test bugs, every one on a live line, 18 in control logic, six of them on cdc | 30 killed by their named tests, 5 proved equivalent on this version (M04, M08, M11, M16 and M39), 2 waived | all caught | `make mutants`, and the proofs by `python3 dv/mutants/run_mutants.py run M04 M08 M11 M16 M39` (part of `make mutants-all`) |
+| mutation table, 38 deliberate one-line test bugs, every one on a live line, 19 in control logic, six of them on cdc | 31 killed by their named tests, 5 proved equivalent on this version (M04, M08, M11, M16 and M39), 2 waived | all caught | `make mutants`, and the proofs by `python3 dv/mutants/run_mutants.py run M04 M08 M11 M16 M39` (part of `make mutants-all`) |
 
 ### Synthesis and layout
 
@@ -561,13 +561,15 @@ says why.
 
 ### Checks outside CI
 
-- `make mutants-all` (the 30 killing tests and the five equivalence proofs)
-  takes over half an hour, so CI runs only the 30 rows that have a catching
-  test (`make mutants`). The five proofs were run on this version, M39 in
-  3 minutes 18 seconds and M04, M08, M11 and M16 in 7 minutes 3 seconds
-  together. M17 and M23 are waived: each is equivalent by the argument
-  written in `dv/mutants/mutants.tsv`, but their proofs did not finish
-  within 40 minutes.
+- `make mutants-all` (the 31 killing tests and the five equivalence proofs)
+  takes over half an hour, so CI runs only the 31 rows that have a catching
+  test (`make mutants`, 3 minutes 18 seconds on this version). The five
+  proofs were run on this version one after another, with other jobs sharing
+  the machine, and took 27 minutes 23 seconds: M04 in 8 minutes 34 seconds,
+  M08 in 86 seconds, M11 in 93 seconds, M16 in 5 minutes 46 seconds and M39
+  in 10 minutes 3 seconds. M17 and M23 are waived: each is equivalent by
+  the argument written in `dv/mutants/mutants.tsv`, but their proofs did
+  not finish within 40 minutes.
 - The acceptance runs (`accept-ber`, `accept-phase`, `accept-timing`,
   `accept-timing-n8`, `accept-switch`) and `test-long` run outside CI, on
   one seed per format or link. `accept-ber`, `accept-phase` and
