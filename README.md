@@ -221,7 +221,7 @@ fixed seeds of that target.
 | pal's pair phase on PM-2-PPM-QPSK slot pairs whose phase moves by one symbol without a mark, with slips 8 symbols apart, D = 8, N = 8, 4 and 64 | every beat equal to the model (1,658, 3,003 and 496 beats), 11, 18 and 4 pair phase corrections, no pair lost | bit exact, phase corrected | `make test` (unit, pal pair_phase) |
 | D4 decision: even parity and nearest point | proved at 3-bit components over all 256 points, parity and tie rule at 6 bits, bounded depth 3, which covers the two-stage pipeline | proved | `make formal` |
 | PS-QPSK decision against the rotated polarization rule | checked for every one of the 1,048,576 inputs at 5-bit components by exhaustive simulation, no error | no error | `make formal` |
-| line and branch coverage of the CI runs at N = 8 | 93.3% of lines (1,611 of 1,727) and 95.0% of branches (959 of 1,010), cdc included, no exclusion. cdc_contention is left out of the coverage runs (Known issues) | 90% | `make coverage` |
+| line and branch coverage of the CI runs at N = 8 | 93.6% of lines (1,604 of 1,713) and 94.3% of branches (1,018 of 1,080), cdc included, no exclusion. cdc_contention is left out of the coverage runs (Known issues) | 90% | `make coverage` |
 | cover points of the test plan | 272 of 275 reached in 116 coverage runs. Not reached, with their reason in the known-failures list: the three causes that the bus cannot meet with a clear in their event clock (ARM_REFUSED, ARM_LATE, LOAD_DONE) | every point | `make coverage` |
 | mutation table, 38 deliberate one-line test bugs, every one on a live line, 19 in control logic, six of them on cdc | 31 killed by their named tests, 5 proved equivalent on this version (M04, M08, M11, M16 and M39), 2 waived | all caught | `make mutants`, and the proofs by `python3 dv/mutants/run_mutants.py run M04 M08 M11 M16 M39` (part of `make mutants-all`) |
 
@@ -572,12 +572,10 @@ says why.
   not finish within 40 minutes.
 - The acceptance runs (`accept-ber`, `accept-phase`, `accept-timing`,
   `accept-timing-n8`, `accept-switch`) and `test-long` run outside CI, on
-  one seed per format or link. `accept-ber`, `accept-phase` and
-  `test-long` ran on this version and passed with the figures above.
-  `accept-timing` and `accept-switch` ran on this version before cpe's
-  tracker got its copy of the lock register, which keeps every value and
-  clock, and passed with the same figures. `accept-timing-n8` ran on this
-  version and fails on its RMS check with the figures above, as before.
+  one seed per format or link. `accept-ber`, `accept-phase`,
+  `accept-timing`, `accept-switch` and `test-long` ran on this version and
+  passed with the figures above. `accept-timing-n8` ran on this version and
+  fails on its RMS check with the figures above, as before.
   The RTL run of `accept-ber` draws its own channel, so it shows bit
   exactness at the crossing, and the crossing itself comes from the
   fixed-point sweep.
