@@ -118,9 +118,9 @@ the test plan in `doc/test_plan.rst`.
 `make lint test elab coverage formal mutants` is the check that CI runs.
 `.ci/run` installs what it needs first and runs the six targets side by
 side, with each target's jobs sized from the machine's cores and coverage,
-the longest chain, started first. On this version it took 16 minutes on
-the eight cores of the development machine while acceptance runs shared
-them, coverage being the longest at 16 minutes and test taking 11. On two
+the longest chain, started first. On this version it took 26 minutes on
+the eight cores of the development machine, with test the longest at
+26 minutes and coverage taking 25 (193 minutes of processor time). On two
 of the cores (`taskset -c 0,1`) release 1.0 took 35.5 minutes, and this
 version was not timed there. `lint` lints the
 design at N = 4, 8 and 64 and the testbench, `test` runs the self-checking tests
